@@ -1,0 +1,683 @@
+Corundumite-CT interface specification
+======================================
+
+Corundumite-CT receives one 72 (phi) by 40 (eta) tower image every 90 cycles of a single
+400 MHz clock and sends up to 64 clusters, the energy sums and (in a later release) 12 jets to the
+global trigger, exactly L cycles after the event's first input row. This document is what is seen
+at the ports and registers. It is written so that a reference model and the tests can be built
+from it without reading the RTL. Every number that verification needs is given here once.
+
+Two builds share the RTL. Sizes come from one configuration struct (``cct_pkg::cct_cfg_t``).
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - build
+     - towers (phi x eta)
+     - lanes
+     - L (cycles)
+     - file list
+   * - large
+     - 72 x 40
+     - 10
+     - 630
+     - ``rtl/large.f`` (top ``cct_top_large``)
+   * - small
+     - 72 x 16
+     - 4
+     - 630
+     - ``rtl/small.f`` (top ``cct_top_small``)
+
+Below, ``NE`` is the number of eta rings (40 or 16) and ``NL`` the number of lanes (10 or 4).
+Rows are phi indices 0 to 71 and phi wraps, so row 71 borders row 0. Eta does not wrap.
+
+Ports
+-----
+
+There is one clock and one reset. All ports are synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - 400 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a two-flop synchronizer
+   * - ``lane_data_i``
+     - in
+     - NL x 64
+     - lane words, lane k at bits ``[64k+63:64k]``
+   * - ``lane_valid_i``
+     - in
+     - NL
+     - word valid per lane
+   * - ``lane_start_i``
+     - in
+     - NL
+     - start strobe per lane, marks the header word
+   * - ``out_tdata_o``
+     - out
+     - 128
+     - AXI4-Stream master to the global trigger
+   * - ``out_tvalid_o``, ``out_tready_i``, ``out_tlast_o``
+     - out, in, out
+     - 1 each
+     - stream handshake, ``TLAST`` on the last beat of a frame
+   * - ``spy_tdata_o``
+     - out
+     - 64
+     - AXI4-Stream spy readout master
+   * - ``spy_tvalid_o``, ``spy_tready_i``, ``spy_tlast_o``
+     - out, in, out
+     - 1 each
+     - spy handshake
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data: ``awaddr``, ``awvalid``, ``awready``,
+       ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
+       ``araddr``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``
+
+The spy buffers are not built in this release. ``spy_tvalid_o`` and ``spy_tlast_o`` are held low
+and ``spy_tdata_o`` is zero.
+
+Lane frames
+-----------
+
+Each lane carries four eta rings: lane k holds rings ``4k`` to ``4k+3``. A frame is 74 words in
+consecutive cycles, each with ``lane_valid_i`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0, header
+     - ``lane_start_i`` high. Bits ``[11:0]`` crossing ID, ``[15:12]`` lane number, ``[63:16]``
+       ignored
+   * - 1 to 72, rows
+     - row ``phi = word - 1``. Tower j of the lane (ring ``4k+j``) at bits ``[16j+15:16j]``
+   * - 73, trailer
+     - bits ``[31:0]`` CRC-32, ``[63:32]`` ignored
+
+A tower word holds ET in bits ``[12:0]`` (1 LSB is one count), the saturation bit in bit 13 and
+two quality bits in ``[15:14]``. The quality bits are carried to the spy input capture only and
+do not affect results.
+
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial ``0xEDB88320``, initial value
+``0xFFFFFFFF``, final inversion) over the 584 bytes of the header and the 72 rows, each word taken
+least significant byte first. This is the value ``zlib.crc32`` returns for those bytes.
+
+A header is a cycle with both ``lane_valid_i`` and ``lane_start_i`` high. ``lane_start_i``
+without ``lane_valid_i`` is ignored, and so are valid words outside a frame.
+
+Event timing and lock
+---------------------
+
+The ingest keeps one event timer with a period of 90 cycles. Its cycles are slots, and each slot
+starts at the slot's T0, the nominal cycle of the first row of the earliest lane. The header window
+of a slot is the 17 cycles ``T0-1`` to ``T0+15``. The period of a slot for header checking is the
+90 cycles from ``T0-1`` to ``T0+88``, so every cycle belongs to exactly one slot.
+
+Lock
+  After reset, and after a resync command, the ingest searches for lock. It waits until no enabled
+  lane has shown a header for at least 32 consecutive cycles. The next header on any enabled lane
+  opens a 17-cycle window (the header cycle ``h0`` to ``h0+16``). The attempt succeeds if every
+  enabled lane shows exactly one header in that window, all headers carry the same crossing ID,
+  each carries its own lane number, and each lane then delivers a complete frame with a good CRC.
+  Otherwise the attempt is discarded and the search starts again with the 32 quiet cycles. The
+  lane-enable register is read when the window opens. At least one lane must be enabled, or no
+  lock is ever made.
+
+Phase
+  On success ``T0 = h0 + 1`` for the lock event and every later slot starts 90 cycles after the
+  previous one. The lock event itself produces no frame. The verdict is made in the cycle after
+  the last trailer of the lock event (at the latest ``T0+89``). The first slot of the new timer
+  is the first ``T0 + 90n`` (n at least 1) after the verdict that is also at least 90 cycles after
+  the last slot of the old timer, if one is running.
+
+Crossing ID
+  The crossing ID of the lock event is captured. Each later slot predicts
+  ``next = prev + step``, minus ``orbit`` if that sum is at least ``orbit``, with ``step`` and
+  ``orbit`` from the settings in force at the slot's T0 (``BCID_STEP``, ``ORBIT_LEN``). The first
+  slot of a new timer that starts n periods after the lock event applies the step n times.
+
+Resync
+  Writing ``CTRL.RESYNC`` while locked starts a new search and keeps the old timer running. Every
+  old slot whose T0 comes after the command, up to the takeover by the new timer, produces an empty
+  frame with the predicted crossing ID and the resync flag. The old timer stops at the verdict of
+  the new lock, and the new timer takes over as given under Phase, so two slots are never closer
+  than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect. Frames are never produced
+  before the first lock after reset. A resync frame carries zero towers, a zero lane-failure mask
+  and the resync flag.
+
+Lane checks
+  In every slot each enabled lane must show one header in the slot's window, with the predicted
+  crossing ID and its own lane number, followed by 73 valid words without a header among them and
+  with a matching CRC. A lane fails the slot's event if the header is missing, a further header
+  falls in the slot's period (duplicate, late or early, including a header inside the frame), the
+  crossing ID or lane number is wrong, ``lane_valid_i`` drops inside the frame (gap or short
+  frame), or the CRC does not match. A disabled lane also fails every event. A failed lane's
+  towers read as zero for that event only, its rings are excluded from the pile-up density, its
+  bit is set in the frame's lane-failure mask, and (unless disabled) its error counter increments
+  once for the event. Timing never moves.
+
+Skew
+  Skew is measured from T0. A lane whose header arrives 0 to 16 cycles after ``T0-1`` is accepted.
+  A lane 17 or more cycles late fails every event. The offset of each lane's last accepted header
+  is readable in ``LANE_SKEW``.
+
+Reset
+  Reset returns the ingest to the search with no timer running.
+
+Settings snapshot and commit
+----------------------------
+
+Thresholds, cuts and crossing-ID settings are written into shadow registers, and the calibration
+tables and tower mask into shadow tables. Together these are the shadow set. ``CTRL.COMMIT``
+requests that the shadow set becomes active.
+
+* While the ingest has never locked since reset, a commit takes effect at once. The pending bit
+  clears within four cycles.
+* Otherwise a commit applies to the first slot whose T0 is later than the cycle in which the write
+  is accepted, and to every slot after it. That slot's event, and all later ones, use the new
+  settings and tables throughout the pipeline. Earlier events still in flight keep their own.
+* The calibration tables are copied from shadow to active when that event reaches calibration.
+  The shadow tables keep their contents, so after every commit the shadow set equals the active
+  set and a later partial update changes only what was written.
+* ``STATUS.COMMIT_PENDING`` stays set from the accepted commit until the copy is done, at the
+  latest 30 cycles after the applying T0. During that time every write to the shadow set and
+  every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. Reads of the shadow set
+  are always allowed.
+
+``LANE_ENABLE`` is not shadowed. It is sampled at every slot's T0 (and when a lock window opens).
+
+Registers
+---------
+
+Byte addresses. Reserved bits read as zero and ignore writes. Byte strobes are honoured. Any
+address not listed answers ``SLVERR`` (reads return zero). The software view is in
+``sw/include/cct_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x43435401``
+     - block identifier and version
+   * - ``0x0004``
+     - ``BUILD``
+     - RO
+     - build
+     - ``[7:0]`` NE, ``[11:8]`` NL, ``[31:16]`` L
+   * - ``0x0008``
+     - ``CTRL``
+     - WO
+     - 0
+     - ``[0]`` COMMIT, ``[1]`` RESYNC, ``[2]`` SNAPSHOT. Write one to act. Reads return zero
+   * - ``0x000C``
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[0]`` LOCKED, ``[1]`` COMMIT_PENDING, ``[2]`` RESYNC_ACTIVE, ``[3]`` EVER_LOCKED,
+       ``[14:8]`` PHASE (cycle of the slot at the read, 0 at T0, valid when locked)
+   * - ``0x0010``
+     - ``LANE_ENABLE``
+     - RW
+     - all lanes
+     - ``[NL-1:0]`` one bit per lane
+   * - ``0x0020``
+     - ``SEED_THR``
+     - RW shadow
+     - 40
+     - ``[12:0]``
+   * - ``0x0024``
+     - ``NBR_THR``
+     - RW shadow
+     - 8
+     - ``[12:0]``
+   * - ``0x0028``
+     - ``PU_CUT``
+     - RW shadow
+     - 16
+     - ``[12:0]``
+   * - ``0x002C``
+     - ``JET_THR``
+     - RW shadow
+     - 200
+     - ``[15:0]``, held for the jet finder
+   * - ``0x0030``
+     - ``HT_THR``
+     - RW shadow
+     - 120
+     - ``[15:0]``, held for the sums
+   * - ``0x0034``
+     - ``BCID_STEP``
+     - RW shadow
+     - 9
+     - ``[11:0]``
+   * - ``0x0038``
+     - ``ORBIT_LEN``
+     - RW shadow
+     - 3564
+     - ``[11:0]``
+   * - ``0x0080 + 4k``
+     - ``LANE_SKEW[k]``
+     - RO
+     - 0
+     - ``[4:0]`` offset of lane k's last accepted header from ``T0-1``
+   * - ``0x0100``
+     - ``CNT_EVENTS``
+     - RO snapshot
+     - 0
+     - frames released at T0+L, dropped ones included (64 bits, low word first)
+   * - ``0x0108``
+     - ``CNT_DROPPED``
+     - RO snapshot
+     - 0
+     - frames dropped at the output FIFO
+   * - ``0x0110``
+     - ``CNT_UNCONVERGED``
+     - RO snapshot
+     - 0
+     - released frames with the unconverged flag
+   * - ``0x0118``
+     - ``CNT_SEED_OVERFLOW``
+     - RO snapshot
+     - 0
+     - released frames with the seed-overflow flag
+   * - ``0x0120``
+     - ``CNT_FAR_DROP``
+     - RO snapshot
+     - 0
+     - released frames with the far-drop flag
+   * - ``0x0128``
+     - ``CNT_RESYNC``
+     - RO snapshot
+     - 0
+     - released frames with the resync flag
+   * - ``0x0130``
+     - ``CNT_CLUSTERS``
+     - RO snapshot
+     - 0
+     - clusters in released frames
+   * - ``0x0200 + 8k``
+     - ``CNT_LANE_ERR[k]``
+     - RO snapshot
+     - 0
+     - failed events of lane k, disabled lanes not counted
+   * - ``0x1000 + 4(16r + s)``
+     - ``CAL[r][s]``
+     - RW shadow
+     - ``0x00000100``
+     - ring r (0 to NE-1), segment s (0 to 15). ``[15:0]`` gain, unsigned with 8 fraction bits,
+       ``[31:16]`` offset, signed
+   * - ``0x2000 + 8p``
+     - ``MASK_LO[p]``
+     - RW shadow
+     - 0
+     - phi row p, bit e masks tower (p, e) for e 0 to 31
+   * - ``0x2004 + 8p``
+     - ``MASK_HI[p]``
+     - RW shadow
+     - 0
+     - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1
+
+``CTRL.SNAPSHOT`` copies every live counter into its snapshot in one cycle, and counter reads
+return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
+it and appears in the next one. Counters wrap at 2\ :sup:`64`.
+
+AXI4-Lite rules
+  ``AWVALID`` and ``WVALID`` may come in either order or together, and the write takes effect in
+  the cycle in which the later of the two is accepted. One write and one read may be outstanding
+  at a time, and back-to-back accesses are accepted without idle cycles beyond the response.
+  When a write and a read of the same address are accepted in the same cycle, the read returns the
+  value before the write. ``WSTRB`` bytes that are low leave their bytes unchanged. A command bit of
+  ``CTRL`` acts only if its byte is strobed. A write to an address with an ``SLVERR`` answer has
+  no effect.
+
+Reset
+  ``rst_n`` low clears all control state, counters and settings to their reset values, returns the
+  shadow and active calibration tables to identity (gain ``0x100``, offset 0) and unmasks every
+  tower. While the internal reset is asserted (``rst_n`` low and two cycles after it rises) no
+  port accepts a transfer: ``awready``, ``wready`` and ``arready`` are low, ``out_tvalid_o`` and
+  ``spy_tvalid_o`` are low and lane words are ignored. An access presented in the first cycle
+  after the internal reset ends completes normally. After reset the ingest must lock again before
+  any frame is produced.
+
+Calibration
+-----------
+
+Calibration is applied to every tower of the row stream with the active tables of the event.
+
+* Raw ET ``x`` (13 bits), raw saturation ``s``. Segment ``seg = x >> 9`` (0 to 15).
+* ``v = ((x * gain[ring][seg]) >> 8) + offset[ring][seg]`` in signed arithmetic wide enough not
+  to overflow.
+* If ``s`` is set the tower becomes ET 8191 with saturation. Otherwise ET is ``v`` clamped to 0 to
+  8191, and saturation is set when ``v > 8191``.
+* A tower set in the mask table becomes ET 0 without saturation, whatever the above gave.
+
+The result is the calibrated tower (13-bit ET and saturation bit).
+
+Pile-up density and subtraction
+-------------------------------
+
+Towers of a failed lane are zero, without saturation, from here on, in both streams below. For
+each ring e that does not belong to a failed lane:
+
+* ``S_e`` is the sum of calibrated ET over the 72 towers of the ring with ET strictly below
+  ``PU_CUT`` and no saturation, and ``n_e`` is the number of those towers.
+* ``rho_e = (S_e * R[n_e]) >> 16`` with ``R[n] = floor(65536 / n)`` for n from 1 to 72.
+  ``rho_e = 0`` when ``n_e = 0`` and for the rings of failed lanes.
+* The subtracted tower is ET 8191 with saturation when the calibrated tower is saturated, and
+  otherwise ``max(0, ET - rho_e)`` without saturation.
+
+The unsubtracted stream (calibrated towers with failed lanes zeroed) and the density vector feed
+the jet finder of a later release. Everything below uses subtracted towers, and "ET" means
+subtracted ET.
+
+Seeds and the mask
+------------------
+
+With ``SEED_THR`` and ``NBR_THR`` from the event's settings:
+
+* A tower is in the mask if its ET is strictly above ``NBR_THR``.
+* A tower is a seed if it is in the mask, its ET is strictly above ``SEED_THR``, and it beats its
+  eight neighbours by relative position. The three neighbours at ``phi-1`` (with row 0 reading
+  row 71) and the neighbour at ``eta-1`` must be strictly lower. The neighbour at ``eta+1`` and
+  the three at ``phi+1`` (row 71 reading row 0) must be lower or equal. Neighbours beyond the eta
+  edges read as zero.
+* Seeds are numbered in raster order, row 0 first and eta ascending within a row. The first 64
+  get labels 0 to 63, their own labels. A 65th or later seed is a plain mask tower and sets the
+  seed-overflow flag of the event.
+
+Sweeps
+------
+
+Labels are ordered by their 6-bit number, and a tower without a label is below every label. The
+initial labelling ``in_1`` gives each labelled seed its own label and every other tower none.
+Four passes follow. Passes 1 and 3 run forward (rows 0, 1, ... 71) and passes 2 and 4 run in
+reverse (rows 71, 70, ... 0). Pass p reads ``in_p`` (for p above 1, the output of pass p-1) and
+produces ``out_p`` row by row in its own order.
+
+* ``dil(x)`` of a row is, at every eta, the maximum of ``x`` at ``eta-1``, ``eta`` and
+  ``eta+1`` (nothing beyond the edges).
+* For the first row of a pass (row 0 forward, row 71 in reverse) ``D`` is ``dil`` of the input's
+  row across the seam (``in_p`` of row 71 forward, of row 0 in reverse), except in pass 1, where
+  ``D`` is empty.
+* For every other row ``D`` is ``dil`` of the output of the previous row of the same pass. For the
+  last row of the pass (row 71 forward, row 0 in reverse) ``D`` also includes ``dil`` of the
+  output of the pass's first row.
+* At a mask tower ``v = max(in_p, D)``. ``out_p`` at a mask tower is the maximum of ``v`` over
+  the tower's mask run, the largest set of consecutive mask towers of the row that contains it.
+  Towers outside the mask never carry a label.
+
+Queue
+-----
+
+Pass 4 is followed by the queue, a bounded breadth-first propagation over a 90-cycle window. Its
+behaviour is fixed cycle by cycle, because the labels of an event that does not converge depend on
+it.
+
+Window cycles are numbered c = 0 to 89. Pass 4 presents row ``71 - c`` in cycle c (c = 0 to 71),
+and a row presented in cycle c is written from cycle ``c + 1`` on. The queue holds a frame of
+labels, a FIFO of tower addresses (256 entries), a side buffer (16 entries) and a candidate
+staging buffer (8 rows).
+
+Candidates
+  When row r is presented it is compared with the pass-4 output of the already presented rows:
+  row ``r + 1`` for r from 0 to 70, and also row 71 for r = 0. Row 71 itself has no candidates.
+  A tower of row r with a label is a candidate if at least one of its mask neighbours in the
+  compared rows (eta within one) has no label or a lower one. The comparison uses pass-4 outputs,
+  never labels raised by the queue. A row's candidates enter the staging buffer as one entry at
+  the end of cycle ``c + 1``. Rows without candidates are not entered. A row that finds the
+  staging buffer full is dropped and sets the drop mark.
+
+Issue, in every cycle c from 0 to 84 while fewer than 80 pops have issued
+  If c is at least 72 and the side buffer is not empty, its head issues. Otherwise, if the FIFO
+  is not empty and its head's three rows (``r-1``, r, ``r+1``, modulo 72) are written, the FIFO
+  head issues. Otherwise nothing issues. A pop that issues leaves its buffer.
+
+Pop
+  Pops act one after another in issue order, each seeing the results of all earlier pops. The pop
+  of tower p reads p's label P. Each of p's eight neighbours that is in the mask and has no label
+  or a label below P is raised to P and pushed, in the neighbour order ``(phi-1, eta-1)``,
+  ``(phi-1, eta)``, ``(phi-1, eta+1)``, ``(phi, eta-1)``, ``(phi, eta+1)``, ``(phi+1, eta-1)``,
+  ``(phi+1, eta)``, ``(phi+1, eta+1)``, with phi modulo 72 and eta neighbours beyond the edges
+  absent.
+
+Pushes, at the end of every cycle c from 0 to 89
+  First the pushes of the pop issued in cycle ``c - 3``, in neighbour order. Then candidates from
+  the staging buffer, oldest row first and eta ascending within a row, until eight pushes have
+  been made in the cycle or the staging buffer is empty. A row whose candidates have all been
+  pushed leaves the staging buffer, and the next row continues in the same cycle. A row that
+  enters the staging buffer at the end of a cycle is drained from the next cycle on. A push of a
+  tower in row 71 made in a cycle c of 71 or less goes to the side buffer. Every other push goes to the FIFO. A push that finds its buffer full is
+  dropped and sets the drop mark.
+
+Outcome
+  After cycle 89 the frame holds the event's final labels. The event is unconverged if the FIFO,
+  the side buffer or the staging buffer is not empty, or the drop mark is set. The FIFO, the side
+  buffer, the staging buffer and the mark start empty for every event.
+
+A converged event is a fixed point. No two adjacent mask towers (8-neighbourhood, phi wrapping)
+carry different labels or one a label and the other none.
+
+Split
+-----
+
+Each tower t with a final label F_t is split among the seeds of its component near it. A seed s
+has position (phi_s, eta_s), ET ``E_s`` and final label ``F_s``. Distance is Chebyshev with
+phi differences taken modulo 72 into -36 to 35.
+
+* The candidates of t are the labelled seeds s with ``F_s = F_t`` within distance 2 of t. They are
+  ranked by ``E_s`` descending, then by own label ascending.
+* With one candidate a, a gets the whole ET of t.
+* With two or more, the first two a and b share it. b gets
+  ``floor(ET_t * E_b / (E_a + E_b))`` and a gets the rest, so the parts sum exactly.
+* A tower without candidates is a far tower of label ``F_t``.
+
+Far towers go into per-label pools. In each row, from eta 0 upwards, the maximal runs of
+consecutive far towers with the same final label are records. The first two records of a row are
+accumulated into the pool of their label, and each further record of the row is dropped and sets
+the far-drop flag. A record carries its ET, its sum of ``ET * eta``, its sum of
+``ET * dphi`` with ``dphi`` the phi difference from the seed whose own label is the pool's label
+(modulo 72 into -36 to 35), and whether any of its towers is saturated.
+
+A pool of label F is received by the component's leading seed: among the seeds with ``F_s = F``,
+the one with the highest ``E_s``, ties to the lower own label. If no seed has final label F (only
+in unconverged events), the pool goes to the seed whose own label is F.
+
+Cluster properties
+------------------
+
+Every labelled seed s gives one cluster. With sums over the shares that s receives and the pools
+that it receives:
+
+* ``E`` is the sum of its shares and received pool ETs, at full width.
+* ``M_eta`` is the sum of ``share * eta_t`` plus the pools' eta sums. ``M_phi`` is the sum of
+  ``share * dphi(t, s)`` plus, for each pool of label F, its phi sum plus
+  ``E_pool * dphi(F, s)``, where ``dphi(F, s)`` is the phi difference from seed s to the seed
+  whose own label is F, modulo 72 into -36 to 35.
+* ``eta16 = floor((32 M_eta + E) / (2E))`` and
+  ``phi16 = (16 phi_s + floor((32 M_phi + E) / (2E))) mod 1152``, with floor towards minus
+  infinity. With ``E = 0`` both are the seed's own position times 16.
+* ``E3``, ``B5`` and ``B9`` are the sums of ET over the 3x3, 5x5 and 9x9 boxes centred on the
+  seed (phi wrapping, towers beyond the eta edges zero).
+* ``shape = min(255, floor(128 E3 / E))``, 0 when ``E = 0``.
+* ``iso = min(16383, B9 - B5)``.
+* ``sat`` is set if any saturated tower gives s a share (as sole candidate or as one of the two
+  sharers) or lies in an accumulated record of a pool that s receives, or if E is above 65535.
+* The reported ``et`` is ``min(65535, E)``.
+
+Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET of towers
+without a final label plus the ET of dropped far records. Total ET equals the sum of the clusters'
+full-width E plus unclustered ET exactly.
+
+Output frame
+------------
+
+Each slot produces one frame of 40 beats of 128 bits. Its first beat is valid exactly L cycles
+after the slot's T0 when ``out_tready_i`` has been high, and the beats follow in consecutive
+cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - content
+   * - 0, header
+     - ``[11:0]`` crossing ID, ``[27:12]`` event number, ``[37:28]`` lane-failure mask (lane k at
+       bit ``28+k``), ``[38]`` seed overflow, ``[39]`` unconverged, ``[40]`` far drop, ``[41]``
+       saturation (any tower of the event saturated), ``[42]`` resync frame, ``[43]`` a frame was
+       dropped since the previous frame sent, ``[50:44]`` number of clusters, ``[127:120]``
+       marker ``0xC7``, other bits zero
+   * - 1, sums
+     - ``[24:0]`` total ET, ``[49:25]`` unclustered ET, ``[65:50]`` HT, ``[81:66]`` missing ET
+       magnitude, ``[91:82]`` missing ET angle, other bits zero. HT and missing ET are zero in this
+       release
+   * - 2 to 33, clusters
+     - cluster 2i in ``[63:0]`` and 2i+1 in ``[127:64]`` of beat ``2+i``
+   * - 34 to 39, jets
+     - jet 2i and 2i+1 in beat ``34+i``, zero in this release
+
+The event number counts frames from zero after reset, one per slot, modulo 2\ :sup:`16`.
+
+.. list-table:: Cluster object (64 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``[15:0]``
+     - ``et``
+   * - ``[25:16]``
+     - ``eta16``
+   * - ``[36:26]``
+     - ``phi16``
+   * - ``[44:37]``
+     - ``shape``
+   * - ``[58:45]``
+     - ``iso``
+   * - ``[61:59]``
+     - zero
+   * - ``[62]``
+     - ``sat``
+   * - ``[63]``
+     - valid
+
+Clusters are sorted by full-width E descending, ties by own label ascending, which is raster
+position. Slots after the last cluster are zero.
+
+Backpressure
+  A two-frame (80-beat) FIFO sits in front of the stream. A frame is released into it at T0+L. If
+  fewer than 40 beats are free at that cycle, the frame is dropped whole, ``CNT_DROPPED``
+  increments, and the next frame that is released gets header bit 43. A frame is never cut.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - effect
+   * - lane failure of any kind
+     - lane zeroed for the event, mask bit, lane counter (not for a disabled lane)
+   * - every lane failed
+     - frame with no clusters and every lane bit set
+   * - more than 64 seeds
+     - first 64 in raster order kept, seed-overflow flag, counter
+   * - queue not finished, staging or push dropped
+     - labels as they stand, unconverged flag, counter
+   * - far records beyond two in a row
+     - record dropped into unclustered ET, far-drop flag, counter
+   * - saturated tower
+     - ET 8191 from calibration on, object sat bits, header saturation flag
+   * - output FIFO without room
+     - frame dropped, counter, header bit 43 of the next frame
+   * - resync
+     - empty frames with the resync flag for the slots of the old timer until the takeover
+   * - unmapped address, shadow write or commit while a commit is pending
+     - ``SLVERR``, no effect
+
+Unit interfaces
+---------------
+
+This section is for the designers. The block's behaviour is fully given above, and the tests
+depend on nothing here.
+
+Rows move between units as a stream of one row per cycle. A stream has a valid bit, a row struct
+and the event tag. The row struct is a type parameter of both units and has at least the fields
+``first``, ``last`` and ``phi``. The tag (``cct_pkg::cct_tag_t``) is valid in the cycle of the
+row with ``first`` set, and a unit keeps it for the rest of the event. Row structs are declared in
+``cct_top`` from the build's NE, with the tower vector in field ``tower`` (index is eta).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - from, to
+     - row fields besides first, last, phi
+     - timing from T0
+   * - aligned rows
+     - ingest, calib
+     - ``tower``: ``cct_raw_tower_t [NE]``
+     - rows 0 to 71 at ``T0+17`` to ``T0+88``
+   * - calibrated rows
+     - calib, pile-up
+     - ``tower``: ``cct_tower_t [NE]``
+     - three cycles later
+   * - replay
+     - pile-up, seed (and jet)
+     - ``index`` (0 to 87), ``tower`` subtracted and ``raw`` unsubtracted, ``cct_tower_t [NE]``
+     - rows 64 to 71, 0 to 71, 0 to 7 in 88 consecutive cycles
+   * - seed labels
+     - seed, sweep 1
+     - ``tower``: ``cct_label_t [NE]`` (mask, seed label)
+     - rows 0 to 71 in consecutive cycles
+   * - delay-line rows
+     - seed, split
+     - ``tower``: ``cct_tower_t [NE]`` subtracted ET, ``own``: ``cct_own_label_t [NE]``
+     - beside the seed labels
+   * - pass rows
+     - sweep k, sweep k+1 or queue
+     - ``tower``: ``cct_label_t [NE]``, and a separate seam row valid with ``first``
+     - 72 consecutive cycles in the pass's order
+   * - final labels
+     - queue, split
+     - ``index`` (0 to 79), ``tower``: ``cct_label_t [NE]``
+     - rows 68 to 71, 0 to 71, 0 to 3 in 80 consecutive cycles
+   * - clusters
+     - props, sort and output
+     - one event's 64 clusters in parallel with full-width E and own label, cluster count, total
+       and unclustered ET, valid for one cycle
+     - before ``T0+L-24``
+
+Besides the streams:
+
+* The ingest sends a ``t0`` pulse with the tag in the cycle of every slot's T0 that produces a
+  frame. The sort and output unit releases that frame L cycles later.
+* Flags that arise after the tag has passed a unit travel as ``cct_flag_report_t`` pulses to the
+  sort and output unit, which keeps them per event number modulo 8 until the frame is released.
+  The ingest reports the lane-failure mask, pile-up the saturation flag, seed the overflow, the
+  queue the unconverged flag and the properties the far-drop flag.
+* The register unit gives the ingest the shadow and active settings, the commit-pending bit and
+  the active calibration bank bit. The ingest puts ``bank`` into the tag (toggled when a commit
+  applies at that T0) and pulses ``commit_apply``. Calibration copies the shadow tables to the
+  active ones when a first row arrives whose tag bank differs from its own, and then pulses
+  ``copy_done``. Before the first lock the register unit pulses ``copy_now`` instead.

@@ -1,0 +1,209 @@
+// Shared configuration, types and schedule of the clustering trigger.
+package cct_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned num_phi;      // rows per event
+    int unsigned num_eta;      // towers per row
+    int unsigned num_lanes;    // input links
+    int unsigned slot_cycles;  // cycles between events
+    int unsigned skew_max;     // header lateness accepted
+    int unsigned max_seeds;    // labelled seeds per event
+    int unsigned queue_depth;  // queue FIFO entries
+    int unsigned pop_budget;   // queue pops per event
+    int unsigned latency;      // first row to first output beat
+  } cct_cfg_t;
+
+  localparam int unsigned TowersPerLane = 4;
+  localparam int unsigned NumPhi = 72;
+  localparam int unsigned SlotCycles = 90;
+  localparam int unsigned SkewMax = 16;
+  localparam int unsigned MaxSeeds = 64;
+  localparam int unsigned QueueDepth = 256;
+  localparam int unsigned PopBudget = 80;
+  localparam int unsigned Latency = 630;
+  localparam int unsigned LatencyLimit = 640;
+
+  localparam cct_cfg_t CfgLarge = '{
+      num_phi: NumPhi,
+      num_eta: 40,
+      num_lanes: 10,
+      slot_cycles: SlotCycles,
+      skew_max: SkewMax,
+      max_seeds: MaxSeeds,
+      queue_depth: QueueDepth,
+      pop_budget: PopBudget,
+      latency: Latency
+  };
+
+  localparam cct_cfg_t CfgSmall = '{
+      num_phi: NumPhi,
+      num_eta: 16,
+      num_lanes: 4,
+      slot_cycles: SlotCycles,
+      skew_max: SkewMax,
+      max_seeds: MaxSeeds,
+      queue_depth: QueueDepth,
+      pop_budget: PopBudget,
+      latency: Latency
+  };
+
+  // WIDTHS
+  localparam int unsigned MaxLanes = 10;
+  localparam int unsigned MaxEta = 40;
+  localparam int unsigned LaneWidth = 64;
+  localparam int unsigned EtWidth = 13;
+  localparam int unsigned EtMax = (1 << EtWidth) - 1;
+  localparam int unsigned BcidWidth = 12;
+  localparam int unsigned SeqWidth = 16;
+  localparam int unsigned PhiWidth = 7;
+  localparam int unsigned EtaWidth = 6;
+  localparam int unsigned LabelWidth = 6;
+  localparam int unsigned GainWidth = 16;
+  localparam int unsigned OffsetWidth = 16;
+  localparam int unsigned NumSegments = 16;
+  localparam int unsigned SegmentShift = 9;  // ET bits below the segment index
+  localparam int unsigned GainFracBits = 8;
+  localparam int unsigned SlotIndexWidth = 3;  // events in flight, by sequence number
+
+  typedef logic [BcidWidth-1:0] bcid_t;
+  typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [PhiWidth-1:0] phi_t;
+  typedef logic [EtaWidth-1:0] eta_t;
+  typedef logic [EtWidth-1:0] et_t;
+  typedef logic [LabelWidth-1:0] label_id_t;
+  typedef logic [MaxLanes-1:0] lane_mask_t;
+
+  // TOWERS AND LABELS
+  typedef struct packed {
+    logic [1:0] quality;
+    logic       sat;
+    et_t        et;
+  } cct_raw_tower_t;  // lane word, 16 bits
+
+  typedef struct packed {
+    logic sat;
+    et_t  et;
+  } cct_tower_t;  // calibrated or subtracted tower, 14 bits
+
+  typedef struct packed {
+    logic      mask;   // tower above the neighbour threshold
+    logic      valid;  // tower carries a label
+    label_id_t id;
+  } cct_label_t;
+
+  typedef struct packed {
+    logic      valid;
+    label_id_t id;
+  } cct_own_label_t;  // seed number of a labelled seed tower
+
+  // REGISTER SETTINGS
+  typedef struct packed {
+    et_t          seed_thr;
+    et_t          nbr_thr;
+    et_t          pu_cut;
+    logic [15:0]  jet_thr;
+    logic [15:0]  ht_thr;
+    bcid_t        bcid_step;
+    bcid_t        orbit_len;
+  } cct_settings_t;
+
+  localparam cct_settings_t SettingsReset = '{
+      seed_thr: 13'd40,
+      nbr_thr: 13'd8,
+      pu_cut: 13'd16,
+      jet_thr: 16'd200,
+      ht_thr: 16'd120,
+      bcid_step: 12'd9,
+      orbit_len: 12'd3564
+  };
+
+  // EVENT TAG
+  typedef struct packed {
+    seq_t          seq;     // event number since reset
+    bcid_t         bcid;    // predicted crossing ID
+    logic          resync;  // empty frame of a resync gap
+    logic          bank;    // calibration bank of this event
+    cct_settings_t settings;
+  } cct_tag_t;
+
+  // Flags reported by units after the tag has passed them
+  typedef struct packed {
+    lane_mask_t lane_fail;
+    logic       seed_overflow;
+    logic       unconverged;
+    logic       far_drop;
+    logic       sat;
+  } cct_flags_t;
+
+  typedef struct packed {
+    logic [SlotIndexWidth-1:0] slot;  // event number modulo 8
+    cct_flags_t                flags;
+  } cct_flag_report_t;
+
+  // OUTPUT OBJECTS
+  localparam int unsigned ObjEtWidth = 16;
+  localparam int unsigned CentroidFrac = 4;  // 1/16 tower
+  localparam int unsigned EtaCentroidWidth = 10;
+  localparam int unsigned PhiCentroidWidth = 11;
+  localparam int unsigned ShapeWidth = 8;
+  localparam int unsigned IsoWidth = 14;
+  localparam int unsigned FullSumWidth = 25;  // 72 x 40 towers of 13 bits
+
+  typedef struct packed {
+    logic                        valid;
+    logic                        sat;
+    logic [2:0]                  reserved;
+    logic [IsoWidth-1:0]         iso;
+    logic [ShapeWidth-1:0]       shape;
+    logic [PhiCentroidWidth-1:0] phi16;
+    logic [EtaCentroidWidth-1:0] eta16;
+    logic [ObjEtWidth-1:0]       et;
+  } cct_cluster_t;  // 64 bits
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  sat;
+    logic [32:0]           reserved;
+    phi_t                  phi;
+    eta_t                  eta;
+    logic [ObjEtWidth-1:0] et;
+  } cct_jet_t;  // 64 bits
+
+  localparam int unsigned FrameBeats = 40;
+  localparam int unsigned ClusterBeats = 32;
+  localparam int unsigned JetBeats = 6;
+  localparam int unsigned NumJets = 12;
+  localparam int unsigned OutWidth = 128;
+  localparam int unsigned SpyWidth = 64;
+  localparam logic [7:0] FrameMarker = 8'hC7;
+
+  // SCHEDULE
+  // Cycles counted from T0, the nominal first-row cycle of an event.
+  localparam int unsigned IngestRowOut = SkewMax + 1;
+  localparam int unsigned CalibLatency = 3;
+  localparam int unsigned QueueWindow = SlotCycles;
+  localparam int unsigned ReadoutRows = NumPhi + 8;
+  localparam int unsigned ReplayRows = NumPhi + 16;
+
+  // ELABORATION CHECKS
+  function automatic bit cfg_ok(cct_cfg_t cfg);
+    return cfg.num_phi == NumPhi && cfg.num_eta == cfg.num_lanes * TowersPerLane &&
+        cfg.num_lanes <= MaxLanes && cfg.num_eta <= MaxEta && cfg.latency <= LatencyLimit &&
+        cfg.slot_cycles >= ReplayRows && cfg.max_seeds == (1 << LabelWidth);
+  endfunction
+
+  // CRC-32, IEEE 802.3, bytes taken least significant first
+  localparam logic [31:0] CrcPoly = 32'hEDB88320;
+  localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
+
+  function automatic logic [31:0] crc32_word(logic [31:0] crc, logic [LaneWidth-1:0] data);
+    logic [31:0] next;
+    next = crc;
+    for (int i = 0; i < LaneWidth; i++) begin
+      next = (next[0] ^ data[i]) ? ((next >> 1) ^ CrcPoly) : (next >> 1);
+    end
+    return next;
+  endfunction
+
+endpackage
