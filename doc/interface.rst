@@ -344,7 +344,9 @@ it and appears in the next one. Counters wrap at 2\ :sup:`64`.
 
 AXI4-Lite rules
   ``AWVALID`` and ``WVALID`` may come in either order or together, and the write takes effect in
-  the cycle in which the later of the two is accepted. One write and one read may be outstanding
+  the cycle in which the later of the two is accepted. An idle slave holds ``awready``,
+  ``wready`` and ``arready`` high, so an access presented to it is accepted in its first cycle,
+  and the response follows in the next cycle. One write and one read may be outstanding
   at a time, and back-to-back accesses are accepted without idle cycles beyond the response.
   When a write and a read of the same address are accepted in the same cycle, the read returns the
   value before the write. ``WSTRB`` bytes that are low leave their bytes unchanged. A command bit of

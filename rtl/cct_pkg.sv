@@ -170,6 +170,20 @@ package cct_pkg;
     logic [ObjEtWidth-1:0] et;
   } cct_jet_t;  // 64 bits
 
+  typedef struct packed {
+    logic [FullSumWidth-1:0] full_et;  // E before the 16-bit clamp, for sorting and the sums
+    cct_cluster_t            obj;
+  } cct_cluster_entry_t;
+
+  typedef struct packed {
+    cct_flags_t flags;
+    logic       resync;
+    logic       dropped;  // this frame found no room and was dropped
+    logic [6:0] clusters;
+  } cct_frame_report_t;
+
+  localparam int unsigned NumFlagSources = 5;  // ingest, pile-up, seed, queue, properties
+
   localparam int unsigned FrameBeats = 40;
   localparam int unsigned ClusterBeats = 32;
   localparam int unsigned JetBeats = 6;

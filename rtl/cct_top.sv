@@ -1,0 +1,432 @@
+// Top level of the clustering trigger processor.
+module cct_top
+  import cct_pkg::*;
+#(
+    parameter cct_cfg_t Cfg = CfgLarge,
+    localparam int unsigned NumLanes = Cfg.num_lanes,
+    localparam int unsigned NumEta = Cfg.num_eta
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lanes
+    input logic [NumLanes-1:0][LaneWidth-1:0] lane_data_i,
+    input logic [NumLanes-1:0]                lane_valid_i,
+    input logic [NumLanes-1:0]                lane_start_i,
+
+    // Objects to the global trigger
+    output logic [OutWidth-1:0] out_tdata_o,
+    output logic                out_tvalid_o,
+    input  logic                out_tready_i,
+    output logic                out_tlast_o,
+
+    // Spy readout
+    output logic [SpyWidth-1:0] spy_tdata_o,
+    output logic                spy_tvalid_o,
+    input  logic                spy_tready_i,
+    output logic                spy_tlast_o,
+
+    // Registers
+    input  logic [15:0] s_axil_awaddr,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready
+);
+
+  // ROW TYPES
+  typedef struct packed {
+    logic                               first;
+    logic                               last;
+    phi_t                               phi;
+    cct_raw_tower_t [NumEta-1:0]        tower;
+  } lane_row_t;
+
+  typedef struct packed {
+    logic                   first;
+    logic                   last;
+    phi_t                   phi;
+    cct_tower_t [NumEta-1:0] tower;
+  } cal_row_t;
+
+  typedef struct packed {
+    logic                    first;
+    logic                    last;
+    phi_t                    phi;
+    logic [6:0]              index;
+    cct_tower_t [NumEta-1:0] tower;  // subtracted
+    cct_tower_t [NumEta-1:0] raw;    // unsubtracted
+  } replay_row_t;
+
+  typedef struct packed {
+    logic                    first;
+    logic                    last;
+    phi_t                    phi;
+    cct_label_t [NumEta-1:0] tower;
+  } label_row_t;
+
+  typedef struct packed {
+    logic                        first;
+    logic                        last;
+    phi_t                        phi;
+    cct_tower_t [NumEta-1:0]     tower;
+    cct_own_label_t [NumEta-1:0] own;
+  } delay_row_t;
+
+  typedef struct packed {
+    logic                    first;
+    logic                    last;
+    phi_t                    phi;
+    logic [6:0]              index;
+    cct_label_t [NumEta-1:0] tower;
+  } final_row_t;
+
+  // RESET
+  logic rst_sync_n;
+
+  cct_rst_sync u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
+  );
+
+  // REGISTER UNIT SIGNALS
+  logic          [NumLanes-1:0]      lane_enable;
+  logic                              resync_cmd;
+  cct_settings_t                     settings_active;
+  cct_settings_t                     settings_shadow;
+  logic                              commit_pending;
+  logic                              cal_bank;
+  logic                              commit_apply;
+  logic                              copy_now;
+  logic                              copy_done;
+  logic                              tbl_wr_en;
+  logic          [             11:0] tbl_wr_addr;
+  logic          [             31:0] tbl_wr_data;
+  logic          [              3:0] tbl_wr_strb;
+  logic                              tbl_rd_en;
+  logic          [             11:0] tbl_rd_addr;
+  logic          [             31:0] tbl_rd_data;
+  logic                              locked;
+  logic                              ever_locked;
+  logic                              resync_active;
+  logic          [              6:0] phase;
+  logic          [NumLanes-1:0][4:0] lane_skew;
+  logic          [NumLanes-1:0]      lane_err;
+  logic                              frame_report_valid;
+  cct_frame_report_t                 frame_report;
+
+  // STREAMS
+  logic t0;
+  cct_tag_t t0_tag;
+
+  logic lane_row_valid;
+  lane_row_t lane_row;
+  cct_tag_t lane_row_tag;
+  logic lane_fail_valid;
+  logic [NumLanes-1:0] lane_fail;
+
+  logic cal_valid;
+  cal_row_t cal_row;
+  cct_tag_t cal_tag;
+
+  logic replay_valid;
+  replay_row_t replay_row;
+  cct_tag_t replay_tag;
+  logic density_valid;
+  logic [NumEta-1:0][EtWidth-1:0] density;
+
+  logic seed_valid;
+  label_row_t seed_row;
+  cct_tag_t seed_tag;
+  logic delay_valid;
+  delay_row_t delay_row;
+
+  localparam int unsigned NumPasses = 4;
+  logic [NumPasses:0] pass_valid;
+  label_row_t [NumPasses:0] pass_row;
+  cct_tag_t [NumPasses:0] pass_tag;
+  label_row_t [NumPasses:0] pass_seam;
+
+  logic final_valid;
+  final_row_t final_row;
+  cct_tag_t final_tag;
+
+  logic clusters_valid;
+  cct_cluster_entry_t [MaxSeeds-1:0] clusters;
+  logic [6:0] cluster_count;
+  logic [FullSumWidth-1:0] total_et;
+  logic [FullSumWidth-1:0] unclustered_et;
+  cct_tag_t clusters_tag;
+
+  logic [NumFlagSources-1:0] flag_valid;
+  cct_flag_report_t [NumFlagSources-1:0] flag;
+
+  // REGISTERS
+  cct_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk_i               (clk),
+      .rst_ni              (rst_sync_n),
+      .s_axil_awaddr_i     (s_axil_awaddr),
+      .s_axil_awvalid_i    (s_axil_awvalid),
+      .s_axil_awready_o    (s_axil_awready),
+      .s_axil_wdata_i      (s_axil_wdata),
+      .s_axil_wstrb_i      (s_axil_wstrb),
+      .s_axil_wvalid_i     (s_axil_wvalid),
+      .s_axil_wready_o     (s_axil_wready),
+      .s_axil_bresp_o      (s_axil_bresp),
+      .s_axil_bvalid_o     (s_axil_bvalid),
+      .s_axil_bready_i     (s_axil_bready),
+      .s_axil_araddr_i     (s_axil_araddr),
+      .s_axil_arvalid_i    (s_axil_arvalid),
+      .s_axil_arready_o    (s_axil_arready),
+      .s_axil_rdata_o      (s_axil_rdata),
+      .s_axil_rresp_o      (s_axil_rresp),
+      .s_axil_rvalid_o     (s_axil_rvalid),
+      .s_axil_rready_i     (s_axil_rready),
+      .lane_enable_o       (lane_enable),
+      .resync_o            (resync_cmd),
+      .settings_active_o   (settings_active),
+      .settings_shadow_o   (settings_shadow),
+      .commit_pending_o    (commit_pending),
+      .bank_o              (cal_bank),
+      .commit_apply_i      (commit_apply),
+      .copy_now_o          (copy_now),
+      .copy_done_i         (copy_done),
+      .tbl_wr_en_o         (tbl_wr_en),
+      .tbl_wr_addr_o       (tbl_wr_addr),
+      .tbl_wr_data_o       (tbl_wr_data),
+      .tbl_wr_strb_o       (tbl_wr_strb),
+      .tbl_rd_en_o         (tbl_rd_en),
+      .tbl_rd_addr_o       (tbl_rd_addr),
+      .tbl_rd_data_i       (tbl_rd_data),
+      .locked_i            (locked),
+      .ever_locked_i       (ever_locked),
+      .resync_active_i     (resync_active),
+      .phase_i             (phase),
+      .lane_skew_i         (lane_skew),
+      .lane_err_i          (lane_err),
+      .frame_report_valid_i(frame_report_valid),
+      .frame_report_i      (frame_report)
+  );
+
+  // INGEST
+  cct_ingest #(
+      .Cfg  (Cfg),
+      .row_t(lane_row_t)
+  ) u_ingest (
+      .clk_i            (clk),
+      .rst_ni           (rst_sync_n),
+      .lane_data_i      (lane_data_i),
+      .lane_valid_i     (lane_valid_i),
+      .lane_start_i     (lane_start_i),
+      .lane_enable_i    (lane_enable),
+      .resync_i         (resync_cmd),
+      .settings_active_i(settings_active),
+      .settings_shadow_i(settings_shadow),
+      .commit_pending_i (commit_pending),
+      .bank_i           (cal_bank),
+      .commit_apply_o   (commit_apply),
+      .locked_o         (locked),
+      .ever_locked_o    (ever_locked),
+      .resync_active_o  (resync_active),
+      .phase_o          (phase),
+      .lane_skew_o      (lane_skew),
+      .lane_err_o       (lane_err),
+      .t0_o             (t0),
+      .t0_tag_o         (t0_tag),
+      .row_valid_o      (lane_row_valid),
+      .row_o            (lane_row),
+      .row_tag_o        (lane_row_tag),
+      .lane_fail_valid_o(lane_fail_valid),
+      .lane_fail_o      (lane_fail),
+      .flag_valid_o     (flag_valid[0]),
+      .flag_o           (flag[0])
+  );
+
+  // CALIBRATION
+  cct_calib #(
+      .Cfg     (Cfg),
+      .in_row_t (lane_row_t),
+      .out_row_t(cal_row_t)
+  ) u_calib (
+      .clk_i        (clk),
+      .rst_ni       (rst_sync_n),
+      .in_valid_i   (lane_row_valid),
+      .in_row_i     (lane_row),
+      .in_tag_i     (lane_row_tag),
+      .out_valid_o  (cal_valid),
+      .out_row_o    (cal_row),
+      .out_tag_o    (cal_tag),
+      .tbl_wr_en_i  (tbl_wr_en),
+      .tbl_wr_addr_i(tbl_wr_addr),
+      .tbl_wr_data_i(tbl_wr_data),
+      .tbl_wr_strb_i(tbl_wr_strb),
+      .tbl_rd_en_i  (tbl_rd_en),
+      .tbl_rd_addr_i(tbl_rd_addr),
+      .tbl_rd_data_o(tbl_rd_data),
+      .copy_now_i   (copy_now),
+      .copy_done_o  (copy_done)
+  );
+
+  // PILE-UP
+  cct_pileup #(
+      .Cfg      (Cfg),
+      .in_row_t (cal_row_t),
+      .out_row_t(replay_row_t)
+  ) u_pileup (
+      .clk_i            (clk),
+      .rst_ni           (rst_sync_n),
+      .in_valid_i       (cal_valid),
+      .in_row_i         (cal_row),
+      .in_tag_i         (cal_tag),
+      .lane_fail_valid_i(lane_fail_valid),
+      .lane_fail_i      (lane_fail),
+      .out_valid_o      (replay_valid),
+      .out_row_o        (replay_row),
+      .out_tag_o        (replay_tag),
+      .density_valid_o  (density_valid),
+      .density_o        (density),
+      .flag_valid_o     (flag_valid[1]),
+      .flag_o           (flag[1])
+  );
+
+  // SEEDS
+  cct_seed #(
+      .Cfg        (Cfg),
+      .in_row_t   (replay_row_t),
+      .out_row_t  (label_row_t),
+      .delay_row_t(delay_row_t)
+  ) u_seed (
+      .clk_i        (clk),
+      .rst_ni       (rst_sync_n),
+      .in_valid_i   (replay_valid),
+      .in_row_i     (replay_row),
+      .in_tag_i     (replay_tag),
+      .out_valid_o  (seed_valid),
+      .out_row_o    (seed_row),
+      .out_tag_o    (seed_tag),
+      .delay_valid_o(delay_valid),
+      .delay_row_o  (delay_row),
+      .flag_valid_o (flag_valid[2]),
+      .flag_o       (flag[2])
+  );
+
+  // SWEEPS
+  assign pass_valid[0] = seed_valid;
+  assign pass_row[0]   = seed_row;
+  assign pass_tag[0]   = seed_tag;
+  assign pass_seam[0]  = '0;
+
+  for (genvar pass = 0; pass < NumPasses; pass++) begin : g_pass
+    cct_sweep #(
+        .Cfg     (Cfg),
+        .row_t   (label_row_t),
+        .Forward (pass % 2 == 0),
+        .UseSeam (pass != 0),
+        .Buffered(pass != NumPasses - 1)
+    ) u_sweep (
+        .clk_i      (clk),
+        .rst_ni     (rst_sync_n),
+        .in_valid_i (pass_valid[pass]),
+        .in_row_i   (pass_row[pass]),
+        .in_tag_i   (pass_tag[pass]),
+        .in_seam_i  (pass_seam[pass]),
+        .out_valid_o(pass_valid[pass+1]),
+        .out_row_o  (pass_row[pass+1]),
+        .out_tag_o  (pass_tag[pass+1]),
+        .out_seam_o (pass_seam[pass+1])
+    );
+  end
+
+  // QUEUE
+  cct_queue #(
+      .Cfg      (Cfg),
+      .in_row_t (label_row_t),
+      .out_row_t(final_row_t)
+  ) u_queue (
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .in_valid_i  (pass_valid[NumPasses]),
+      .in_row_i    (pass_row[NumPasses]),
+      .in_tag_i    (pass_tag[NumPasses]),
+      .out_valid_o (final_valid),
+      .out_row_o   (final_row),
+      .out_tag_o   (final_tag),
+      .flag_valid_o(flag_valid[3]),
+      .flag_o      (flag[3])
+  );
+
+  // SPLIT AND PROPERTIES
+  cct_cluster #(
+      .Cfg        (Cfg),
+      .final_row_t(final_row_t),
+      .delay_row_t(delay_row_t)
+  ) u_cluster (
+      .clk_i             (clk),
+      .rst_ni            (rst_sync_n),
+      .delay_valid_i     (delay_valid),
+      .delay_row_i       (delay_row),
+      .final_valid_i     (final_valid),
+      .final_row_i       (final_row),
+      .final_tag_i       (final_tag),
+      .clusters_valid_o  (clusters_valid),
+      .clusters_o        (clusters),
+      .cluster_count_o   (cluster_count),
+      .total_et_o        (total_et),
+      .unclustered_et_o  (unclustered_et),
+      .clusters_tag_o    (clusters_tag),
+      .flag_valid_o      (flag_valid[4]),
+      .flag_o            (flag[4])
+  );
+
+  // SORT AND OUTPUT
+  cct_sort_out #(
+      .Cfg(Cfg)
+  ) u_sort_out (
+      .clk_i               (clk),
+      .rst_ni              (rst_sync_n),
+      .t0_i                (t0),
+      .t0_tag_i            (t0_tag),
+      .clusters_valid_i    (clusters_valid),
+      .clusters_i          (clusters),
+      .cluster_count_i     (cluster_count),
+      .total_et_i          (total_et),
+      .unclustered_et_i    (unclustered_et),
+      .clusters_tag_i      (clusters_tag),
+      .flag_valid_i        (flag_valid),
+      .flag_i              (flag),
+      .out_tdata_o         (out_tdata_o),
+      .out_tvalid_o        (out_tvalid_o),
+      .out_tready_i        (out_tready_i),
+      .out_tlast_o         (out_tlast_o),
+      .frame_report_valid_o(frame_report_valid),
+      .frame_report_o      (frame_report)
+  );
+
+  // SPY
+  // The spy buffers are not part of this release; the port stays idle.
+  assign spy_tdata_o  = '0;
+  assign spy_tvalid_o = 1'b0;
+  assign spy_tlast_o  = 1'b0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial assert (cfg_ok(Cfg))
+  else $fatal(1, "configuration out of range");
+`endif
+
+endmodule

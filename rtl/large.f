@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/cct_top_large.sv
