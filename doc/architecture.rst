@@ -1,0 +1,119 @@
+Architecture notes
+==================
+
+The block is a fixed schedule. Nothing in the event path stalls, and no unit spends more than 90
+cycles of its own time on one event, so one event per 90 cycles is sustained indefinitely.
+Data-dependent work (the queue and the far-tower records) runs inside fixed windows, and whatever
+does not fit is flagged on the event instead of moving its timing. Every cycle count below is
+from the event's T0.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - takes
+     - gives
+   * - ``cct_ingest``
+     - lanes
+     - aligned rows from T0+17, lane-failure mask, event tag and T0 pulse
+   * - ``cct_calib``
+     - aligned rows, tables
+     - calibrated rows
+   * - ``cct_pileup``
+     - calibrated rows, lane-failure mask
+     - 88-row replay of subtracted and unsubtracted towers, density per ring
+   * - ``cct_seed``
+     - replay
+     - mask and seed labels, delay-line rows
+   * - ``cct_sweep`` (four)
+     - label rows in the previous pass's order
+     - label rows of this pass
+   * - ``cct_queue``
+     - pass-4 rows
+     - final labels, read out as 80 rows, unconverged flag
+   * - ``cct_cluster`` (``cct_split``, ``cct_props``)
+     - delay-line rows, final labels
+     - 64 cluster objects, total and unclustered ET
+   * - ``cct_sort_out``
+     - clusters, flags, T0 pulses
+     - the output frame at T0+L
+   * - ``cct_csr``
+     - AXI4-Lite
+     - settings, table writes, status and counters
+
+Schedule
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles from T0
+   * - aligned rows out of the ingest
+     - 17 to 88
+   * - calibrated rows
+     - 20 to 91
+   * - replay (88 rows)
+     - from at most 100
+   * - seed label rows
+     - from at most 112
+   * - each sweep
+     - at most 76 from first row in to first row out
+   * - queue window
+     - 90 cycles from the first pass-4 row
+   * - final-label readout
+     - 80 rows from window cycle 90
+   * - clusters ready
+     - at most 606
+   * - first output beat
+     - 630 (L)
+
+Decisions
+---------
+
+We changed four points of the original plan. Each makes the design simpler or closes a fault
+found in review.
+
+* The readout of the final labels covers rows 68 to 71, 0 to 71 and 0 to 3. Shares at the seam
+  then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
+  are taken from this readout. No seed table has to live from seed time to finalize, so the
+  per-event seed banks of the plan are gone.
+* Far-tower records are limited to two per row, accumulated as the row passes. A record beyond
+  that is dropped and flagged. The result then depends only on the event's labels and never on
+  a queue's timing.
+* A commit copies the shadow tables into the active ones in one cycle when the committed event's
+  first row reaches calibration. Both banks are flops because every tower reads its ring's table
+  every cycle, so the copy costs nothing and the shadow always starts from the active contents.
+* The queue is specified cycle by cycle in the specification, so the reference model reproduces
+  unconverged events exactly.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - contents
+     - organisation
+   * - deskew
+     - up to 18 words per lane
+     - flops
+   * - pile-up frame
+     - 72 calibrated rows
+     - one ``cct_ram_1r1w`` frame and an 8-row copy of rows 0 to 7
+   * - sweep buffers (3)
+     - 72 label rows
+     - one ``cct_ram_1r1w`` frame each, write direction alternating per event
+   * - queue frame
+     - 72 label rows
+     - nine flop banks by (eta mod 3, phi mod 3), two copies by event parity
+   * - delay line
+     - subtracted ET and own label per tower
+     - circular ``cct_ram_1r1w`` over several events
+   * - calibration tables and mask
+     - shadow and active sets
+     - flops
