@@ -133,8 +133,11 @@ Lock
   opens a 17-cycle window (the header cycle ``h0`` to ``h0+16``). The attempt succeeds if every
   enabled lane shows exactly one header in that window, all headers carry the same crossing ID,
   each carries its own lane number, and each lane then delivers a complete frame with a good CRC.
-  Otherwise the attempt is discarded and the search starts again with the 32 quiet cycles. The
-  lane-enable register is read when the window opens. At least one lane must be enabled, or no
+  Otherwise the attempt is discarded in the cycle in which its first failure shows, and the
+  search goes on. The quiet count runs over all headers on enabled lanes since reset and is not
+  restarted by a discarded attempt or a resync, so a header right after a discard may open the
+  next window if the 32 quiet cycles have already passed. The lane-enable register is read when
+  the window opens. At least one lane must be enabled, or no
   lock is ever made.
 
 Phase
@@ -142,7 +145,9 @@ Phase
   previous one. The lock event itself produces no frame. The verdict is made in the cycle after
   the last trailer of the lock event (at the latest ``T0+89``). The first slot of the new timer
   is the first ``T0 + 90n`` (n at least 1) after the verdict that is also at least 90 cycles after
-  the last slot of the old timer, if one is running.
+  the last slot of the old timer, if one is running. An old slot whose T0 falls in the verdict
+  cycle is still produced and counts as the last old slot. Frames that arrive between the stop of
+  the old timer and the first slot of the new one belong to no slot and are ignored.
 
 Crossing ID
   The crossing ID of the lock event is captured. Each later slot predicts
@@ -155,7 +160,9 @@ Resync
   old slot whose T0 comes after the command, up to the takeover by the new timer, produces an empty
   frame with the predicted crossing ID and the resync flag. The old timer stops at the verdict of
   the new lock, and the new timer takes over as given under Phase, so two slots are never closer
-  than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect. Frames are never produced
+  than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect, and one written between
+  a verdict and the takeover acts at the takeover, so that slot is already a resync frame.
+  Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. Frames are never produced
   before the first lock after reset. A resync frame carries zero towers, a zero lane-failure mask
   and the resync flag.
 
@@ -172,8 +179,11 @@ Lane checks
 
 Skew
   Skew is measured from T0. A lane whose header arrives 0 to 16 cycles after ``T0-1`` is accepted.
-  A lane 17 or more cycles late fails every event. The offset of each lane's last accepted header
-  is readable in ``LANE_SKEW``.
+  A lane 17 or more cycles late fails every event. A header is accepted when it is the first
+  header of the slot's period and lies in the window, whatever its contents. The offset of each
+  lane's last accepted header, disabled lanes included, is readable in ``LANE_SKEW``, updated at
+  T0+90 of each normal slot. The lane-failure mask and the lane error counters are updated at the
+  same cycle.
 
 Reset
   Reset returns the ingest to the search with no timer running.
@@ -199,6 +209,8 @@ requests that the shadow set becomes active.
   are always allowed.
 
 ``LANE_ENABLE`` is not shadowed. It is sampled at every slot's T0 (and when a lock window opens).
+A write accepted in a sampling cycle is seen from the next one. A commit also applies at the T0
+of a resync slot.
 
 Registers
 ---------
@@ -338,7 +350,8 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - 0
      - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1
 
-``CTRL.SNAPSHOT`` copies every live counter into its snapshot in one cycle, and counter reads
+The frame counters (``CNT_EVENTS`` to ``CNT_CLUSTERS``) count every frame at its release at
+T0+L, frames dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies every live counter into its snapshot in one cycle, and counter reads
 return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
 it and appears in the next one. Counters wrap at 2\ :sup:`64`.
 
@@ -470,7 +483,8 @@ Pushes, at the end of every cycle c from 0 to 89
   pushed leaves the staging buffer, and the next row continues in the same cycle. A row that
   enters the staging buffer at the end of a cycle is drained from the next cycle on. A push of a
   tower in row 71 made in a cycle c of 71 or less goes to the side buffer. Every other push goes to the FIFO. A push that finds its buffer full is
-  dropped and sets the drop mark.
+  dropped and sets the drop mark. Pushes of the pop count towards the eight of the cycle, and so
+  does a push that is dropped.
 
 Outcome
   After cycle 89 the frame holds the event's final labels. The event is unconverged if the FIFO,
@@ -546,7 +560,7 @@ cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39.
    * - 0, header
      - ``[11:0]`` crossing ID, ``[27:12]`` event number, ``[37:28]`` lane-failure mask (lane k at
        bit ``28+k``), ``[38]`` seed overflow, ``[39]`` unconverged, ``[40]`` far drop, ``[41]``
-       saturation (any tower of the event saturated), ``[42]`` resync frame, ``[43]`` a frame was
+       saturation (any subtracted tower of the event saturated), ``[42]`` resync frame, ``[43]`` a frame was
        dropped since the previous frame sent, ``[50:44]`` number of clusters, ``[127:120]``
        marker ``0xC7``, other bits zero
    * - 1, sums

@@ -3,14 +3,26 @@ rtl/cct_ram_1r1w.sv
 rtl/cct_ram_1p.sv
 rtl/cct_rst_sync.sv
 rtl/cct_csr.sv
+rtl/cct_ingest_lane.sv
 rtl/cct_ingest.sv
 rtl/cct_calib.sv
 rtl/cct_pileup.sv
 rtl/cct_seed.sv
 rtl/cct_sweep.sv
+rtl/cct_queue_fifo.sv
+rtl/cct_queue_frame.sv
+rtl/cct_queue_stage.sv
 rtl/cct_queue.sv
+rtl/cct_div.sv
+rtl/cct_split_delay.sv
 rtl/cct_split.sv
+rtl/cct_props_seeds.sv
+rtl/cct_props_gather.sv
+rtl/cct_props_far.sv
+rtl/cct_props_final.sv
 rtl/cct_props.sv
 rtl/cct_cluster.sv
+rtl/cct_sort_out_bitonic.sv
+rtl/cct_sort_out_fifo.sv
 rtl/cct_sort_out.sv
 rtl/cct_top.sv

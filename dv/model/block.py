@@ -1,0 +1,590 @@
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import registers as reg
+from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, NUM_PHI, PRELOCK_COMMIT_CYCLES,
+                    QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES, TOWERS_PER_LANE,
+                    WINDOW_CYCLES)
+from .check import CheckReport, check_event
+from .event import frame_beats, process_event
+from .link import build_timelines, crc32_words, header_fields, towers_from_words
+from .stimulus import (UNCHECKED, Backpressure, End, ExpectedFrame, Read, Reset, Slot,
+                       Write)
+
+SEARCH = "search"
+ATTEMPT = "attempt"
+LOCKED = "locked"
+LAST_SLOT_CYCLE = SLOT_CYCLES - 2  # T0+88 closes the header period
+LATE_DISCARD = WINDOW_CYCLES + 74  # latest cycle after h0 at which a failed attempt is known
+
+
+class AmbiguousStimulus(Exception):
+    """Raised for a stimulus whose outcome depends on behaviour left open."""
+
+
+@dataclass
+class EventSummary:
+    clusters: list
+    seed_overflow: bool
+    unconverged: bool
+    far_drop: bool
+    sat_flag: bool
+    total_et: int
+    unclustered_et: int
+    stats: dict
+    check: CheckReport
+
+
+def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
+    result = process_event(raw.astype(np.int64), lane_fail, settings)
+    report = CheckReport()
+    if with_check:
+        check_event(tag, result, report)
+    stats = {
+        "seeds": len(result.seed_positions),
+        "mask": int(result.mask.sum()),
+        "pops": result.queue_pops,
+        "queue_drop": result.queue_drop,
+        "orphan_pools": result.orphan_pools,
+        "far_records": result.far_records,
+        "shared": result.shared_towers,
+        "big_clusters": sum(c.energy > 65535 for c in result.clusters),
+        "sat_clusters": sum(c.sat for c in result.clusters),
+        "zero_clusters": sum(c.energy == 0 for c in result.clusters),
+        "max_fifo": result.stats["max_fifo"],
+        "side": result.stats["side"],
+    }
+    return EventSummary(result.clusters, result.seed_overflow, result.unconverged,
+                        result.far_drop, result.sat_flag, result.total_et,
+                        result.unclustered_et, stats, report)
+
+
+@dataclass
+class Timer:
+    next_t0: int
+    prev_t0: int
+    prev_bcid: int
+    last_t0: int = None
+    resync_after: int = None
+
+
+@dataclass
+class SlotRun:
+    t0: int
+    seq: int
+    bcid: int
+    resync: bool
+    lane_fail: int = 0
+    skews: dict = field(default_factory=dict)
+    pending: object = None
+    summary: EventSummary = None
+    dropped: bool = False
+    released: bool = False
+    raw: np.ndarray = None
+    settings: object = None
+
+
+@dataclass
+class Commit:
+    accept: int
+    captured: object
+    immediate: bool
+    apply_t0: int = None
+
+
+@dataclass
+class Attempt:
+    h0: int
+    success: bool
+    when: int
+    bcid: int = 0
+    headers: dict = field(default_factory=dict)
+
+
+class BlockModel:
+    def __init__(self, build, records, workers=1, with_check=True):
+        self.build = build
+        self.records = records
+        self.workers = workers
+        self.with_check = with_check
+        self.mismatches = []
+        self.slots = []
+        self.frames = []
+        self.attempts = []
+
+        ends = [r for r in records if isinstance(r, End)]
+        if len(ends) != 1:
+            raise ValueError("stimulus needs exactly one E record")
+        self.end = ends[0].cycle
+        self.timelines = build_timelines(build, [r for r in records if isinstance(r, Slot)])
+        self.header_lanes = {}
+        for lane, timeline in enumerate(self.timelines):
+            for cycle, _, _ in timeline.headers:
+                self.header_lanes[cycle] = self.header_lanes.get(cycle, 0) | (1 << lane)
+
+        self.in_reset = bytearray(self.end + 1)
+        for r in records:
+            if isinstance(r, Reset):
+                last = min(self.end, r.cycle + r.length - 1 + RESET_SYNC_CYCLES)
+                for n in range(r.cycle, last + 1):
+                    self.in_reset[n] = 1
+        self.tready = bytearray([1]) * (self.end + FRAME_BEATS + 1)
+        for r in records:
+            if isinstance(r, Backpressure):
+                for n in range(r.cycle, r.cycle + r.length):
+                    if n < len(self.tready):
+                        self.tready[n] = 0
+
+        self.reads = {}
+        self.writes = {}
+        for r in records:
+            if isinstance(r, (Read, Write)):
+                table = self.reads if isinstance(r, Read) else self.writes
+                if r.cycle in table:
+                    raise AmbiguousStimulus(f"two accesses on one channel at cycle {r.cycle}")
+                if r.cycle - 1 in table:
+                    raise AmbiguousStimulus(f"access at cycle {r.cycle} during a response")
+                table[r.cycle] = r
+        self.lane_enable_writes = [w.cycle for w in self.writes.values()
+                                   if w.addr == reg.ADDR_LANE_ENABLE]
+        self.sample_cycles = set()
+
+    # RESET
+
+    def reset_state(self):
+        self.regs = reg.RegisterFile(self.build)
+        self.commit = None
+        self.increments = {}
+        self.snapshot = {}
+        self.snapshot_at = None
+        self.skew_updates = {k: [] for k in range(self.build.num_lanes)}
+        self.state = SEARCH
+        self.search_from = (0, 0)
+        self.last_header = -1
+        self.attempt = None
+        self.timer = None
+        self.ever_locked_at = None
+        self.resync_at = None
+        self.takeover_t0 = None
+        self.seq = 0
+        self.releases = {}
+        self.fifo = []
+        self.occupancy = 0
+        self.drop_pending = False
+
+    def enter_reset(self, n):
+        if self.occupancy:
+            raise AmbiguousStimulus(f"reset at cycle {n} while the output FIFO holds beats")
+        self.reset_state()
+
+    def leave_reset(self, n):
+        self.search_from = (n, n)
+        self.last_header = n - 1
+
+    # COUNTERS
+
+    def count(self, name, earliest, latest=None, amount=1):
+        self.increments.setdefault(name, []).append((earliest, latest or earliest, amount))
+
+    def take_snapshot(self, n):
+        snap = {}
+        for name, items in self.increments.items():
+            total = 0
+            for earliest, latest, amount in items:
+                if latest < n:
+                    total += amount
+                elif earliest < n:
+                    total = None
+                    break
+            snap[name] = total
+        self.snapshot = snap
+        self.snapshot_at = n
+
+    # COMMIT
+
+    def pending(self, n):
+        c = self.commit
+        if c is None or n <= c.accept:
+            return False
+        if c.immediate:
+            return None if n <= c.accept + PRELOCK_COMMIT_CYCLES else False
+        if c.apply_t0 is None or n <= c.apply_t0:
+            return True
+        if n <= c.apply_t0 + COMMIT_LATEST:
+            return None
+        return False
+
+    def ever_locked(self, n):
+        if self.ever_locked_at is None or n < self.ever_locked_at:
+            return False
+        if n == self.ever_locked_at:
+            raise AmbiguousStimulus(f"access at the lock verdict cycle {n}")
+        return True
+
+    # SLOTS
+
+    def start_slot(self, n):
+        timer = self.timer
+        c = self.commit
+        if c and not c.immediate and c.apply_t0 is None and c.accept < n:
+            self.regs.active = c.captured
+            c.apply_t0 = n
+        active = self.regs.active
+        steps = (n - timer.prev_t0) // SLOT_CYCLES
+        bcid = timer.prev_bcid
+        for _ in range(steps):
+            bcid = predict_bcid(bcid, active.settings)
+        timer.prev_t0 = n
+        timer.prev_bcid = bcid
+        timer.last_t0 = n
+        timer.next_t0 = n + SLOT_CYCLES
+        self.sample_cycles.add(n)
+
+        resync = timer.resync_after is not None and n > timer.resync_after
+        slot = SlotRun(n, self.seq, bcid, resync)
+        self.seq += 1
+        self.slots.append(slot)
+        if not resync:
+            self.check_lanes(slot, n, self.regs.lane_enable)
+            slot.settings = active.event_settings(self.build.num_eta)
+        release = n + self.build.latency
+        if release <= self.end:
+            self.releases[release] = slot
+            if not resync:
+                slot.pending = self.submit(slot)
+
+    def check_lanes(self, slot, t0, enable):
+        ne = self.build.num_eta
+        raw = np.zeros((NUM_PHI, ne), dtype=np.uint16)
+        for k, timeline in enumerate(self.timelines):
+            if not enable >> k & 1:
+                slot.lane_fail |= 1 << k
+                continue
+            headers = timeline.headers_between(t0 - 1, t0 + LAST_SLOT_CYCLE)
+            in_window = [h for h in headers if h[0] <= t0 + WINDOW_CYCLES - 2]
+            ok = len(headers) == 1 and len(in_window) == 1
+            if ok:
+                h, _, segment = headers[0]
+                bcid, number = header_fields(segment.word(h))
+                words = timeline.frame_after(h, segment)
+                ok = (bcid == slot.bcid and number == k and words is not None
+                      and crc32_words(words[:-1]) == int(words[-1]) & 0xFFFFFFFF)
+            if in_window:
+                h = in_window[-1][0]
+                self.skew_updates[k].append((h, t0 + LAST_SLOT_CYCLE + 1, h - t0 + 1, ok))
+            if ok:
+                lo = k * TOWERS_PER_LANE
+                raw[:, lo:lo + TOWERS_PER_LANE] = towers_from_words(words)
+                slot.skews[k] = h - t0 + 1
+            else:
+                slot.lane_fail |= 1 << k
+                self.count(("lane", k), t0 - 1, t0 + self.build.latency - 1)
+        slot.raw = raw
+
+    def submit(self, slot):
+        args = (slot.raw, slot.lane_fail, slot.settings, f"event {slot.seq} (T0 {slot.t0})",
+                self.with_check)
+        slot.raw = None
+        if self.executor is not None:
+            return self.executor.submit(evaluate_event, *args)
+        return args
+
+    def summary(self, slot):
+        if slot.summary is None:
+            if isinstance(slot.pending, tuple):
+                slot.summary = evaluate_event(*slot.pending)
+            else:
+                slot.summary = slot.pending.result()
+            slot.pending = None
+        return slot.summary
+
+    # INGEST
+
+    def open_attempt(self, h0):
+        enable = self.regs.lane_enable
+        self.sample_cycles.add(h0)
+        bcids = set()
+        headers = {}
+        header_fail = False
+        frame_fail = False
+        for k, timeline in enumerate(self.timelines):
+            if not enable >> k & 1:
+                continue
+            found = timeline.headers_between(h0, h0 + WINDOW_CYCLES - 1)
+            if len(found) != 1:
+                header_fail = True
+                continue
+            h, _, segment = found[0]
+            bcid, number = header_fields(segment.word(h))
+            bcids.add(bcid)
+            header_fail |= number != k
+            words = timeline.frame_after(h, segment)
+            if words is None or crc32_words(words[:-1]) != int(words[-1]) & 0xFFFFFFFF:
+                frame_fail = True
+            headers[k] = h
+        header_fail |= len(bcids) != 1
+        if header_fail or frame_fail:
+            attempt = Attempt(h0, False, h0 + WINDOW_CYCLES)
+        else:
+            attempt = Attempt(h0, True, max(headers.values()) + 74, bcids.pop(), headers)
+        self.attempts.append(attempt)
+        self.attempt = attempt
+        self.state = ATTEMPT
+
+    def verdict(self, n):
+        attempt = self.attempt
+        if self.state != ATTEMPT or attempt.when != n:
+            return
+        self.attempt = None
+        if not attempt.success:
+            self.state = SEARCH
+            self.search_from = (n, attempt.h0 + LATE_DISCARD)
+            return
+        t0 = attempt.h0 + 1
+        for k, h in attempt.headers.items():
+            self.skew_updates[k].append((h, n, h - attempt.h0, True))
+        if self.ever_locked_at is None:
+            self.ever_locked_at = n
+        first = t0 + SLOT_CYCLES
+        old = self.timer
+        while first <= n or (old and old.last_t0 is not None
+                              and first < old.last_t0 + SLOT_CYCLES):
+            first += SLOT_CYCLES
+        if old and old.next_t0 == n:
+            raise AmbiguousStimulus(f"old timer slot at the verdict cycle {n}")
+        self.timer = Timer(first, t0, attempt.bcid)
+        self.takeover_t0 = first
+        self.state = LOCKED
+
+    def search(self, n, headers):
+        if self.state != SEARCH or not headers:
+            return
+        early, late = self.search_from
+        quiet_any = n - self.last_header - 1
+        quiet_early = n - max(self.last_header + 1, early)
+        quiet_late = n - max(self.last_header + 1, late) if n >= late else -1
+        decisions = {quiet_any >= QUIET_CYCLES, quiet_early >= QUIET_CYCLES,
+                     quiet_late >= QUIET_CYCLES}
+        if len(decisions) != 1:
+            raise AmbiguousStimulus(f"lock window at cycle {n} depends on when the quiet count"
+                                    " starts")
+        if quiet_any >= QUIET_CYCLES:
+            self.open_attempt(n)
+
+    # REGISTER ACCESSES
+
+    def status(self, n):
+        if not self.ever_locked(n) or self.state != LOCKED or n < self.ever_locked_at + 3:
+            return UNCHECKED
+        if self.takeover_t0 is not None and self.resync_at is not None \
+                and n <= self.takeover_t0 + 2:
+            return UNCHECKED
+        pending = self.pending(n)
+        if pending is None:
+            return UNCHECKED
+        phase = (n - self.timer.next_t0) % SLOT_CYCLES
+        return reg.status_word(True, pending, False, True, phase)
+
+    def lane_skew(self, n, lane):
+        values = []
+        for strict in (True, False):
+            value = 0
+            for earliest, latest, skew, ok in self.skew_updates[lane]:
+                if strict and not ok:
+                    continue
+                if latest < n:
+                    value = skew
+                elif earliest < n and skew != value:
+                    raise AmbiguousStimulus(f"LANE_SKEW[{lane}] read at {n} races an update")
+            values.append(value)
+        if values[0] != values[1]:
+            raise AmbiguousStimulus(f"LANE_SKEW[{lane}] read at {n} depends on which headers"
+                                    " count as accepted")
+        return values[0]
+
+    def read(self, n, addr):
+        regs = self.regs
+        kind = regs.classify(addr)
+        if kind is None:
+            return 0, reg.SLVERR
+        if addr == reg.ADDR_ID:
+            return reg.id_value(), reg.OKAY
+        if addr == reg.ADDR_BUILD:
+            return self.build.build_word, reg.OKAY
+        if addr == reg.ADDR_CTRL:
+            return 0, reg.OKAY
+        if addr == reg.ADDR_STATUS:
+            return self.status(n), reg.OKAY
+        if addr == reg.ADDR_LANE_ENABLE:
+            return regs.lane_enable, reg.OKAY
+        if kind == "shadow":
+            return regs.read_shadow(addr), reg.OKAY
+        if reg.ADDR_LANE_SKEW <= addr < 0x0100:
+            return self.lane_skew(n, (addr - reg.ADDR_LANE_SKEW) // 4), reg.OKAY
+        if addr >= reg.ADDR_CNT_LANE_ERR:
+            lane, high = divmod(addr - reg.ADDR_CNT_LANE_ERR, 8)
+            name = ("lane", lane)
+        else:
+            index, high = divmod(addr - 0x0100, 8)
+            name = reg.COUNTERS[index]
+        value = self.snapshot.get(name, 0)
+        if value is None:
+            raise AmbiguousStimulus(f"counter {name} read at {n} raced its snapshot at "
+                                    f"{self.snapshot_at}")
+        return (value >> 32 if high else value) & 0xFFFFFFFF, reg.OKAY
+
+    def write(self, n, w):
+        regs = self.regs
+        kind = regs.classify(w.addr)
+        if kind is None:
+            return reg.SLVERR
+        if kind == "ro":
+            return reg.OKAY
+        if kind == "lane_enable":
+            regs.write_lane_enable(w.data, w.strb)
+            return reg.OKAY
+        if kind == "shadow":
+            pending = self.pending(n)
+            if pending is None:
+                raise AmbiguousStimulus(f"shadow write at {n} while the commit may be clearing")
+            if pending:
+                return reg.SLVERR
+            regs.write_shadow(w.addr, w.data, w.strb)
+            return reg.OKAY
+        if not w.strb & 1:
+            return reg.OKAY
+        command = w.data & 7
+        if command & reg.CTRL_COMMIT:
+            pending = self.pending(n)
+            if pending is None:
+                raise AmbiguousStimulus(f"commit at {n} while the last one may be clearing")
+            if pending:
+                return reg.SLVERR
+        if command & reg.CTRL_SNAPSHOT:
+            self.take_snapshot(n)
+        if command & reg.CTRL_COMMIT:
+            immediate = not self.ever_locked(n)
+            self.commit = Commit(n, regs.capture(), immediate)
+            if immediate:
+                regs.active = self.commit.captured
+        if command & reg.CTRL_RESYNC and self.state == LOCKED:
+            self.state = SEARCH
+            self.search_from = (n + 1, n + 1)
+            self.timer.resync_after = n
+            self.resync_at = n
+            self.takeover_t0 = None
+        return reg.OKAY
+
+    def accesses(self, n):
+        r = self.reads.get(n)
+        if r is not None:
+            data, resp = self.read(n, r.addr)
+            self.fill(r, "data", data)
+            self.fill(r, "resp", resp)
+        w = self.writes.get(n)
+        if w is not None:
+            self.fill(w, "resp", self.write(n, w))
+
+    def fill(self, record, name, value):
+        given = getattr(record, name)
+        if self.check_given and given is not None and given != value:
+            self.mismatches.append(f"{type(record).__name__} at {record.cycle} "
+                                   f"addr {record.addr:04x}: stimulus {name} {given}, model {value}")
+        setattr(record, name, value)
+
+    # OUTPUT
+
+    def release(self, n):
+        slot = self.releases.pop(n, None)
+        if slot is None:
+            return
+        slot.released = True
+        summary = None if slot.resync else self.summary(slot)
+        self.count("events", n)
+        if slot.resync:
+            self.count("resync", n)
+        else:
+            for name in ("unconverged", "seed_overflow", "far_drop"):
+                if getattr(summary, name):
+                    self.count(name, n)
+            if summary.clusters:
+                self.count("clusters", n, amount=len(summary.clusters))
+        occupied = self.occupancy
+        if FIFO_BEATS - occupied == FRAME_BEATS - 1 and self.tready[n]:
+            raise AmbiguousStimulus(f"release at {n} finds 39 beats free while one leaves")
+        if FIFO_BEATS - occupied < FRAME_BEATS:
+            slot.dropped = True
+            self.count("dropped", n)
+            self.drop_pending = True
+            return
+        beats = frame_beats(summary, slot.seq, slot.bcid, slot.lane_fail, slot.resync,
+                            self.drop_pending)
+        self.drop_pending = False
+        exact = occupied == 0 and all(self.tready[n:n + FRAME_BEATS])
+        self.frames.append(ExpectedFrame(slot.t0, exact, beats))
+        self.fifo.append(FRAME_BEATS)
+        self.occupancy += FRAME_BEATS
+
+    def drain(self, n):
+        if self.occupancy and self.tready[n]:
+            self.occupancy -= 1
+            self.fifo[0] -= 1
+            if self.fifo[0] == 0:
+                self.fifo.pop(0)
+
+    # MAIN LOOP
+
+    def run(self, check_given=False):
+        self.check_given = check_given
+        self.executor = ProcessPoolExecutor(self.workers) if self.workers > 1 else None
+        try:
+            self._run()
+        finally:
+            if self.executor is not None:
+                self.executor.shutdown(cancel_futures=True)
+        for cycle in self.lane_enable_writes:
+            if cycle in self.sample_cycles:
+                raise AmbiguousStimulus(f"LANE_ENABLE written in the cycle it is sampled ({cycle})")
+        if self.occupancy:
+            raise AmbiguousStimulus("frames left in the output FIFO at the end cycle")
+        return self.frames
+
+    def _run(self):
+        self.reset_state()
+        resetting = False
+        for n in range(self.end + 1):
+            if self.in_reset[n]:
+                if not resetting:
+                    self.enter_reset(n)
+                    resetting = True
+                if n in self.reads or n in self.writes:
+                    raise AmbiguousStimulus(f"access at cycle {n} during reset")
+                continue
+            if resetting:
+                self.leave_reset(n)
+                resetting = False
+
+            self.verdict(n)
+            if self.timer is not None and self.timer.next_t0 == n:
+                self.start_slot(n)
+            if n in self.releases:
+                self.release(n)
+            if n in self.reads or n in self.writes:
+                self.accesses(n)
+            headers = self.header_lanes.get(n, 0) & self.regs.lane_enable
+            self.search(n, headers)
+            if headers:
+                self.last_header = n
+            if self.occupancy:
+                self.drain(n)
+
+
+def predict_bcid(prev, settings):
+    value = prev + settings["bcid_step"]
+    if value >= settings["orbit_len"]:
+        value -= settings["orbit_len"]
+    if not 0 <= value < 4096:
+        raise AmbiguousStimulus(f"crossing ID {value} leaves the 12-bit range")
+    return value

@@ -1,0 +1,235 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy import ndimage
+
+from .build import MAX_SEEDS, NUM_PHI, wrap_phi
+from .event import NO_LABEL, mask_runs, sweep
+
+STRUCTURE = np.ones((3, 3), dtype=bool)
+
+
+@dataclass
+class CheckReport:
+    events: int = 0
+    converged: int = 0
+    scipy_checked: int = 0
+    clusters: int = 0
+    centroid_checked: int = 0
+    max_eta_error: float = 0.0
+    max_phi_error: float = 0.0
+    failures: list = field(default_factory=list)
+    accuracy: list = field(default_factory=list)  # float split more than 1/16 tower away
+
+    def fail(self, tag, text):
+        self.failures.append(f"{tag}: {text}")
+
+    def merge(self, other):
+        self.events += other.events
+        self.converged += other.converged
+        self.scipy_checked += other.scipy_checked
+        self.clusters += other.clusters
+        self.centroid_checked += other.centroid_checked
+        self.max_eta_error = max(self.max_eta_error, other.max_eta_error)
+        self.max_phi_error = max(self.max_phi_error, other.max_phi_error)
+        self.failures.extend(other.failures)
+        self.accuracy.extend(other.accuracy)
+
+
+# COMPONENTS ACROSS THE SEAM
+
+def seam_components(mask):
+    labels, count = ndimage.label(mask, structure=STRUCTURE)
+    parent = list(range(count + 1))
+
+    def find(a):
+        while parent[a] != a:
+            parent[a] = parent[parent[a]]
+            a = parent[a]
+        return a
+
+    num_eta = mask.shape[1]
+    for eta in range(num_eta):
+        top = labels[0, eta]
+        if not top:
+            continue
+        for near in (eta - 1, eta, eta + 1):
+            if 0 <= near < num_eta and labels[NUM_PHI - 1, near]:
+                a = find(top)
+                b = find(labels[NUM_PHI - 1, near])
+                if a != b:
+                    parent[max(a, b)] = min(a, b)
+    roots = np.array([find(a) for a in range(count + 1)])
+    return roots[labels]
+
+
+def expected_by_components(mask, initial):
+    components = seam_components(mask)
+    expected = np.full(mask.shape, NO_LABEL, dtype=np.int64)
+    for comp in np.unique(components[components > 0]):
+        where = components == comp
+        expected[where] = initial[where].max()
+    return components, expected
+
+
+def expected_by_dilation(mask, initial):
+    current = np.where(mask, initial + 1, 0)
+    for _ in range(mask.size + 1):
+        padded = np.pad(current, ((0, 0), (1, 1)))
+        grown = ndimage.grey_dilation(padded, size=(3, 3), mode="wrap")[:, 1:-1]
+        nxt = np.where(mask, grown, 0)
+        if np.array_equal(nxt, current):
+            return current - 1
+        current = nxt
+    raise RuntimeError("grey dilation did not settle")
+
+
+def is_fixed_point(mask, final):
+    padded_final = np.pad(final, ((0, 0), (1, 1)), constant_values=NO_LABEL)
+    padded_mask = np.pad(mask, ((0, 0), (1, 1)))
+    num_eta = mask.shape[1]
+    for dphi in (-1, 0, 1):
+        for deta in (-1, 0, 1):
+            if dphi == 0 and deta == 0:
+                continue
+            other = np.roll(padded_final, -dphi, axis=0)[:, 1 + deta:1 + deta + num_eta]
+            other_mask = np.roll(padded_mask, -dphi, axis=0)[:, 1 + deta:1 + deta + num_eta]
+            if np.any(mask & other_mask & (final != other)):
+                return False
+    return True
+
+
+# FLOAT CENTROIDS
+
+def float_centroids(result):
+    seeds = result.seed_positions[:MAX_SEEDS]
+    final = result.final
+    et = result.sub_et
+    num_eta = et.shape[1]
+    seed_et = [float(et[p, e]) for p, e in seeds]
+    seed_final = [int(final[p, e]) for p, e in seeds]
+    energy = [0.0] * len(seeds)
+    eta_sum = [0.0] * len(seeds)
+    phi_sum = [0.0] * len(seeds)
+    far = {}
+
+    for phi in range(NUM_PHI):
+        for eta in range(num_eta):
+            label = int(final[phi, eta])
+            if label < 0:
+                continue
+            near = [s for s, (sp, se) in enumerate(seeds)
+                    if seed_final[s] == label and abs(wrap_phi(phi - sp)) <= 2
+                    and abs(eta - se) <= 2]
+            near.sort(key=lambda s: (-seed_et[s], s))
+            value = float(et[phi, eta])
+            if not near:
+                far[(phi, eta)] = label
+                continue
+            if len(near) == 1:
+                parts = [(near[0], value)]
+            else:
+                a, b = near[:2]
+                total = seed_et[a] + seed_et[b]
+                parts = [(a, value * seed_et[a] / total), (b, value * seed_et[b] / total)]
+            for s, part in parts:
+                energy[s] += part
+                eta_sum[s] += part * eta
+                phi_sum[s] += part * wrap_phi(phi - seeds[s][0])
+
+    for phi in range(NUM_PHI):
+        records = []
+        eta = 0
+        while eta < num_eta:
+            if (phi, eta) not in far:
+                eta += 1
+                continue
+            label = far[(phi, eta)]
+            towers = []
+            while eta < num_eta and far.get((phi, eta)) == label:
+                towers.append(eta)
+                eta += 1
+            records.append((label, towers))
+        for label, towers in records[:2]:
+            carriers = [s for s in range(len(seeds)) if seed_final[s] == label]
+            receiver = min(carriers, key=lambda s: (-seed_et[s], s)) if carriers else label
+            shift = wrap_phi(seeds[label][0] - seeds[receiver][0])
+            for eta in towers:
+                value = float(et[phi, eta])
+                energy[receiver] += value
+                eta_sum[receiver] += value * eta
+                phi_sum[receiver] += value * (wrap_phi(phi - seeds[label][0]) + shift)
+
+    out = {}
+    for s, (sp, se) in enumerate(seeds):
+        if energy[s] > 0:
+            out[s] = (16.0 * eta_sum[s] / energy[s], 16.0 * (sp + phi_sum[s] / energy[s]))
+    return out
+
+
+# PER EVENT
+
+def check_event(tag, result, report):
+    report.events += 1
+    mask = result.mask
+    stages = [result.initial] + list(result.passes) + [result.final]
+
+    for i, stage in enumerate(stages):
+        if np.any(stage[~mask] != NO_LABEL):
+            report.fail(tag, f"stage {i} labels outside the mask")
+        if i and np.any(stage < stages[i - 1]):
+            report.fail(tag, f"stage {i} lowers a label")
+
+    clustered = sum(c.energy for c in result.clusters)
+    if clustered + result.unclustered_et != result.total_et:
+        report.fail(tag, f"ET {clustered} + {result.unclustered_et} != {result.total_et}")
+
+    if not result.unconverged:
+        report.converged += 1
+        report.scipy_checked += 1
+        components, by_components = expected_by_components(mask, result.initial)
+        by_dilation = expected_by_dilation(mask, result.initial)
+        if not np.array_equal(by_components, result.final):
+            report.fail(tag, "final labels differ from the seam-merged components")
+        if not np.array_equal(by_dilation, result.final):
+            report.fail(tag, "final labels differ from iterated grey dilation")
+        for comp in np.unique(components[components > 0]):
+            values = np.unique(result.final[components == comp])
+            if len(values) != 1:
+                report.fail(tag, f"component {comp} carries labels {values.tolist()}")
+        if not is_fixed_point(mask, result.final):
+            report.fail(tag, "converged event is not a fixed point")
+        runs = mask_runs(mask)
+        for extra in (5, 6):
+            if not np.array_equal(sweep(result.final, runs, extra), result.final):
+                report.fail(tag, f"extra sweep {extra} changes a converged event")
+
+    # Rounding of the integer sums, then the float split against the 1/16 tower target
+    floats = float_centroids(result)
+    for cluster in result.clusters:
+        report.clusters += 1
+        if cluster.energy == 0:
+            continue
+        eta_exact = 16 * cluster.meta / cluster.energy
+        phi_exact = 16 * cluster.phi + 16 * cluster.mphi / cluster.energy
+        if abs(cluster.eta16 - eta_exact) > 0.5 or circular(cluster.phi16 - phi_exact) > 0.5:
+            report.fail(tag, f"cluster {cluster.label} centroid ({cluster.eta16}, "
+                        f"{cluster.phi16}) is not the rounded ({eta_exact:.3f}, {phi_exact:.3f})")
+        if cluster.label not in floats:
+            report.fail(tag, f"cluster {cluster.label} has energy but no float energy")
+            continue
+        eta_f, phi_f = floats[cluster.label]
+        report.centroid_checked += 1
+        eta_error = abs(cluster.eta16 - eta_f)
+        phi_error = circular(cluster.phi16 - phi_f)
+        report.max_eta_error = max(report.max_eta_error, eta_error)
+        report.max_phi_error = max(report.max_phi_error, phi_error)
+        if eta_error > 1.0 or phi_error > 1.0:
+            report.accuracy.append(f"{tag}: cluster {cluster.label} E {cluster.energy} centroid "
+                                   f"({cluster.eta16}, {cluster.phi16}) float ({eta_f:.2f}, "
+                                   f"{phi_f % 1152:.2f})")
+    return report
+
+
+def circular(delta):
+    return abs(((delta + 576) % 1152) - 576)

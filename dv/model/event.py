@@ -1,0 +1,465 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .build import (ET_MAX, FRAME_BEATS, FRAME_MARKER, LAST_ISSUE_CYCLE, MAX_SEEDS, NUM_PHI,
+                    NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEPTH,
+                    QUEUE_WINDOW, SIDE_DEPTH, STAGING_ROWS, TOWERS_PER_LANE, wrap_phi)
+
+NO_LABEL = -1
+RECIPROCAL = [0] + [65536 // n for n in range(1, NUM_PHI + 1)]
+NEIGHBOUR_ORDER = ((-1, -1), (-1, 0), (-1, 1), (0, -1), (0, 1), (1, -1), (1, 0), (1, 1))
+
+
+@dataclass
+class EventSettings:
+    seed_thr: int
+    nbr_thr: int
+    pu_cut: int
+    gain: np.ndarray      # (NE, 16), unsigned 8.8
+    offset: np.ndarray    # (NE, 16), signed
+    tower_mask: np.ndarray  # (72, NE) bool
+
+    @classmethod
+    def identity(cls, num_eta):
+        return cls(40, 8, 16, np.full((num_eta, NUM_SEGMENTS), 0x100, dtype=np.int64),
+                   np.zeros((num_eta, NUM_SEGMENTS), dtype=np.int64),
+                   np.zeros((NUM_PHI, num_eta), dtype=bool))
+
+
+@dataclass
+class Cluster:
+    label: int
+    phi: int
+    eta: int
+    energy: int
+    et: int
+    eta16: int
+    phi16: int
+    shape: int
+    iso: int
+    sat: bool
+    meta: int = 0
+    mphi: int = 0
+
+    @property
+    def word(self):
+        return (self.et | (self.eta16 << 16) | (self.phi16 << 26) | (self.shape << 37)
+                | (self.iso << 45) | (int(self.sat) << 62) | (1 << 63))
+
+
+@dataclass
+class EventResult:
+    sub_et: np.ndarray
+    sub_sat: np.ndarray
+    rho: np.ndarray
+    mask: np.ndarray
+    seed_positions: list
+    seed_overflow: bool
+    initial: np.ndarray
+    passes: list
+    final: np.ndarray
+    unconverged: bool
+    queue_pops: int
+    queue_drop: bool
+    clusters: list
+    far_drop: bool
+    total_et: int
+    unclustered_et: int
+    sat_flag: bool
+    orphan_pools: int = 0
+    far_records: int = 0
+    shared_towers: int = 0
+    stats: dict = field(default_factory=dict)
+
+
+# CALIBRATION AND PILE-UP
+
+def calibrate(raw, settings):
+    num_eta = raw.shape[1]
+    x = (raw & ET_MAX).astype(np.int64)
+    s = ((raw >> 13) & 1).astype(bool)
+    seg = x >> 9
+    rings = np.broadcast_to(np.arange(num_eta), x.shape)
+    v = ((x * settings.gain[rings, seg]) >> 8) + settings.offset[rings, seg]
+    et = np.where(s, ET_MAX, np.clip(v, 0, ET_MAX))
+    sat = s | (v > ET_MAX)
+    et = np.where(settings.tower_mask, 0, et)
+    sat = sat & ~settings.tower_mask
+    return et.astype(np.int64), sat
+
+
+def failed_rings(lane_fail, num_eta):
+    rings = np.zeros(num_eta, dtype=bool)
+    for lane in range(num_eta // TOWERS_PER_LANE):
+        if lane_fail >> lane & 1:
+            rings[lane * TOWERS_PER_LANE:(lane + 1) * TOWERS_PER_LANE] = True
+    return rings
+
+
+def subtract(cal_et, cal_sat, failed, pu_cut):
+    et = np.where(failed[None, :], 0, cal_et)
+    sat = cal_sat & ~failed[None, :]
+    below = (et < pu_cut) & ~sat
+    total = np.where(below, et, 0).sum(axis=0)
+    count = below.sum(axis=0)
+    rho = np.array([(int(total[e]) * RECIPROCAL[count[e]]) >> 16 for e in range(et.shape[1])],
+                   dtype=np.int64)
+    rho[failed] = 0
+    sub = np.where(sat, ET_MAX, np.maximum(0, et - rho[None, :]))
+    return sub.astype(np.int64), sat, rho
+
+
+# SEEDS
+
+def find_seeds(et, nbr_thr, seed_thr):
+    mask = et > nbr_thr
+    padded = np.pad(et, ((0, 0), (1, 1)))
+    above = np.roll(padded, 1, axis=0)
+    below = np.roll(padded, -1, axis=0)
+    strict = ((above[:, :-2] < et) & (above[:, 1:-1] < et) & (above[:, 2:] < et)
+              & (padded[:, :-2] < et))
+    loose = ((padded[:, 2:] <= et) & (below[:, :-2] <= et) & (below[:, 1:-1] <= et)
+             & (below[:, 2:] <= et))
+    seeds = mask & (et > seed_thr) & strict & loose
+    flat = np.flatnonzero(seeds)
+    num_eta = et.shape[1]
+    positions = [(int(i) // num_eta, int(i) % num_eta) for i in flat]
+    initial = np.full(et.shape, NO_LABEL, dtype=np.int64)
+    for label, (phi, eta) in enumerate(positions[:MAX_SEEDS]):
+        initial[phi, eta] = label
+    return mask, positions, initial, len(positions) > MAX_SEEDS
+
+
+# SWEEPS
+
+def mask_runs(mask):
+    runs = []
+    for row in mask:
+        idx = np.flatnonzero(row)
+        if len(idx) == 0:
+            runs.append(None)
+            continue
+        breaks = np.flatnonzero(np.diff(idx) > 1) + 1
+        starts = np.concatenate(([0], breaks))
+        lengths = np.diff(np.concatenate((starts, [len(idx)])))
+        runs.append((idx, starts, lengths))
+    return runs
+
+
+def dilate(row):
+    out = row.copy()
+    np.maximum(out[1:], row[:-1], out=out[1:])
+    np.maximum(out[:-1], row[1:], out=out[:-1])
+    return out
+
+
+def sweep(labels_in, runs, pass_index):
+    forward = pass_index % 2 == 1
+    order = list(range(NUM_PHI)) if forward else list(range(NUM_PHI - 1, -1, -1))
+    out = np.full(labels_in.shape, NO_LABEL, dtype=np.int64)
+    for i, r in enumerate(order):
+        if i == 0:
+            d = None if pass_index == 1 else dilate(labels_in[order[-1]])
+        else:
+            d = dilate(out[order[i - 1]])
+            if i == NUM_PHI - 1:
+                d = np.maximum(d, dilate(out[order[0]]))
+        if runs[r] is None:
+            continue
+        idx, starts, lengths = runs[r]
+        v = labels_in[r, idx]
+        if d is not None:
+            v = np.maximum(v, d[idx])
+        out[r, idx] = np.repeat(np.maximum.reduceat(v, starts), lengths)
+    return out
+
+
+# QUEUE
+
+def queue_candidates(p4, mask):
+    big = MAX_SEEDS + 1
+    neighbour = np.pad(np.where(mask, p4, big), ((0, 0), (1, 1)), constant_values=big)
+    window = np.minimum(np.minimum(neighbour[:, :-2], neighbour[:, 1:-1]), neighbour[:, 2:])
+    lowest = np.roll(window, -1, axis=0)
+    lowest[0] = np.minimum(window[1], window[NUM_PHI - 1])
+    hits = (p4 >= 0) & (lowest < p4)
+    hits[NUM_PHI - 1] = False
+    return {r: [int(e) for e in np.flatnonzero(hits[r])] for r in range(NUM_PHI)}
+
+
+class QueueTrace:
+    def __init__(self):
+        self.pops = 0
+        self.issued = []  # (cycle, tower)
+        self.drop = False
+        self.max_fifo = 0
+        self.side_used = 0
+
+
+def run_queue(p4, mask):
+    num_eta = p4.shape[1]
+    frame = p4.tolist()
+    in_mask = mask.tolist()
+    fifo = []
+    fifo_head = 0
+    side = []
+    staging = []
+    pending = {}
+    trace = QueueTrace()
+    candidates = queue_candidates(p4, mask)
+
+    def written(r, c):
+        return c >= NUM_PHI - r
+
+    def push(tower, c):
+        phi = tower[0]
+        if phi == NUM_PHI - 1 and c <= NUM_PHI - 1:
+            if len(side) >= SIDE_DEPTH:
+                trace.drop = True
+            else:
+                side.append(tower)
+                trace.side_used += 1
+        else:
+            if len(fifo) - fifo_head >= QUEUE_DEPTH:
+                trace.drop = True
+            else:
+                fifo.append(tower)
+                trace.max_fifo = max(trace.max_fifo, len(fifo) - fifo_head)
+
+    for c in range(QUEUE_WINDOW):
+        # Issue
+        popped = None
+        if c <= LAST_ISSUE_CYCLE and trace.pops < POP_BUDGET:
+            if c >= NUM_PHI and side:
+                popped = side.pop(0)
+            elif fifo_head < len(fifo):
+                phi = fifo[fifo_head][0]
+                if all(written((phi + d) % NUM_PHI, c) for d in (-1, 0, 1)):
+                    popped = fifo[fifo_head]
+                    fifo_head += 1
+        if popped is not None:
+            trace.pops += 1
+            trace.issued.append((c, popped))
+            phi, eta = popped
+            label = frame[phi][eta]
+            raised = []
+            for dphi, deta in NEIGHBOUR_ORDER:
+                nphi = (phi + dphi) % NUM_PHI
+                neta = eta + deta
+                if neta < 0 or neta >= num_eta or not in_mask[nphi][neta]:
+                    continue
+                if frame[nphi][neta] < label:
+                    frame[nphi][neta] = label
+                    raised.append((nphi, neta))
+            if raised:
+                pending[c + POP_PUSH_DELAY] = raised
+
+        # Pushes at the end of the cycle
+        made = 0
+        for tower in pending.pop(c, []):
+            push(tower, c)
+            made += 1
+        while made < PUSHES_PER_CYCLE and staging:
+            phi, etas = staging[0]
+            push((phi, etas.pop(0)), c)
+            made += 1
+            if not etas:
+                staging.pop(0)
+
+        # Staging entry of the row presented in the previous cycle
+        if 1 <= c <= NUM_PHI:
+            r = NUM_PHI - c
+            if candidates[r]:
+                if len(staging) >= STAGING_ROWS:
+                    trace.drop = True
+                else:
+                    staging.append((r, list(candidates[r])))
+
+    final = np.array(frame, dtype=np.int64)
+    unconverged = bool(fifo_head < len(fifo) or side or staging or trace.drop)
+    return final, unconverged, trace
+
+
+# SPLIT AND PROPERTIES
+
+def box_sums(et, phi, eta, half):
+    num_eta = et.shape[1]
+    rows = [(phi + d) % NUM_PHI for d in range(-half, half + 1)]
+    lo = max(0, eta - half)
+    hi = min(num_eta, eta + half + 1)
+    return int(et[rows, lo:hi].sum())
+
+
+def split_and_collect(sub_et, sub_sat, final, seeds):
+    num_eta = sub_et.shape[1]
+    count = len(seeds)
+    seed_et = [int(sub_et[p, e]) for p, e in seeds]
+    seed_final = [int(final[p, e]) for p, e in seeds]
+
+    # Two best candidates per tower
+    key1 = np.full(sub_et.shape, -1, dtype=np.int64)
+    key2 = np.full(sub_et.shape, -1, dtype=np.int64)
+    best1 = np.full(sub_et.shape, -1, dtype=np.int64)
+    best2 = np.full(sub_et.shape, -1, dtype=np.int64)
+    for s, (phi, eta) in enumerate(seeds):
+        key = seed_et[s] * MAX_SEEDS + (MAX_SEEDS - 1 - s)
+        rows = np.array([(phi + d) % NUM_PHI for d in range(-2, 3)])
+        cols = np.arange(max(0, eta - 2), min(num_eta, eta + 3))
+        ix = np.ix_(rows, cols)
+        sel = final[ix] == seed_final[s]
+        k1 = key1[ix]
+        k2 = key2[ix]
+        b1 = best1[ix]
+        b2 = best2[ix]
+        first = sel & (key > k1)
+        second = sel & ~first & (key > k2)
+        key2[ix] = np.where(first, k1, np.where(second, key, k2))
+        best2[ix] = np.where(first, b1, np.where(second, s, b2))
+        key1[ix] = np.where(first, key, k1)
+        best1[ix] = np.where(first, s, b1)
+
+    energy = [0] * count
+    meta = [0] * count
+    mphi = [0] * count
+    sat = [False] * count
+    labelled = final >= 0
+    shared = 0
+
+    for phi, eta in zip(*np.nonzero(labelled & (best1 >= 0))):
+        phi = int(phi)
+        eta = int(eta)
+        t_et = int(sub_et[phi, eta])
+        a = int(best1[phi, eta])
+        b = int(best2[phi, eta])
+        if b < 0:
+            parts = ((a, t_et),)
+        else:
+            part_b = t_et * seed_et[b] // (seed_et[a] + seed_et[b])
+            parts = ((a, t_et - part_b), (b, part_b))
+            shared += 1
+        for s, part in parts:
+            energy[s] += part
+            meta[s] += part * eta
+            mphi[s] += part * wrap_phi(phi - seeds[s][0])
+            if sub_sat[phi, eta]:
+                sat[s] = True
+
+    # Far records, two per row
+    far = labelled & (best1 < 0)
+    pools = {}
+    far_drop = False
+    dropped_et = 0
+    records = 0
+    for phi in range(NUM_PHI):
+        if not far[phi].any():
+            continue
+        kept = 0
+        eta = 0
+        while eta < num_eta:
+            if not far[phi, eta]:
+                eta += 1
+                continue
+            label = int(final[phi, eta])
+            rec_et = rec_eta = rec_phi = 0
+            rec_sat = False
+            owner_phi = seeds[label][0]
+            while eta < num_eta and far[phi, eta] and final[phi, eta] == label:
+                t_et = int(sub_et[phi, eta])
+                rec_et += t_et
+                rec_eta += t_et * eta
+                rec_phi += t_et * wrap_phi(phi - owner_phi)
+                rec_sat = rec_sat or bool(sub_sat[phi, eta])
+                eta += 1
+            records += 1
+            if kept < 2:
+                pool = pools.setdefault(label, [0, 0, 0, False])
+                pool[0] += rec_et
+                pool[1] += rec_eta
+                pool[2] += rec_phi
+                pool[3] = pool[3] or rec_sat
+                kept += 1
+            else:
+                far_drop = True
+                dropped_et += rec_et
+
+    # Pools to leading seeds
+    orphan = 0
+    for label, (p_et, p_eta, p_phi, p_sat) in pools.items():
+        carriers = [s for s in range(count) if seed_final[s] == label]
+        if carriers:
+            receiver = min(carriers, key=lambda s: (-seed_et[s], s))
+        else:
+            receiver = label
+            orphan += 1
+        energy[receiver] += p_et
+        meta[receiver] += p_eta
+        mphi[receiver] += p_phi + p_et * wrap_phi(seeds[label][0] - seeds[receiver][0])
+        sat[receiver] = sat[receiver] or p_sat
+
+    clusters = []
+    for s, (phi, eta) in enumerate(seeds):
+        e = energy[s]
+        if e > 0:
+            eta16 = (32 * meta[s] + e) // (2 * e)
+            phi16 = (16 * phi + (32 * mphi[s] + e) // (2 * e)) % (16 * NUM_PHI)
+            shape = min(255, 128 * box_sums(sub_et, phi, eta, 1) // e)
+        else:
+            eta16 = 16 * eta
+            phi16 = 16 * phi
+            shape = 0
+        iso = min(16383, box_sums(sub_et, phi, eta, 4) - box_sums(sub_et, phi, eta, 2))
+        clusters.append(Cluster(s, phi, eta, e, min(65535, e), eta16, phi16, shape, iso,
+                                sat[s] or e > 65535, meta[s], mphi[s]))
+    clusters.sort(key=lambda c: (-c.energy, c.label))
+
+    unclustered = int(sub_et[~labelled].sum()) + dropped_et
+    return clusters, far_drop, unclustered, orphan, records, shared
+
+
+# WHOLE EVENT
+
+def process_event(raw, lane_fail, settings):
+    num_eta = raw.shape[1]
+    cal_et, cal_sat = calibrate(raw, settings)
+    failed = failed_rings(lane_fail, num_eta)
+    sub_et, sub_sat, rho = subtract(cal_et, cal_sat, failed, settings.pu_cut)
+
+    mask, positions, initial, overflow = find_seeds(sub_et, settings.nbr_thr, settings.seed_thr)
+    runs = mask_runs(mask)
+    passes = []
+    labels = initial
+    for p in range(1, 5):
+        labels = sweep(labels, runs, p)
+        passes.append(labels)
+    final, unconverged, trace = run_queue(labels, mask)
+
+    seeds = positions[:MAX_SEEDS]
+    clusters, far_drop, unclustered, orphan, records, shared = split_and_collect(
+        sub_et, sub_sat, final, seeds)
+
+    return EventResult(sub_et, sub_sat, rho, mask, positions, overflow, initial, passes, final,
+                       unconverged, trace.pops, trace.drop, clusters, far_drop,
+                       int(sub_et.sum()), unclustered, bool(sub_sat.any()), orphan, records,
+                       shared, {"max_fifo": trace.max_fifo, "side": trace.side_used})
+
+
+def frame_beats(result, seq, bcid, lane_fail, resync, dropped_before):
+    header = (bcid & 0xFFF) | ((seq & 0xFFFF) << 12) | (int(dropped_before) << 43)
+    header |= FRAME_MARKER << 120
+    beats = [0] * FRAME_BEATS
+    if resync or result is None:
+        header |= 1 << 42
+        beats[0] = header
+        return beats
+    header |= (lane_fail & 0x3FF) << 28
+    header |= int(result.seed_overflow) << 38
+    header |= int(result.unconverged) << 39
+    header |= int(result.far_drop) << 40
+    header |= int(result.sat_flag) << 41
+    header |= len(result.clusters) << 44
+    beats[0] = header
+    beats[1] = result.total_et | (result.unclustered_et << 25)
+    for i, cluster in enumerate(result.clusters):
+        beats[2 + i // 2] |= cluster.word << (64 * (i % 2))
+    return beats

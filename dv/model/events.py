@@ -1,0 +1,301 @@
+import math
+
+import numpy as np
+
+from .build import ET_MAX, NUM_PHI
+
+
+def tower_words(rng, et, sat=None):
+    et = np.clip(np.rint(et), 0, ET_MAX).astype(np.int64)
+    words = et | (rng.integers(0, 4, size=et.shape) << 14)
+    if sat is not None:
+        words |= sat.astype(np.int64) << 13
+    return words.astype(np.uint16)
+
+
+def carpet(rng, ne, mean=2.0, forward=1.5):
+    position = np.abs(np.arange(ne) - (ne - 1) / 2) / (ne / 2)
+    ring_mean = mean * (1 + forward * position ** 2)
+    return rng.poisson(rng.exponential(ring_mean[None, :], size=(NUM_PHI, ne))).astype(float)
+
+
+def _cell_fractions(centre, sigma, lo, hi):
+    edges = np.arange(lo, hi + 2) - 0.5
+    cdf = np.array([0.5 * (1 + math.erf((x - centre) / (sigma * math.sqrt(2)))) for x in edges])
+    return np.diff(cdf)
+
+
+def add_shower(image, phi, eta, energy, sigma_phi, sigma_eta, reach=4):
+    ne = image.shape[1]
+    p0 = int(math.floor(phi + 0.5))
+    rows = np.arange(p0 - reach, p0 + reach + 1)
+    e0 = int(math.floor(eta + 0.5))
+    lo = max(0, e0 - reach)
+    hi = min(ne - 1, e0 + reach)
+    fphi = _cell_fractions(phi, sigma_phi, rows[0], rows[-1])
+    feta = _cell_fractions(eta, sigma_eta, lo, hi)
+    image[rows % NUM_PHI, lo:hi + 1] += energy * np.outer(fphi, feta)
+
+
+def random_showers(rng, image, count, energy_mean=250.0, phi_range=None):
+    ne = image.shape[1]
+    truth = []
+    for _ in range(count):
+        if phi_range is None:
+            phi = rng.uniform(0, NUM_PHI)
+        else:
+            phi = rng.uniform(*phi_range) % NUM_PHI
+        eta = rng.uniform(-0.4, ne - 0.6)
+        energy = min(6000.0, 30 + rng.exponential(energy_mean))
+        sigma = rng.uniform(0.45, 0.75)
+        add_shower(image, phi, eta, energy, sigma, sigma * rng.uniform(0.9, 1.2))
+        truth.append((phi, eta, energy))
+    return truth
+
+
+# GENERATORS
+
+def showers_event(rng, ne):
+    image = carpet(rng, ne)
+    random_showers(rng, image, 1 + rng.poisson(3))
+    return tower_words(rng, image)
+
+
+def occupancy_event(rng, ne, pileup=3.0, showers=20, jets=6):
+    image = carpet(rng, ne, mean=pileup, forward=2.0)
+    random_showers(rng, image, showers + rng.poisson(showers // 2 + 1), energy_mean=300.0)
+    for _ in range(jets):
+        sigma = rng.uniform(1.2, 2.5)
+        add_shower(image, rng.uniform(0, NUM_PHI), rng.uniform(0, ne - 1),
+                   rng.uniform(400, 4000), sigma, sigma * rng.uniform(0.8, 1.3), reach=6)
+    return tower_words(rng, image)
+
+
+def seam_event(rng, ne):
+    image = carpet(rng, ne, mean=1.5)
+    random_showers(rng, image, 2 + rng.poisson(2), phi_range=(69.5, 74.5))
+    style = rng.integers(0, 4)
+    eta = int(rng.integers(1, ne - 1))
+    if style == 0:
+        # Equal towers on both sides of the seam
+        value = rng.integers(60, 400)
+        image[NUM_PHI - 1, eta] = value
+        image[0, eta] = value
+    elif style == 1:
+        # Band across the seam with the seed below it
+        for phi in range(66, 78):
+            image[phi % NUM_PHI, max(0, eta - 1):eta + 2] = rng.integers(12, 30)
+        image[int(rng.integers(66, 78)) % NUM_PHI, eta] = rng.integers(80, 300)
+    elif style == 2:
+        # Seeds on both rows of the seam, the lower label winning nothing
+        image[0, eta] = rng.integers(100, 300)
+        image[NUM_PHI - 1, min(ne - 1, eta + 2)] = rng.integers(100, 300)
+        image[0, min(ne - 1, eta + 1)] = 25
+        image[NUM_PHI - 1, min(ne - 1, eta + 1)] = 25
+    else:
+        # Ring around the phi axis
+        ring = int(rng.integers(0, ne))
+        image[:, ring] = np.maximum(image[:, ring], rng.integers(12, 25, size=NUM_PHI))
+        for _ in range(rng.integers(1, 4)):
+            image[int(rng.integers(0, NUM_PHI)), ring] = rng.integers(60, 200)
+    return tower_words(rng, image)
+
+
+def plateau_event(rng, ne):
+    image = carpet(rng, ne, mean=1.0)
+    for _ in range(rng.integers(2, 7)):
+        value = int(rng.integers(45, 500))
+        height = int(rng.choice([1, 2, 2, 3, 4, 6]))
+        width = int(rng.choice([1, 2, 2, 3, 5, 8]))
+        phi = int(rng.integers(0, NUM_PHI))
+        eta = int(rng.integers(0, ne - width + 1))
+        rows = np.arange(phi, phi + height) % NUM_PHI
+        image[rows, eta:eta + width] = value
+        if rng.random() < 0.5:
+            # Skirt below the plateau keeps it in one component
+            skirt = np.arange(phi - 1, phi + height + 1) % NUM_PHI
+            lo, hi = max(0, eta - 1), min(ne, eta + width + 1)
+            block = image[np.ix_(skirt, np.arange(lo, hi))]
+            image[np.ix_(skirt, np.arange(lo, hi))] = np.where(block < value, 15, block)
+            image[rows, eta:eta + width] = value
+    for _ in range(rng.integers(0, 3)):
+        # Two equal seeds two towers apart share the middle
+        value = int(rng.integers(60, 300))
+        phi = int(rng.integers(0, NUM_PHI))
+        eta = int(rng.integers(0, ne - 2))
+        vertical = rng.random() < 0.5
+        first = (phi, eta)
+        second = ((phi + 2) % NUM_PHI, eta) if vertical else (phi, eta + 2)
+        middle = ((phi + 1) % NUM_PHI, eta) if vertical else (phi, eta + 1)
+        image[first] = value
+        image[second] = value
+        image[middle] = int(rng.integers(20, 40))
+    return tower_words(rng, image)
+
+
+def serpentine_event(rng, ne):
+    image = carpet(rng, ne, mean=0.5, forward=0.0)
+    image = np.minimum(image, 6)
+    columns = int(rng.integers(3, min(14, ne // 2)))
+    top = int(rng.integers(0, 20))
+    length = int(rng.integers(6, 50))
+    bottom = min(NUM_PHI - 2, top + length)
+    first_eta = int(rng.integers(0, ne - 2 * columns + 1))
+    level = int(rng.integers(12, 30))
+    seed_rows = []
+    for j in range(columns):
+        eta = first_eta + 2 * j
+        image[top:bottom + 1, eta] = level
+        if j + 1 < columns:
+            joint = top if j % 2 == 0 else bottom
+            image[joint, eta + 1] = level
+        seed_rows.append(eta)
+    # Source at the far end of the first column, so that it has the highest label
+    image[bottom, first_eta] = 250
+    for _ in range(rng.integers(1, 4)):
+        j = int(rng.integers(1, columns))
+        phi = int(rng.integers(top + 1, bottom))
+        image[phi, seed_rows[j]] = int(rng.integers(60, 200))
+    if rng.random() < 0.3:
+        image = np.roll(image, int(rng.integers(0, NUM_PHI)), axis=0)
+    return tower_words(rng, image)
+
+
+def snake(ne, columns, top, length, first_eta, level=20, source=100, tail=60):
+    """Columns two rings apart joined alternately at the bottom and top rows."""
+    image = np.zeros((NUM_PHI, ne))
+    etas = [first_eta + 2 * (columns - 1 - j) for j in range(columns)]
+    bottom = top + length - 1
+    for j, eta in enumerate(etas):
+        image[top:bottom + 1, eta] = level
+        if j + 1 < columns:
+            image[bottom if j % 2 == 0 else top, eta - 1] = level
+    image[top, etas[0]] = source
+    image[top, etas[-1]] = tail
+    return image
+
+
+def side_fan(ne, spine, fan, first_eta=0):
+    """A label reaching row 0 in pass 2 and row 70 only in pass 4 fans out into row 71."""
+    image = np.zeros((NUM_PHI, ne))
+    image[spine, first_eta] = 100
+    image[0:spine, first_eta] = 20
+    image[70, :] = 20
+    image[71, first_eta] = 20
+    for j in range(fan):
+        eta = first_eta + 2 + 2 * j
+        if eta < ne:
+            image[71, eta] = 20
+    return image
+
+
+def queue_event(rng, ne):
+    style = rng.integers(0, 3)
+    if style == 0:
+        columns = int(rng.integers(3, 8))
+        image = snake(ne, columns, int(rng.integers(8, 30)), int(rng.integers(3, 16)),
+                      int(rng.integers(0, ne - 2 * columns + 1)))
+    elif style == 1:
+        image = side_fan(ne, int(rng.integers(2, 10)), int(rng.integers(1, 25)))
+    else:
+        image = snake(ne, 5, int(rng.integers(8, 30)), int(rng.integers(4, 12)),
+                      int(rng.integers(0, ne - 10)))
+        band = image[:, :] > 0
+        # Widen the last column into a band so that its turn row has many candidates
+        last = np.flatnonzero(band.any(axis=0)).min()
+        rows = np.flatnonzero(band[:, last])
+        width = int(rng.integers(2, 6))
+        image[rows[0] + 1:rows[-1] + 1, max(0, last - width):last] = 20
+    image = np.maximum(image, np.minimum(carpet(rng, ne, mean=0.3, forward=0.0), 4))
+    return tower_words(rng, image)
+
+
+def overflow_event(rng, ne):
+    image = carpet(rng, ne, mean=0.8)
+    target = int(rng.choice([60, 63, 64, 65, 66, 80, 100, 140, 200]))
+    sites = [(p, e) for p in range(0, NUM_PHI, 2) for e in range(0, ne, 2)]
+    order = rng.permutation(len(sites))[:target]
+    for i in order:
+        p, e = sites[i]
+        image[p, e] = int(rng.integers(60, 400))
+    image = np.where(image > 20, image, np.minimum(image, 5))
+    return tower_words(rng, image)
+
+
+def saturation_event(rng, ne):
+    image = carpet(rng, ne)
+    sat = np.zeros(image.shape, dtype=bool)
+    random_showers(rng, image, 2 + rng.poisson(2), energy_mean=1500.0)
+    for _ in range(rng.integers(1, 5)):
+        phi = int(rng.integers(0, NUM_PHI))
+        eta = int(rng.integers(0, ne))
+        style = rng.integers(0, 4)
+        if style == 0:
+            sat[phi, eta] = True
+            image[phi, eta] = rng.integers(0, 8192)
+        elif style == 1:
+            image[phi, eta] = rng.integers(7000, 8192)
+        elif style == 2:
+            # Block of full-scale towers, E above 65535
+            rows = np.arange(phi, phi + 3) % NUM_PHI
+            image[rows, max(0, eta - 1):eta + 2] = 8191
+            sat[rows, max(0, eta - 1):eta + 2] = rng.random() < 0.5
+        else:
+            # Saturated tower in a ridge far from the seed
+            image[phi, max(0, eta - 8):eta + 1] = np.maximum(image[phi, max(0, eta - 8):eta + 1],
+                                                             20)
+            image[phi, eta] = 300
+            sat[phi, max(0, eta - 7)] = True
+    return tower_words(rng, image, sat)
+
+
+def far_event(rng, ne):
+    image = carpet(rng, ne, mean=0.8)
+    image = np.minimum(image, 6)
+    for _ in range(rng.integers(1, 4)):
+        phi = int(rng.integers(0, NUM_PHI))
+        level = int(rng.integers(12, 35))
+        style = rng.integers(0, 3)
+        if style == 0:
+            # Comb: one spine row and teeth in the next row
+            image[phi, :] = level
+            teeth = (phi + 1) % NUM_PHI
+            image[teeth, ::2] = level
+            image[phi, int(rng.integers(0, ne))] = int(rng.integers(80, 300))
+        elif style == 1:
+            # Long strip with seeds near its ends
+            lo = int(rng.integers(0, ne // 2))
+            hi = int(rng.integers(lo + 6, ne))
+            rows = np.arange(phi, phi + int(rng.integers(1, 4))) % NUM_PHI
+            image[rows, lo:hi] = level
+            image[rows[0], lo] = int(rng.integers(80, 300))
+            if rng.random() < 0.6:
+                image[rows[-1], hi - 1] = int(rng.integers(80, 300))
+        else:
+            # Ladder of rungs joined at one side
+            rungs = np.arange(phi, phi + 12, 2) % NUM_PHI
+            rail = np.arange(phi, phi + 11) % NUM_PHI
+            image[rail, 0] = level
+            for r in rungs:
+                image[r, 0:int(rng.integers(5, ne))] = level
+            image[rail[int(rng.integers(0, len(rail)))], 0] = int(rng.integers(80, 300))
+    return tower_words(rng, image)
+
+
+def random_calibration(rng, ne, spread=24, offsets=(-3, 2)):
+    gain = rng.integers(0x100 - spread, 0x100 + spread + 1, size=(ne, 16))
+    offset = rng.integers(offsets[0], offsets[1] + 1, size=(ne, 16))
+    return gain, offset
+
+
+GENERATORS = {
+    "showers": showers_event,
+    "occupancy": occupancy_event,
+    "seam": seam_event,
+    "plateaus": plateau_event,
+    "serpentine": serpentine_event,
+    "queue": queue_event,
+    "overflow": overflow_event,
+    "saturation": saturation_event,
+    "far": far_event,
+}

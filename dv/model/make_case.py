@@ -1,0 +1,157 @@
+import argparse
+import json
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from .block import AmbiguousStimulus, BlockModel
+from .cases import build_case
+from .check import CheckReport
+from .stimulus import Read, Slot, Write, read_expect, read_stim, write_expect, write_stim
+
+CONVERGENCE_TARGET = 0.999
+
+
+def same_records(first, second):
+    if len(first) != len(second):
+        return f"{len(first)} records written, {len(second)} read back"
+    key = lambda r: (r.cycle, type(r).__name__)
+    for a, b in zip(sorted(first, key=key), sorted(second, key=key)):
+        if type(a) is not type(b):
+            return f"record type differs at cycle {a.cycle}"
+        if isinstance(a, Slot):
+            if (a.hcycle, a.bcid, [vars(m) for m in a.mods]) != \
+                    (b.hcycle, b.bcid, [vars(m) for m in b.mods]) \
+                    or not np.array_equal(a.rows, b.rows):
+                return f"slot at {a.hcycle} differs after the round trip"
+        elif vars(a) != vars(b):
+            return f"{type(a).__name__} at {a.cycle} differs after the round trip"
+    return None
+
+
+def summarise(name, spec, build, model, scenario, frames):
+    report = CheckReport()
+    evaluated = []
+    for slot in model.slots:
+        if slot.summary is not None:
+            evaluated.append(slot)
+            report.merge(slot.summary.check)
+    released = [s for s in model.slots if s.released]
+    unconverged = [s for s in evaluated if s.summary.unconverged]
+    physics = [s for s in evaluated if s.lane_fail == 0]
+
+    def total(key):
+        return sum(s.summary.stats[key] for s in evaluated)
+
+    def events_with(test):
+        return sum(1 for s in evaluated if test(s.summary))
+
+    lines = [f"case {name}: generator {spec['generator']}, seed {spec['seed']}, "
+             f"build {build.name}, end cycle {model.end}"]
+    lines.append(f"slots {len(model.slots)}, released {len(released)}, frames listed "
+                 f"{len(frames)}, dropped {sum(s.dropped for s in released)}, resync frames "
+                 f"{sum(s.resync for s in released)}")
+    lines.append(f"lock attempts {len(model.attempts)}, successful "
+                 f"{sum(a.success for a in model.attempts)}")
+    lines.append(f"events evaluated {len(evaluated)}, with every lane good {len(physics)}")
+    if evaluated:
+        fraction = 1 - len(unconverged) / len(evaluated)
+        verdict = "met" if fraction >= CONVERGENCE_TARGET else "NOT MET"
+        lines.append(f"convergence {len(evaluated) - len(unconverged)}/{len(evaluated)} = "
+                     f"{fraction:.5f} (target {CONVERGENCE_TARGET}, {verdict})")
+    lines.append("unconverged events (event number, T0): "
+                 + (" ".join(f"{s.seq}@{s.t0}" for s in unconverged) or "none"))
+    lines.append(f"scipy check: {report.scipy_checked} converged events compared, "
+                 f"{len(report.failures)} failures")
+    for failure in report.failures[:20]:
+        lines.append(f"  FAIL {failure}")
+    lines.append(f"centroids: {report.centroid_checked} clusters against the float split, "
+                 f"largest error eta {report.max_eta_error / 16:.4f} phi "
+                 f"{report.max_phi_error / 16:.4f} tower, {len(report.accuracy)} beyond 1/16")
+    for item in report.accuracy[:10]:
+        lines.append(f"  {item}")
+    if evaluated:
+        clusters = [len(s.summary.clusters) for s in evaluated]
+        lines.append(f"clusters {sum(clusters)} (max {max(clusters)} per event), seeds "
+                     f"{total('seeds')}, mask towers {total('mask')}, queue pops "
+                     f"{total('pops')}")
+        lines.append(
+            f"events with seed overflow {events_with(lambda e: e.seed_overflow)}, far drop "
+            f"{events_with(lambda e: e.far_drop)}, saturation {events_with(lambda e: e.sat_flag)}"
+            f", queue drop {events_with(lambda e: e.stats['queue_drop'])}, orphan pools "
+            f"{total('orphan_pools')}, far records {total('far_records')}, shared towers "
+            f"{total('shared')}, sat clusters {total('sat_clusters')}, clusters above 65535 "
+            f"{total('big_clusters')}, clusters with E 0 {total('zero_clusters')}")
+    failed = [(s.seq, s.t0, s.lane_fail) for s in model.slots if s.lane_fail and not s.resync]
+    lines.append("lane failures (event number@T0:mask): "
+                 + (" ".join(f"{q}@{t}:{m:03x}" for q, t, m in failed[:60]) or "none")
+                 + (" ..." if len(failed) > 60 else ""))
+    writes = [r for r in scenario.records if isinstance(r, Write)]
+    reads = [r for r in scenario.records if isinstance(r, Read)]
+    lines.append(f"register writes {len(writes)} ({sum(w.resp == 2 for w in writes)} SLVERR), "
+                 f"reads {len(reads)} ({sum(r.data == 'x' for r in reads)} unchecked)")
+
+    problems = []
+    if report.failures:
+        problems.append("scipy or invariant check failed")
+    slots_by_t0 = {s.t0: s for s in model.slots}
+    for t0, mask in sorted(scenario.intended.items()):
+        slot = slots_by_t0.get(t0)
+        if slot is not None and not slot.resync and slot.lane_fail != mask:
+            problems.append(f"slot T0 {t0}: lane failures {slot.lane_fail:03x}, case built for "
+                            f"{mask:03x}")
+    return lines, problems, (len(evaluated), len(unconverged), len(report.accuracy))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m dv.model.make_case")
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
+    parser.add_argument("--strict", action="store_true",
+                        help="also fail on unmet convergence or centroid targets")
+    args = parser.parse_args(argv)
+
+    spec = json.loads(Path(args.case).read_text())
+    name = Path(args.case).stem
+    out = Path(args.outdir)
+    out.mkdir(parents=True, exist_ok=True)
+
+    build, scenario = build_case(spec)
+    model = BlockModel(build, scenario.records, workers=args.workers)
+    try:
+        frames = model.run()
+    except AmbiguousStimulus as error:
+        print(f"{name}: stimulus leans on open behaviour: {error}", file=sys.stderr)
+        return 2
+
+    write_stim(out / "stim.txt", build, scenario.records)
+    write_expect(out / "expect.txt", build, frames)
+
+    problems = []
+    read_build, read_records = read_stim(out / "stim.txt")
+    difference = same_records(scenario.records, read_records)
+    if read_build != build or difference:
+        problems.append(f"stim.txt round trip: {difference or 'build differs'}")
+    latency, read_frames = read_expect(out / "expect.txt")
+    if latency != build.latency or [(f.t0, f.exact, f.beats) for f in read_frames] != \
+            [(f.t0, f.exact, f.beats) for f in frames]:
+        problems.append("expect.txt round trip differs")
+
+    lines, more, (evaluated, unconverged, inaccurate) = summarise(name, spec, build, model,
+                                                                  scenario, frames)
+    problems += more
+    if args.strict and evaluated and 1 - unconverged / evaluated < CONVERGENCE_TARGET:
+        problems.append("convergence target not met")
+    if args.strict and inaccurate:
+        problems.append("centroid target not met")
+    lines.append("result: " + ("FAIL, " + "; ".join(problems) if problems else "pass"))
+    (out / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,320 @@
+import sys
+import traceback
+
+import numpy as np
+
+from . import registers as reg
+from .block import BlockModel
+from .build import BUILDS, ID_VALUE, NUM_PHI
+from .check import CheckReport, check_event
+from .event import (EventSettings, calibrate, find_seeds, frame_beats, mask_runs, process_event,
+                    run_queue, subtract, sweep)
+from .events import side_fan, snake
+from .link import crc32_words, frame_words
+from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
+
+NE = 40
+LARGE = BUILDS["large"]
+
+
+def identity():
+    return EventSettings.identity(NE)
+
+
+def image(cells, ne=NE):
+    out = np.zeros((NUM_PHI, ne), dtype=np.int64)
+    for (phi, eta), value in cells.items():
+        out[phi, eta] = value
+    return out
+
+
+def by_label(result):
+    return {c.label: c for c in result.clusters}
+
+
+# LINK
+
+def test_crc():
+    rng = np.random.default_rng(7)
+    rows = rng.integers(0, 1 << 16, size=(NUM_PHI, NE)).astype(np.uint16)
+    words = frame_words(rows, 3, 0x5A5, LaneMod(3))
+    crc = 0xFFFFFFFF
+    for word in words[:-1]:
+        for bit in range(64):
+            feedback = (crc ^ (int(word) >> bit)) & 1
+            crc = (crc >> 1) ^ (0xEDB88320 if feedback else 0)
+    assert crc ^ 0xFFFFFFFF == int(words[-1]) == crc32_words(words[:-1])
+    assert int(words[0]) == 0x5A5 | (3 << 12)
+    assert int(words[1]) & 0xFFFF == int(rows[0, 12])
+
+
+# CALIBRATION AND PILE-UP
+
+def test_calibration():
+    settings = identity()
+    settings.gain[0, 1] = 0x180
+    settings.offset[0, 1] = -5
+    settings.gain[1, 15] = 0x120
+    settings.offset[2, 0] = -30
+    settings.tower_mask[4, 3] = True
+    raw = image({(0, 0): 1000, (1, 1): 8000, (2, 2): 20, (3, 3): 0x2000 | 5, (4, 3): 0x2000 | 100,
+                 (5, 4): 0xC000 | 77})
+    et, sat = calibrate(raw, settings)
+    assert et[0, 0] == 1495 and not sat[0, 0]          # (1000 * 384 >> 8) - 5
+    assert et[1, 1] == 8191 and sat[1, 1]              # 9000 clamps and saturates
+    assert et[2, 2] == 0 and not sat[2, 2]             # 20 - 30 clamps at zero
+    assert et[3, 3] == 8191 and sat[3, 3]              # raw saturation bit
+    assert et[4, 3] == 0 and not sat[4, 3]             # masked, whatever came before
+    assert et[5, 4] == 77                              # quality bits ignored
+
+
+def test_density():
+    et = np.zeros((NUM_PHI, NE), dtype=np.int64)
+    sat = np.zeros((NUM_PHI, NE), dtype=bool)
+    et[:, 5] = 2
+    et[0, 5] = 20
+    et[1, 5] = 8191
+    sat[1, 5] = True
+    et[:, 9] = 3
+    failed = np.zeros(NE, dtype=bool)
+    failed[8:12] = True
+    sub, sub_sat, rho = subtract(et, sat, failed, 16)
+    # 70 towers of 2 below the cut: (140 * floor(65536 / 70)) >> 16 = 1, not 2
+    assert rho[5] == 1
+    assert sub[2, 5] == 1 and sub[0, 5] == 19 and sub[1, 5] == 8191 and sub_sat[1, 5]
+    assert rho[9] == 0 and sub[:, 9].sum() == 0
+    assert rho[0] == 0
+
+
+# SEEDS
+
+def test_seeds():
+    cells = {(10, 10): 50, (10, 11): 50, (11, 10): 50, (11, 11): 50,
+             (71, 20): 60, (0, 20): 60,
+             (30, 0): 45,
+             (40, 5): 41, (40, 6): 40}
+    mask, positions, initial, overflow = find_seeds(image(cells), 8, 40)
+    assert positions == [(10, 10), (30, 0), (40, 5), (71, 20)], positions
+    assert not overflow
+    assert initial[71, 20] == 3 and initial[0, 20] == -1
+
+    peaks = {(2 * (i // 20), 2 * (i % 20)): 100 for i in range(65)}
+    _, positions, initial, overflow = find_seeds(image(peaks), 8, 40)
+    assert overflow and len(positions) == 65
+    assert initial[positions[63]] == 63 and initial[positions[64]] == -1
+
+
+# SWEEPS AND QUEUE
+
+def snake_event(length):
+    return snake(NE, 5, 10, length, 2).astype(np.int64)
+
+
+def test_snake_converges():
+    result = process_event(snake_event(5), 0, identity())
+    p1, p2, p3, p4 = result.passes
+    assert p1[12, 10] == 1 and p1[14, 8] == 1 and p1[12, 8] == -1 and p1[14, 6] == 0
+    assert p1[12, 6] == -1 and p1[12, 4] == 0 and p1[13, 2] == 0
+    assert p2[11, 8] == 1 and p2[10, 6] == 1 and p2[12, 6] == 0 and p2[14, 5] == 0
+    assert p3[13, 6] == 1 and p3[14, 4] == 1 and p3[12, 4] == 0 and p3[10, 3] == 0
+    assert p4[11, 4] == 1 and p4[10, 2] == 1 and p4[11, 2] == 0 and p4[14, 2] == 0
+    _, _, trace = run_queue(p4, result.mask)
+    assert [c for c, _ in trace.issued] == [64, 65, 68, 72, 76, 80], trace.issued
+    assert not result.unconverged
+    assert set(result.final[result.mask].tolist()) == {1}
+
+
+def test_snake_runs_out():
+    result = process_event(snake_event(7), 0, identity())
+    assert result.unconverged and result.queue_pops == 7
+    assert set(result.final[result.mask].tolist()) == {1}
+
+    result = process_event(snake_event(11), 0, identity())
+    assert result.unconverged and result.queue_pops == 7
+    assert (result.final[17:21, 2] == 0).all() and result.final[16, 2] == 1
+    clusters = by_label(result)
+    source, tail = clusters[1], clusters[0]
+    assert (source.energy, tail.energy) == (560, 260)
+    assert (result.total_et, result.unclustered_et) == (1300, 480)
+    assert result.far_drop and result.orphan_pools == 1
+    assert (tail.eta16, tail.phi16, tail.shape, tail.iso) == (41, 209, 49, 180)
+    assert [c.label for c in result.clusters] == [1, 0]
+
+
+def test_queue_side_buffer():
+    mask = np.zeros((NUM_PHI, NE), dtype=bool)
+    p4 = np.full((NUM_PHI, NE), -1, dtype=np.int64)
+    for (phi, eta), label in {(70, 5): 3, (71, 5): 1, (71, 6): 1, (0, 6): 1}.items():
+        mask[phi, eta] = True
+        p4[phi, eta] = label
+    final, unconverged, trace = run_queue(p4, mask)
+    assert [c for c, _ in trace.issued] == [4, 72, 73, 76], trace.issued
+    assert not unconverged and set(final[mask].tolist()) == {3}
+
+
+def test_queue_drops():
+    mask = np.zeros((NUM_PHI, NE), dtype=bool)
+    p4 = np.full((NUM_PHI, NE), -1, dtype=np.int64)
+    for r in range(50, 71):
+        mask[r] = True
+        p4[r] = 80 - r
+    _, unconverged, trace = run_queue(p4, mask)
+    assert unconverged and trace.drop
+
+    fan = process_event(side_fan(NE, 5, 17).astype(np.int64), 0, identity())
+    assert fan.queue_drop and fan.unconverged
+    fan = process_event(side_fan(NE, 5, 10).astype(np.int64), 0, identity())
+    assert not fan.queue_drop and not fan.unconverged and fan.stats["side"] == 10
+
+
+# SPLIT AND PROPERTIES
+
+def test_two_way_split():
+    # b takes floor(31 * 60 / 160) = 11 of each shared tower, a the other 20
+    cells = {(20, 10): 100, (20, 11): 31, (20, 12): 31, (20, 13): 60}
+    result = process_event(image(cells), 0, identity())
+    a, b = by_label(result)[0], by_label(result)[1]
+    assert (a.energy, b.energy) == (140, 82)
+    assert (a.eta16, b.eta16) == (167, 202)
+    assert [c.label for c in result.clusters] == [0, 1]
+
+    cells = {(20, 10): 80, (20, 11): 30, (20, 12): 30, (20, 13): 80}
+    result = process_event(image(cells), 0, identity())
+    assert (by_label(result)[0].energy, by_label(result)[1].energy) == (110, 110)
+
+
+def test_far_records():
+    cells = {(30, eta): 20 for eta in range(1, 20)}
+    cells[(30, 0)] = 100
+    result = process_event(image(cells), 0, identity())
+    c = result.clusters[0]
+    assert (c.energy, c.eta16, c.phi16, c.shape, c.iso) == (480, 127, 480, 32, 40)
+
+    cells = {(41, eta): 20 for eta in range(5, 30)}
+    cells[(41, 30)] = 100
+    for eta in (5, 6, 7, 10, 11, 12, 15, 16, 17):
+        cells[(40, eta)] = 20
+    result = process_event(image(cells), 0, identity())
+    c = result.clusters[0]
+    assert result.far_drop and result.unclustered_et == 60 and result.total_et == 780
+    assert (c.energy, c.eta16, c.phi16) == (720, 278, 653)
+
+
+def test_frame_layout():
+    settings = identity()
+    cells = {(5, 7): 300}
+    result = process_event(image(cells), 0, settings)
+    beats = frame_beats(result, 0x1234, 0xABC, 0x201, False, True)
+    c = result.clusters[0]
+    assert c.word == 300 | (112 << 16) | (80 << 26) | (128 << 37) | (1 << 63)
+    assert beats[0] == (0xABC | (0x1234 << 12) | (0x201 << 28) | (1 << 43) | (1 << 44)
+                        | (0xC7 << 120))
+    assert beats[1] == 300 and beats[2] == c.word and not any(beats[3:])
+    resync = frame_beats(None, 7, 0x10, 0x3FF, True, False)
+    assert resync[0] == 0x10 | (7 << 12) | (1 << 42) | (0xC7 << 120) and not any(resync[1:])
+
+
+def test_checker_can_fail():
+    result = process_event(snake_event(5), 0, identity())
+    report = check_event("clean", result, CheckReport())
+    assert not report.failures
+    result.final = result.final.copy()
+    result.final[12, 4] = 0
+    report = check_event("broken", result, CheckReport())
+    assert any("components" in f for f in report.failures)
+    assert any("grey dilation" in f for f in report.failures)
+
+
+# BLOCK TIMING
+
+def lane_frames(hcycles, bcid, mods=None):
+    slots = []
+    for i, h in enumerate(hcycles):
+        rows = np.zeros((NUM_PHI, NE), dtype=np.uint16)
+        rows[10 + i, 7] = 200 + i
+        slots.append(Slot(h, (bcid + 9 * i) % 3564, rows, (mods or {}).get(h, [])))
+    return slots
+
+
+def run_block(records, end):
+    model = BlockModel(LARGE, records + [End(end)], workers=1)
+    frames = model.run()
+    return model, frames
+
+
+def test_lock_and_first_slot():
+    records = [Reset(0, 10)] + lane_frames([100, 190, 280], 0x123)
+    model, frames = run_block(records, 280 + 1 + 630 + 60)
+    attempt = model.attempts[0]
+    assert attempt.success and attempt.h0 == 100 and attempt.when == 174
+    assert [f.t0 for f in frames] == [191, 281] and all(f.exact for f in frames)
+    header = frames[0].beats[0]
+    assert header & 0xFFF == 0x12C and (header >> 12) & 0xFFFF == 0
+    assert (frames[1].beats[0] >> 12) & 0xFFFF == 1
+
+
+def test_commit_boundary():
+    for commit, changed in ((190, 191), (191, 281)):
+        records = [Reset(0, 10)] + lane_frames([100, 190, 280], 0x123)
+        records += [Write(commit - 4, reg.SETTING_ADDR["seed_thr"], 8000), Write(commit, 8, 1)]
+        model, frames = run_block(records, 280 + 1 + 630 + 60)
+        counts = {f.t0: (f.beats[0] >> 44) & 0x7F for f in frames}
+        assert counts[changed] == 0 and all(n == 1 for t, n in counts.items() if t < changed)
+
+
+def test_resync_shift_45():
+    upstream = [100, 190, 280, 370, 505, 595, 685, 775]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x100)
+    records.append(Write(411, reg.ADDR_CTRL, reg.CTRL_RESYNC))
+    model, frames = run_block(records, 776 + 630 + 60)
+    assert [f.t0 for f in frames] == [191, 281, 371, 461, 551, 686, 776]
+    flags = [(f.beats[0] >> 42) & 1 for f in frames]
+    assert flags == [0, 0, 0, 1, 1, 0, 0]
+    assert [(f.beats[0] >> 12) & 0xFFFF for f in frames] == list(range(7))
+    assert [s.lane_fail for s in model.slots if s.t0 in (686, 776)] == [0, 0]
+
+
+def test_backpressure_drop():
+    upstream = [100 + 90 * i for i in range(7)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x200)
+    records.append(Backpressure(821, 200))
+    model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
+    assert [f.t0 for f in frames] == [191, 281, 461, 551, 641]
+    assert [f.exact for f in frames] == [False, False, False, True, True]
+    assert [(f.beats[0] >> 43) & 1 for f in frames] == [0, 0, 1, 0, 0]
+    assert [s.t0 for s in model.slots if s.dropped] == [371]
+
+
+def test_reset_access():
+    upstream = [100 + 90 * i for i in range(6)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
+    records += [Reset(364, 4), Write(370, reg.SETTING_ADDR["seed_thr"], 41),
+                Read(370, reg.ADDR_ID), Read(372, reg.SETTING_ADDR["seed_thr"])]
+    model, frames = run_block(records, 1100)
+    reads = [r for r in records if isinstance(r, Read)]
+    writes = [w for w in records if isinstance(w, Write)]
+    assert (reads[0].data, reads[0].resp, writes[0].resp) == (ID_VALUE, reg.OKAY, reg.OKAY)
+    assert reads[1].data == 41
+    # Next header at 460 is 90 cycles after the reset ends, so it locks and 551 is first
+    assert model.attempts[-1].h0 == 460 and not frames
+
+
+TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]
+
+
+def main():
+    failed = 0
+    for test in TESTS:
+        try:
+            test()
+            print(f"pass  {test.__name__}")
+        except Exception:
+            failed += 1
+            print(f"FAIL  {test.__name__}")
+            traceback.print_exc()
+    print(f"{len(TESTS) - failed} of {len(TESTS)} self-tests pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
