@@ -99,13 +99,13 @@ package cct_pkg;
 
   // REGISTER SETTINGS
   typedef struct packed {
-    et_t          seed_thr;
-    et_t          nbr_thr;
-    et_t          pu_cut;
-    logic [15:0]  jet_thr;
-    logic [15:0]  ht_thr;
-    bcid_t        bcid_step;
-    bcid_t        orbit_len;
+    et_t         seed_thr;
+    et_t         nbr_thr;
+    et_t         pu_cut;
+    logic [15:0] jet_thr;
+    logic [15:0] ht_thr;
+    bcid_t       bcid_step;
+    bcid_t       orbit_len;
   } cct_settings_t;
 
   localparam cct_settings_t SettingsReset = '{
@@ -120,10 +120,10 @@ package cct_pkg;
 
   // EVENT TAG
   typedef struct packed {
-    seq_t          seq;     // event number since reset
-    bcid_t         bcid;    // predicted crossing ID
-    logic          resync;  // empty frame of a resync gap
-    logic          bank;    // calibration bank of this event
+    seq_t          seq;       // event number since reset
+    bcid_t         bcid;      // predicted crossing ID
+    logic          resync;    // empty frame of a resync gap
+    logic          bank;      // calibration bank of this event
     cct_settings_t settings;
   } cct_tag_t;
 
@@ -137,7 +137,7 @@ package cct_pkg;
   } cct_flags_t;
 
   typedef struct packed {
-    logic [SlotIndexWidth-1:0] slot;  // event number modulo 8
+    logic [SlotIndexWidth-1:0] slot;   // event number modulo 8
     cct_flags_t                flags;
   } cct_flag_report_t;
 
@@ -178,7 +178,7 @@ package cct_pkg;
   typedef struct packed {
     cct_flags_t flags;
     logic       resync;
-    logic       dropped;  // this frame found no room and was dropped
+    logic       dropped;   // this frame found no room and was dropped
     logic [6:0] clusters;
   } cct_frame_report_t;
 

@@ -23,8 +23,9 @@ module cct_rst_sync #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial assert (Stages >= 2)
-  else $fatal(1, "synchronizer needs two stages");
+  initial
+    assert (Stages >= 2)
+    else $fatal(1, "synchronizer needs two stages");
 `endif
 
 endmodule

@@ -48,16 +48,16 @@ module cct_top
 
   // ROW TYPES
   typedef struct packed {
-    logic                               first;
-    logic                               last;
-    phi_t                               phi;
-    cct_raw_tower_t [NumEta-1:0]        tower;
+    logic                        first;
+    logic                        last;
+    phi_t                        phi;
+    cct_raw_tower_t [NumEta-1:0] tower;
   } lane_row_t;
 
   typedef struct packed {
-    logic                   first;
-    logic                   last;
-    phi_t                   phi;
+    logic                    first;
+    logic                    last;
+    phi_t                    phi;
     cct_tower_t [NumEta-1:0] tower;
   } cal_row_t;
 
@@ -103,56 +103,56 @@ module cct_top
   );
 
   // REGISTER UNIT SIGNALS
-  logic          [NumLanes-1:0]      lane_enable;
-  logic                              resync_cmd;
-  cct_settings_t                     settings_active;
-  cct_settings_t                     settings_shadow;
-  logic                              commit_pending;
-  logic                              cal_bank;
-  logic                              commit_apply;
-  logic                              copy_now;
-  logic                              copy_done;
-  logic                              tbl_wr_en;
-  logic          [             11:0] tbl_wr_addr;
-  logic          [             31:0] tbl_wr_data;
-  logic          [              3:0] tbl_wr_strb;
-  logic                              tbl_rd_en;
-  logic          [             11:0] tbl_rd_addr;
-  logic          [             31:0] tbl_rd_data;
-  logic                              locked;
-  logic                              ever_locked;
-  logic                              resync_active;
-  logic          [              6:0] phase;
-  logic          [NumLanes-1:0][4:0] lane_skew;
-  logic          [NumLanes-1:0]      lane_err;
-  logic                              frame_report_valid;
-  cct_frame_report_t                 frame_report;
+  logic              [NumLanes-1:0]              lane_enable;
+  logic                                          resync_cmd;
+  cct_settings_t                                 settings_active;
+  cct_settings_t                                 settings_shadow;
+  logic                                          commit_pending;
+  logic                                          cal_bank;
+  logic                                          commit_apply;
+  logic                                          copy_now;
+  logic                                          copy_done;
+  logic                                          tbl_wr_en;
+  logic              [        11:0]              tbl_wr_addr;
+  logic              [        31:0]              tbl_wr_data;
+  logic              [         3:0]              tbl_wr_strb;
+  logic                                          tbl_rd_en;
+  logic              [        11:0]              tbl_rd_addr;
+  logic              [        31:0]              tbl_rd_data;
+  logic                                          locked;
+  logic                                          ever_locked;
+  logic                                          resync_active;
+  logic              [         6:0]              phase;
+  logic              [NumLanes-1:0][        4:0] lane_skew;
+  logic              [NumLanes-1:0]              lane_err;
+  logic                                          frame_report_valid;
+  cct_frame_report_t                             frame_report;
 
   // STREAMS
-  logic t0;
-  cct_tag_t t0_tag;
+  logic                                          t0;
+  cct_tag_t                                      t0_tag;
 
-  logic lane_row_valid;
-  lane_row_t lane_row;
-  cct_tag_t lane_row_tag;
-  logic lane_fail_valid;
-  logic [NumLanes-1:0] lane_fail;
+  logic                                          lane_row_valid;
+  lane_row_t                                     lane_row;
+  cct_tag_t                                      lane_row_tag;
+  logic                                          lane_fail_valid;
+  logic              [NumLanes-1:0]              lane_fail;
 
-  logic cal_valid;
-  cal_row_t cal_row;
-  cct_tag_t cal_tag;
+  logic                                          cal_valid;
+  cal_row_t                                      cal_row;
+  cct_tag_t                                      cal_tag;
 
-  logic replay_valid;
-  replay_row_t replay_row;
-  cct_tag_t replay_tag;
-  logic density_valid;
-  logic [NumEta-1:0][EtWidth-1:0] density;
+  logic                                          replay_valid;
+  replay_row_t                                   replay_row;
+  cct_tag_t                                      replay_tag;
+  logic                                          density_valid;
+  logic              [  NumEta-1:0][EtWidth-1:0] density;
 
-  logic seed_valid;
-  label_row_t seed_row;
-  cct_tag_t seed_tag;
-  logic delay_valid;
-  delay_row_t delay_row;
+  logic                                          seed_valid;
+  label_row_t                                    seed_row;
+  cct_tag_t                                      seed_tag;
+  logic                                          delay_valid;
+  delay_row_t                                    delay_row;
 
   localparam int unsigned NumPasses = 4;
   logic [NumPasses:0] pass_valid;
@@ -259,7 +259,7 @@ module cct_top
 
   // CALIBRATION
   cct_calib #(
-      .Cfg     (Cfg),
+      .Cfg      (Cfg),
       .in_row_t (lane_row_t),
       .out_row_t(cal_row_t)
   ) u_calib (
@@ -376,21 +376,21 @@ module cct_top
       .final_row_t(final_row_t),
       .delay_row_t(delay_row_t)
   ) u_cluster (
-      .clk_i             (clk),
-      .rst_ni            (rst_sync_n),
-      .delay_valid_i     (delay_valid),
-      .delay_row_i       (delay_row),
-      .final_valid_i     (final_valid),
-      .final_row_i       (final_row),
-      .final_tag_i       (final_tag),
-      .clusters_valid_o  (clusters_valid),
-      .clusters_o        (clusters),
-      .cluster_count_o   (cluster_count),
-      .total_et_o        (total_et),
-      .unclustered_et_o  (unclustered_et),
-      .clusters_tag_o    (clusters_tag),
-      .flag_valid_o      (flag_valid[4]),
-      .flag_o            (flag[4])
+      .clk_i           (clk),
+      .rst_ni          (rst_sync_n),
+      .delay_valid_i   (delay_valid),
+      .delay_row_i     (delay_row),
+      .final_valid_i   (final_valid),
+      .final_row_i     (final_row),
+      .final_tag_i     (final_tag),
+      .clusters_valid_o(clusters_valid),
+      .clusters_o      (clusters),
+      .cluster_count_o (cluster_count),
+      .total_et_o      (total_et),
+      .unclustered_et_o(unclustered_et),
+      .clusters_tag_o  (clusters_tag),
+      .flag_valid_o    (flag_valid[4]),
+      .flag_o          (flag[4])
   );
 
   // SORT AND OUTPUT
@@ -425,8 +425,9 @@ module cct_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial assert (cfg_ok(Cfg))
-  else $fatal(1, "configuration out of range");
+  initial
+    assert (cfg_ok(Cfg))
+    else $fatal(1, "configuration out of range");
 `endif
 
 endmodule
