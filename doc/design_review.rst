@@ -72,8 +72,8 @@ whose covering test does not exist yet says so.
      - medium
      - Calibration copies the shadow tables when the first row of the committed event reaches
        it, using the bank bit in the event tag.
-     - Front-end unit test, copy on the bank change. Commits at every cycle of a slot are in the
-       top-level commit case.
+     - Front-end unit test, copy on the bank change, and the top-level ``commits`` case with a
+       commit at every cycle of the slot period (``make test-top``).
    * - 8
      - Equal-ET seeds sharing a tower could not apply "ties to the lower label" with only a seed
        flag, and the seam reversed the order.
@@ -100,7 +100,8 @@ whose covering test does not exist yet says so.
      - high
      - A commit copies shadow to active and the shadow keeps its contents, so a partial update
        changes only what was written.
-     - Front-end unit test and the top-level commit case with a partial second update.
+     - Front-end unit test, and the top-level ``commits`` case, in which every commit changes one
+       gain and one mask row on top of the earlier ones (``make test-top``).
    * - 12
      - In an unconverged event, far towers could carry a label no seed carries, so their ET
        reached no cluster and was not unclustered either.
@@ -118,7 +119,8 @@ whose covering test does not exist yet says so.
      - A commit made before the first lock never completed, since no T0 ever came.
      - medium
      - A commit takes effect at once while the ingest has never locked since reset.
-     - Front-end unit test, commit before lock, and the top-level register case.
+     - Front-end unit test, commit before lock, and every top-level case, which write and commit
+       their settings before the first lock (``make test-top``).
    * - 15
      - Isolation sums for seeds near the seam missed up to 22 of 56 annulus towers.
      - medium

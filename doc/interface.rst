@@ -343,7 +343,7 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - ``MASK_LO[p]``
      - RW shadow
      - 0
-     - phi row p, bit e masks tower (p, e) for e 0 to 31
+     - phi row p, bit e masks tower (p, e) for e 0 to 31 (bits from NE up are reserved)
    * - ``0x2004 + 8p``
      - ``MASK_HI[p]``
      - RW shadow

@@ -108,6 +108,7 @@ module cct_pileup
       .Width(RowBits)
   ) u_frame (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (row_valid_q),
       .wr_addr_i(row_q.phi),
       .wr_data_i(row_q.tower),
@@ -123,6 +124,7 @@ module cct_pileup
       .Width(RowBits)
   ) u_tail (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (tail_wr_en),
       .wr_addr_i(tail_wr_addr),
       .wr_data_i(frame_rd_data),
@@ -175,7 +177,8 @@ module cct_pileup
   logic                                          density_valid_q;
   cct_flag_report_t                              flag_q;
 
-  assign event_fail   = ring_fail(fail_q);
+  // A resync frame is empty whatever calibration made of its zero input words.
+  assign event_fail   = ring_fail(fail_q) | {NumEta{event_tag_q.resync}};
   assign density_load = recip_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -71,6 +71,7 @@ module cct_props_seeds
       .Width($bits(in_row_t))
   ) u_fifo (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (push),
       .wr_addr_i(write_ptr_q),
       .wr_data_i(in_row_i),
@@ -223,6 +224,7 @@ module cct_props_seeds
         .Width($bits(entry_t))
     ) u_store (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (store_write[bank]),
         .wr_addr_i(store_addr[bank]),
         .wr_data_i(store_data[bank]),

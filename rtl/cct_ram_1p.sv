@@ -5,6 +5,7 @@ module cct_ram_1p #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,     // checks only, the array has no reset
     input  logic                 en_i,
     input  logic                 wr_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -27,7 +28,7 @@ module cct_ram_1p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> 32'(addr_i) < Depth)
   else $error("address out of range");
 `endif
 

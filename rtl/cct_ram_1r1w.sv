@@ -5,6 +5,7 @@ module cct_ram_1r1w #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,     // checks only, the array has no reset
     input  logic                 wr_en_i,
     input  logic [AddrWidth-1:0] wr_addr_i,
     input  logic [    Width-1:0] wr_data_i,
@@ -33,9 +34,9 @@ module cct_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> 32'(wr_addr_i) < Depth)
   else $error("write address out of range");
-  assert property (@(posedge clk_i) rd_en_i |-> 32'(rd_addr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> 32'(rd_addr_i) < Depth)
   else $error("read address out of range");
 `endif
 

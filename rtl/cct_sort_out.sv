@@ -317,6 +317,7 @@ module cct_sort_out
       .Width(OutWidth)
   ) u_frame_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (gather_active_q),
       .wr_addr_i({gather_bank_q, gather_pair_q}),
       .wr_data_i({gather_objects[1], gather_objects[0]}),

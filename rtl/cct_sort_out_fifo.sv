@@ -55,6 +55,7 @@ module cct_sort_out_fifo #(
       .Width(Width)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ram_write),
       .wr_addr_i(wr_addr_q),
       .wr_data_i(push_data_i),

@@ -125,6 +125,7 @@ module cct_split_delay
       .Width($bits(stored_row_t))
   ) u_line (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (delay_valid_i),
       .wr_addr_i(write_addr),
       .wr_data_i(write_data),
@@ -140,6 +141,7 @@ module cct_split_delay
       .Width(TableWidth)
   ) u_seed_phi (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (delay_valid_i && delay_row_i.last),
       .wr_addr_i(write_slot_q),
       .wr_data_i(seed_phi_d),

@@ -270,6 +270,7 @@ module cct_sweep
         .Width(RowBits)
     ) u_frame (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (loop_valid),
         .wr_addr_i(wr_addr),
         .wr_data_i(loop_out),

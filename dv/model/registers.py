@@ -93,6 +93,9 @@ class RegisterFile:
 
     # ADDRESS MAP
 
+    def mask_lo_bits(self):
+        return (1 << min(32, self.build.num_eta)) - 1
+
     def mask_hi_bits(self):
         return (1 << max(0, self.build.num_eta - 32)) - 1
 
@@ -140,7 +143,7 @@ class RegisterFile:
             if high:
                 self.mask_hi[phi] = value & self.mask_hi_bits()
             else:
-                self.mask_lo[phi] = value & 0xFFFFFFFF
+                self.mask_lo[phi] = value & self.mask_lo_bits()
         else:
             ring, segment = divmod((addr - ADDR_CAL) // 4, 16)
             self.cal[ring][segment] = value & 0xFFFFFFFF

@@ -1,0 +1,41 @@
+# TOP-LEVEL TESTBENCH
+
+SEED ?= 1
+JOBS ?= 2
+TB_TIMEOUT ?= 4h
+TOP_LATENCY_CASE ?= showers_20k
+TOP_LATENCY_FRAMES := 20000
+TOP_CONVERGENCE_CASE ?= occupancy_10k
+
+TB_DIR := build/tb
+TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_lane_bfm.sv dv/tb/tb_axil_master.sv \
+	dv/tb/tb_stream_sink.sv dv/tb/tb_spy_sink.sv dv/tb/tb_scoreboard.sv dv/tb/tb_top.sv
+TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	--timescale 1ns/1ps -Wno-fatal --top-module tb_top
+TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk
+TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) dv/tb/run_top.sh
+
+.PHONY: tb-build test-top test-latency test-convergence
+
+$(TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
+	rm -f $@
+	mkdir -p $(@D)
+	verilator $(TB_FLAGS) -j $(JOBS) -f rtl/large.f $(TB_SOURCES) --Mdir $(@D) -o Vtb_top \
+	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f
+	rm -f $@
+	mkdir -p $(@D)
+	verilator $(TB_FLAGS) -j $(JOBS) -DCCT_SMALL -f rtl/small.f $(TB_SOURCES) --Mdir $(@D) \
+	  -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+tb-build: $(TB_DIR)/large/Vtb_top $(TB_DIR)/small/Vtb_top
+
+test-top: tb-build
+	$(TB_RUN) test-top
+
+test-latency: tb-build
+	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE)
+
+test-convergence: tb-build
+	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE)
