@@ -1,0 +1,7 @@
+rtl/cct_pkg.sv
+rtl/cct_queue_fifo.sv
+rtl/cct_queue_stage.sv
+rtl/cct_queue_frame.sv
+rtl/cct_queue.sv
+dv/unit/queue/tb_queue_run.sv
+dv/unit/queue/tb_queue.sv
