@@ -98,3 +98,10 @@ synth-unit:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
+# must be caught by the test named in its row.
+.PHONY: mutants
+mutants:
+	JOBS=$(JOBS) dv/mutants/run.sh

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Draws one-line RTL faults and appends them to mutants.tsv. Rows already in the table are kept.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+seed=${SEED:-corundumite}
+per_class=${PER_CLASS:-15}
+units=${UNITS:-"ingest calib pileup csr seed sweep queue split props sort_out"}
+
+# Unit files and the test that runs each unit's RTL
+declare -A test_of=(
+  [ingest]=test-unit-ingest [calib]=test-unit-front [pileup]=test-unit-front
+  [csr]=test-unit-front [seed]=test-unit-sweep [sweep]=test-unit-sweep
+  [queue]=test-unit-queue [split]=test-unit-cluster [props]=test-unit-cluster
+  [sort_out]=test-unit-sort_out
+)
+
+control_words='state|valid|count|ptr|first|last|enable|pending|lock|full|empty|issue|done|start|ready|window|phase|timer|busy|drop|head|tail|slot|bank|commit'
+
+# Operators, tried in this order on a drawn line
+old_ops=(' == ' ' != ' ' && ' ' || ' ' >= ' ' > ' ' < ' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' ' ^ ')
+new_ops=(' != ' ' == ' ' || ' ' && ' ' > ' ' >= ' ' > ' ' - ' ' + ' "1'b0" "1'b1" ' | ' ' & ' ' | ')
+
+[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
+
+candidates=$(mktemp)
+for unit in $units; do
+  for file in rtl/cct_"$unit".sv rtl/cct_"$unit"_*.sv; do
+    [ -f "$file" ] || continue
+    awk -v f="$file" -v u="$unit" '
+      /\/\/ ASSERTIONS/ {checks = 1}
+      checks {next}
+      /^[[:space:]]*\/\// {next}
+      /assert|cover|\$error|\$fatal|\$display/ {next}
+      /==|!=|&&|\|\||>=| > | < | \+ | - |1.b1|1.b0| & | \| | \^ / {print u "\t" f "\t" FNR}
+    ' "$file"
+  done
+done >"$candidates"
+
+pick() {
+  local class=$1 filter=$2
+  while IFS=$'\t' read -r unit file line; do
+    text=$(sed -n "${line}p" "$file")
+    if [[ "$class" == control ]]; then
+      grep -Eq "$control_words" <<<"$text" || continue
+    else
+      grep -Eq "$control_words" <<<"$text" && continue
+    fi
+    grep -qF "$file	$line	" "$table" && continue
+    for index in "${!old_ops[@]}"; do
+      old=${old_ops[$index]}
+      new=${new_ops[$index]}
+      if [[ "$text" == *"$old"* ]]; then
+        mutated=${text/"$old"/"$new"}
+        printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$class" "$file" "$line" "$text" "$mutated"
+        break
+      fi
+    done
+  done < <(shuf --random-source=<(yes "$seed") "$candidates") | head -n "$filter" || true
+}
+
+next=$(($(wc -l <"$table")))
+{
+  pick control "$per_class"
+  pick data "$per_class"
+} | while IFS=$'\t' read -r unit class file line old new; do
+  printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$class" "$file" "$line" "$old" "$new" \
+    "${test_of[$unit]}"
+  next=$((next + 1))
+done >>"$table"
+
+rm -f "$candidates"
+echo "$(($(wc -l <"$table") - 1)) rows in $table"
