@@ -117,3 +117,12 @@ Memories
    * - calibration tables and mask
      - shadow and active sets
      - flops
+   * - cluster hold
+     - one event's 64 cluster objects
+     - flops (4,096 bits)
+   * - output frame
+     - sorted cluster beats of two events
+     - ``cct_ram_1r1w``, 64 x 128
+   * - output FIFO
+     - two frames
+     - ``cct_ram_1r1w``, 80 x 129, with an output and a skid register
