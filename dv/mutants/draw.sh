@@ -22,7 +22,7 @@ control_words='state|valid|count|ptr|first|last|enable|pending|lock|full|empty|i
 old_ops=(' == ' ' != ' ' && ' ' || ' ' >= ' ' > ' ' < ' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' ' ^ ')
 new_ops=(' != ' ' == ' ' || ' ' && ' ' > ' ' >= ' ' > ' ' - ' ' + ' "1'b0" "1'b1" ' | ' ' & ' ' | ')
 
-[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
+[ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\twaiver\n' >"$table"
 
 candidates=$(mktemp)
 for unit in $units; do
@@ -60,7 +60,7 @@ pick() {
   done < <(shuf --random-source=<(yes "$seed") "$candidates") | head -n "$filter" || true
 }
 
-next=$(($(wc -l <"$table")))
+next=$(grep -vc "^#" "$table")
 {
   pick control "$per_class"
   pick data "$per_class"
@@ -71,4 +71,4 @@ next=$(($(wc -l <"$table")))
 done >>"$table"
 
 rm -f "$candidates"
-echo "$(($(wc -l <"$table") - 1)) rows in $table"
+echo "$(($(grep -vc "^#" "$table") - 1)) rows in $table"

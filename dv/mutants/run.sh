@@ -42,7 +42,7 @@ PY
 export -f run_one
 export work results
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit class file line old new test waiver; do
+grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit class file line old new test waiver; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
   fi

@@ -63,3 +63,14 @@ flag or the pop count differ.
   invariants (uniform mask runs, no row below a neighbour in the row presented before it). The
   `raw_random` and some boundary inputs do not, and for them a converged result need not be a
   fixed point.
+
+## Results
+
+| check | target | result |
+|---|---|---|
+| unit test | `make test-unit-queue`, SEED 1 to 5 | TEST PASSED, 52 large and 34 small events |
+| synthesis alone, ASAP7 RVT SS, 2.5 ns | `make synth-unit UNIT=cct_queue` | worst slack 926.7 ps, 377,168 cells, 50,692 µm² |
+
+The worst path of the pop pipeline, from the bank addresses through the frame read, forwarding
+and compare to the raise flags, arrives at 1,451.7 ps. That figure comes from an extra OpenSTA
+query on the `synth-unit` netlist, with the same constraints, through the nets `nb_raise`.
