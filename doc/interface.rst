@@ -545,6 +545,15 @@ Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET
 without a final label plus the ET of dropped far records. Total ET equals the sum of the clusters'
 full-width E plus unclustered ET exactly.
 
+Jets (later release)
+--------------------
+
+The jet finder is not in this release. Its rules are fixed here because review found a fault in
+the plan. The 9x9 window sums are kept at full width for the local-maximum test and the area
+subtraction, and saturation is applied only to the reported jet ET together with the jet's sat
+bit. A saturated tower therefore never makes neighbouring window sums equal, so it can neither
+move its jet nor remove a neighbouring one.
+
 Output frame
 ------------
 

@@ -443,3 +443,35 @@ high-fanout nets for a ``BUFx2`` driver and a 3.898 fF load. The clock is on ``c
 ``rst_ni`` has zero input delay and every output zero output delay, and paths from ``rst_ni`` are
 not timed. RAM wrappers are synthesized as flops, so the area of a unit with large memories is
 overstated. The reports are in ``build/synth/<module>``.
+
+Mutants
+-------
+
+The table ``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row is a one-line fault in a
+unit's RTL, with the old and new text and the test that must catch it. ``dv/mutants/draw.sh``
+drew the 30 lines once with ``shuf`` over the units' RTL outside the assertion sections, 15 of them
+on lines that name control state, and took each fault from a fixed list of operators.
+``make mutants`` (``dv/mutants/run.sh``) applies every row to a copy of the tree, never to the
+product, and runs its test. A fault counts as caught only when the test reports a check, an
+assertion or the watchdog, or when the elaboration check reports a problem. A build error does
+not count.
+
+We ran the table on the release RTL. Of the 30 rows, 26 are caught by the named unit test. Row 26
+(an empty loop that leaves a queue sum unassigned) is caught by ``make elab``, which finds the
+latch, and the unit test stops on a simulation that does not settle. Row 13 first survived and is
+now caught by a new check that a sweep's row markers come only with a valid row. Rows 4 and 22
+survive and are waived as equivalent, each with its reason in the table. The run takes about
+20 minutes on this machine with four jobs, so it is not part of CI yet.
+
+Test plan for later units
+-------------------------
+
+These cases wait for the units that they test.
+
+* Jets centred on every phi within four rows of the seam, and a plateau across the seam, against
+  the model.
+* Two saturated towers eight rows apart (phi 20 and 28 at eta 20). Both jets must be found at the
+  towers' own positions, with their sat bits set.
+* Missing-ET magnitude within 2 LSB and angle within one table step of a NumPy float computation.
+* Spy capture of the next event and of a given crossing ID, readout under random backpressure,
+  and an arm refused while a readout is in progress.

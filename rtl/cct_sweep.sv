@@ -454,6 +454,9 @@ module cct_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_row_o.first |-> prev_out_valid)
   else $error("output rows not consecutive");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_row_o.first || out_row_o.last) |-> out_valid_o)
+  else $error("row marker without a valid row");
 `endif
 
 endmodule

@@ -31,7 +31,7 @@ PY
   local verdict
   if make -C "$copy" "$test" >"$copy/log.txt" 2>&1; then
     verdict=survived
-  elif grep -q "TEST FAILED\|%Error: .*Assertion\|Assertion failed\|watchdog\|MISMATCH\|\$fatal\|%Fatal" "$copy/log.txt"; then
+  elif grep -q "TEST FAILED\|%Error: .*Assertion\|Assertion failed\|watchdog\|MISMATCH\|\$fatal\|%Fatal\|ERROR: Found [0-9]* problems\|ERROR: Assertion failed: selection" "$copy/log.txt"; then
     verdict=killed
   else
     verdict=error
