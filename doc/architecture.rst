@@ -65,9 +65,9 @@ Schedule
    * - queue window
      - 90 cycles from the first pass-4 row
    * - final-label readout
-     - 80 rows from window cycle 90
+     - 80 rows in window cycles 91 to 170
    * - clusters ready
-     - at most 606
+     - 562 to 587 in the unit test, at most 606
    * - first output beat
      - 630 (L)
 

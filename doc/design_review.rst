@@ -84,8 +84,8 @@ whose covering test does not exist yet says so.
      - Two parity copies of the queue frame left under ten cycles between the end of event n's
        readout and event n+2's first write.
      - medium
-     - The readout starts at window cycle 90 and its last use of row 71 is 14 cycles before
-       event n+2 writes it. An elaboration check holds the margin.
+     - The readout runs in window cycles 91 to 170, and its reads of a copy end 11 cycles before
+       event n+2 writes it. An elaboration check in the queue holds the margin.
      - Elaboration check in the queue, and the full-rate runs.
    * - 10
      - A saturated tower made 81 window sums equal at full scale, so the tie rule moved the jet
