@@ -116,8 +116,8 @@ Each line is an open item of this release, with its reason.
   `make pnr` do not exist yet).
 - Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
 - The 30 mutants of `dv/mutants/mutants.tsv` run under `make mutants` but not in CI, because a
-  full run takes about 15 minutes here with four jobs and would take CI past its time limit on
-  two cores. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
+  full run takes about 15 minutes here with four jobs and would add roughly an hour to CI on two
+  cores. Each row rebuilds its unit testbench from scratch. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
   waived as equivalent, each with its reason in the table.
 - CI took 25 minutes on a clean checkout here (`make -j2` on a loaded machine), against an aim
   of ten minutes.
