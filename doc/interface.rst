@@ -643,7 +643,7 @@ Error cases
 Unit interfaces
 ---------------
 
-This section is for the designers. The block's behaviour is fully given above, and the tests
+This section gives the connections between units. The block's behaviour is fully given above, and the tests
 depend on nothing here.
 
 Rows move between units as a stream of one row per cycle. A stream has a valid bit, a row struct
