@@ -2,7 +2,7 @@ Corundumite-CT interface specification
 ======================================
 
 Corundumite-CT receives one 72 (phi) by 40 (eta) tower image every 90 cycles of a single
-400 MHz clock and sends up to 64 clusters, the energy sums and (in a later release) 12 jets to the
+400 MHz clock and sends up to 64 clusters, 12 jets and the energy sums to the
 global trigger, exactly L cycles after the event's first input row. This document is what is seen
 at the ports and registers. It is written so that a reference model and the tests can be built
 from it without reading the RTL. Every number that verification needs is given here once.
@@ -272,12 +272,12 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - ``JET_THR``
      - RW shadow
      - 200
-     - ``[15:0]``, held for the jet finder
+     - ``[15:0]``, jet threshold
    * - ``0x0030``
      - ``HT_THR``
      - RW shadow
      - 120
-     - ``[15:0]``, held for the sums
+     - ``[15:0]``, HT threshold
    * - ``0x0034``
      - ``BCID_STEP``
      - RW shadow
@@ -328,6 +328,11 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - RO snapshot
      - 0
      - clusters in released frames
+   * - ``0x0138``
+     - ``CNT_JETS``
+     - RO snapshot
+     - 0
+     - jets in released frames
    * - ``0x0200 + 8k``
      - ``CNT_LANE_ERR[k]``
      - RO snapshot
@@ -350,7 +355,7 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - 0
      - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1
 
-The frame counters (``CNT_EVENTS`` to ``CNT_CLUSTERS``) count every frame at its release at
+The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count every frame at its release at
 T0+L, frames dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies every live counter into its snapshot in one cycle, and counter reads
 return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
 it and appears in the next one. Counters wrap at 2\ :sup:`64`.
@@ -403,8 +408,7 @@ each ring e that does not belong to a failed lane:
   otherwise ``max(0, ET - rho_e)`` without saturation.
 
 The unsubtracted stream (calibrated towers with failed lanes zeroed) and the density vector feed
-the jet finder of a later release. Everything below uses subtracted towers, and "ET" means
-subtracted ET.
+the jet finder. Everything else below uses subtracted towers, and "ET" means subtracted ET.
 
 Seeds and the mask
 ------------------
@@ -545,14 +549,70 @@ Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET
 without a final label plus the ET of dropped far records. Total ET equals the sum of the clusters'
 full-width E plus unclustered ET exactly.
 
-Jets (later release)
---------------------
+Jets
+----
 
-The jet finder is not in this release. Its rules are fixed here because review found a fault in
-the plan. The 9x9 window sums are kept at full width for the local-maximum test and the area
-subtraction, and saturation is applied only to the reported jet ET together with the jet's sat
-bit. A saturated tower therefore never makes neighbouring window sums equal, so it can neither
-move its jet nor remove a neighbouring one.
+The jet finder works on the unsubtracted stream, the calibrated towers with failed lanes zeroed.
+Write ``u(p, e)`` for its ET at phi p and eta e (a saturated tower counts 8191), with phi taken
+modulo 72 and ``u = 0`` beyond the eta edges. Every tower position ``(p, e)`` of the detector is a
+window centre.
+
+* The window sum ``W(p, e)`` is the sum of ``u`` over the 9x9 box ``p-4`` to ``p+4``,
+  ``e-4`` to ``e+4``, kept at full width (20 bits).
+* A centre is a local maximum when its ``W`` beats the window sums of every other centre in the
+  9x9 box around it with the seed tie rule by relative position. Centres in rows ``p-4`` to
+  ``p-1``, and centres of row p at ``e-4`` to ``e-1``, must have a strictly lower sum. Centres in
+  rows ``p+1`` to ``p+4``, and centres of row p at ``e+1`` to ``e+4``, must have a lower or equal
+  sum. Positions beyond the eta edges are not centres and take no part in the test.
+* The area term is ``A(e) = 9 * sum(rho_k)`` over the rings ``k`` from ``e-4`` to ``e+4`` inside
+  the detector, with ``rho`` the event's pile-up density of the Pile-up section.
+* The jet energy is ``J = max(0, W - A)`` at full width.
+* A local maximum with ``J`` strictly above ``JET_THR`` is a jet candidate.
+
+The candidates are ranked by ``J`` descending, ties by position (lower phi first, then lower
+eta), and the first 12 are the event's jets. A jet reports ``et = min(65535, J)``, its centre's
+phi and eta, and ``sat``, set if any tower of its window is saturated or ``J`` is above 65535.
+Saturation enters only the reported ``et`` and ``sat``. The window sums stay at full width, so a
+saturated tower can neither move its jet nor remove a neighbouring one.
+
+.. list-table:: Jet object (64 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``[15:0]``
+     - ``et``
+   * - ``[21:16]``
+     - ``eta``, the centre's eta
+   * - ``[28:22]``
+     - ``phi``, the centre's phi
+   * - ``[61:29]``
+     - zero
+   * - ``[62]``
+     - ``sat``
+   * - ``[63]``
+     - valid
+
+Energy sums
+-----------
+
+HT is ``min(65535, sum(J))`` over the event's jets (the first 12 candidates) with ``J`` strictly
+above ``HT_THR``.
+
+Missing ET is computed from the subtracted towers (a saturated tower counts 8191).
+
+* The row sum ``R_p`` is the sum of subtracted ET over the towers of row p.
+* The tables are ``C_p = round(65536 cos(2 pi p / 72))`` and ``S_p = round(65536 sin(2 pi p /
+  72))``, rounded half away from zero, signed 18-bit values.
+* ``X = -sum(R_p * C_p)`` and ``Y = -sum(R_p * S_p)`` over p from 0 to 71, exact integers in
+  units of 1/65536 count.
+* The magnitude and angle of ``(X, Y)`` are taken by the CORDIC given below. The reported
+  magnitude is ``met = min(65535, M)`` in counts, and the angle ``met_angle`` is in units of
+  1/1024 turn (0 towards phi 0, rising with phi, 0 to 1023). With ``X = Y = 0`` both are 0.
+
+The accuracy target is stated against a float computation with exact cosines and sines:
+``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))`` and ``met_angle`` within one table step
+(1024/72 units, taken around the circle) of ``atan2(Yf, Xf)``.
 
 Output frame
 ------------
@@ -570,16 +630,16 @@ cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39.
      - ``[11:0]`` crossing ID, ``[27:12]`` event number, ``[37:28]`` lane-failure mask (lane k at
        bit ``28+k``), ``[38]`` seed overflow, ``[39]`` unconverged, ``[40]`` far drop, ``[41]``
        saturation (any subtracted tower of the event saturated), ``[42]`` resync frame, ``[43]`` a frame was
-       dropped since the previous frame sent, ``[50:44]`` number of clusters, ``[127:120]``
+       dropped since the previous frame sent, ``[50:44]`` number of clusters, ``[54:51]`` number of jets, ``[127:120]``
        marker ``0xC7``, other bits zero
    * - 1, sums
      - ``[24:0]`` total ET, ``[49:25]`` unclustered ET, ``[65:50]`` HT, ``[81:66]`` missing ET
-       magnitude, ``[91:82]`` missing ET angle, other bits zero. HT and missing ET are zero in this
-       release
+       magnitude ``met``, ``[91:82]`` missing ET angle ``met_angle``, other bits zero
    * - 2 to 33, clusters
      - cluster 2i in ``[63:0]`` and 2i+1 in ``[127:64]`` of beat ``2+i``
    * - 34 to 39, jets
-     - jet 2i and 2i+1 in beat ``34+i``, zero in this release
+     - jet 2i in ``[63:0]`` and 2i+1 in ``[127:64]`` of beat ``34+i``. Slots after the last jet
+       are zero
 
 The event number counts frames from zero after reset, one per slot, modulo 2\ :sup:`16`.
 
@@ -691,6 +751,15 @@ row with ``first`` set, and a unit keeps it for the rest of the event. Row struc
      - props, sort and output
      - one event's 64 clusters in parallel with full-width E and own label, cluster count, total
        and unclustered ET, valid for one cycle
+     - before ``T0+L-24``
+   * - jets
+     - jet, sums and sort and output
+     - one event's 12 jets in parallel (``cct_jet_t``, zero past the jet count) with full-width J,
+       jet count and the tag, valid for one cycle
+     - before ``T0+L-24``
+   * - sums
+     - sums, sort and output
+     - ``cct_sums_t`` and the tag, valid for one cycle
      - before ``T0+L-24``
 
 Besides the streams:

@@ -441,7 +441,8 @@ module cct_csr
   // Lane failures and saturation have no counter, and counter words take no writes.
   logic unused_bits;
 
-  assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, wr_sel.high};
+  assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, frame_report_i.jets,
+                        wr_sel.high};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

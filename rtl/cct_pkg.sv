@@ -175,11 +175,27 @@ package cct_pkg;
     cct_cluster_t            obj;
   } cct_cluster_entry_t;
 
+  // JETS AND SUMS
+  localparam int unsigned JetHalf = 4;  // window reaches four towers each way
+  localparam int unsigned JetSumWidth = 20;  // 81 towers of 13 bits
+  localparam int unsigned JetCountWidth = 4;
+  localparam int unsigned HtWidth = 16;
+  localparam int unsigned MetWidth = 16;
+  localparam int unsigned MetAngleWidth = 10;  // 1024 steps per turn
+  localparam int unsigned TrigFracBits = 16;  // cosine and sine table scale
+
   typedef struct packed {
-    cct_flags_t flags;
-    logic       resync;
-    logic       dropped;   // this frame found no room and was dropped
-    logic [6:0] clusters;
+    logic [MetAngleWidth-1:0] met_angle;
+    logic [MetWidth-1:0]      met;
+    logic [HtWidth-1:0]       ht;
+  } cct_sums_t;
+
+  typedef struct packed {
+    cct_flags_t               flags;
+    logic                     resync;
+    logic                     dropped;   // this frame found no room and was dropped
+    logic [6:0]               clusters;
+    logic [JetCountWidth-1:0] jets;
   } cct_frame_report_t;
 
   localparam int unsigned NumFlagSources = 5;  // ingest, pile-up, seed, queue, properties

@@ -470,7 +470,8 @@ module cct_sort_out
             flags: release_flags,
             resync: release_entry.resync,
             dropped: !release_accept,
-            clusters: header.clusters
+            clusters: header.clusters,
+            jets: '0
         };
       end
     end
