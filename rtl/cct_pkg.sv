@@ -185,6 +185,11 @@ package cct_pkg;
   localparam int unsigned TrigFracBits = 16;  // cosine and sine table scale
 
   typedef struct packed {
+    logic [JetSumWidth-1:0] full_et;  // J before the 16-bit clamp, for ranking and HT
+    cct_jet_t               obj;
+  } cct_jet_entry_t;
+
+  typedef struct packed {
     logic [MetAngleWidth-1:0] met_angle;
     logic [MetWidth-1:0]      met;
     logic [HtWidth-1:0]       ht;
