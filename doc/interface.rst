@@ -596,23 +596,95 @@ saturated tower can neither move its jet nor remove a neighbouring one.
 Energy sums
 -----------
 
-HT is ``min(65535, sum(J))`` over the event's jets (the first 12 candidates) with ``J`` strictly
-above ``HT_THR``.
+HT is ``min(65535, sum(J))`` over the event's jets (the first 12 candidates of the Jets section)
+whose full-width ``J`` is strictly above ``HT_THR``. The clamp of the jet's reported ``et`` does not
+enter the sum. ``HT_THR`` is taken from the event's settings.
 
-Missing ET is computed from the subtracted towers (a saturated tower counts 8191).
+Missing ET is computed from the subtracted towers of the event (a saturated tower counts 8191,
+towers of failed lanes are zero).
 
 * The row sum ``R_p`` is the sum of subtracted ET over the towers of row p.
 * The tables are ``C_p = round(65536 cos(2 pi p / 72))`` and ``S_p = round(65536 sin(2 pi p /
   72))``, rounded half away from zero, signed 18-bit values.
 * ``X = -sum(R_p * C_p)`` and ``Y = -sum(R_p * S_p)`` over p from 0 to 71, exact integers in
-  units of 1/65536 count.
-* The magnitude and angle of ``(X, Y)`` are taken by the CORDIC given below. The reported
-  magnitude is ``met = min(65535, M)`` in counts, and the angle ``met_angle`` is in units of
-  1/1024 turn (0 towards phi 0, rising with phi, 0 to 1023). With ``X = Y = 0`` both are 0.
+  units of 1/65536 count. Their magnitudes stay below 2\ :sup:`39`.
+* The magnitude and angle of ``(X, Y)`` are taken by the CORDIC below. The reported magnitude is
+  ``met`` in counts, and the angle ``met_angle`` is in units of 1/1024 turn (0 towards phi 0,
+  rising with phi, 0 to 1023).
 
-The accuracy target is stated against a float computation with exact cosines and sines:
-``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))`` and ``met_angle`` within one table step
-(1024/72 units, taken around the circle) of ``atan2(Yf, Xf)``.
+CORDIC
+~~~~~~
+
+The CORDIC works on the integers X and Y as they are, with no scaling. Every value below is an
+integer, kept wide enough never to overflow (42 bits signed are enough), and ``>>`` is an
+arithmetic shift right, which rounds towards minus infinity.
+
+If ``X = Y = 0``, then ``met = 0`` and ``met_angle = 0``, and the rest of this section does not
+apply. Otherwise the vector is first folded into the octant from 0 to 45 degrees:
+
+* ``a = |X|`` and ``b = |Y|``. The swap flag is set when ``b > a``.
+* Without swap ``x_0 = a`` and ``y_0 = b``. With swap ``x_0 = b`` and ``y_0 = a``. ``z_0 = 0``.
+
+Twelve iterations follow, for i from 0 to 11:
+
+* If ``y_i >= 0``: ``x_{i+1} = x_i + (y_i >> i)``, ``y_{i+1} = y_i - (x_i >> i)`` and
+  ``z_{i+1} = z_i + A_i``.
+* If ``y_i < 0``: ``x_{i+1} = x_i - (y_i >> i)``, ``y_{i+1} = y_i + (x_i >> i)`` and
+  ``z_{i+1} = z_i - A_i``.
+
+Both new values are computed from the old ``x_i`` and ``y_i``. The arctangent table is in units of
+1/65536 turn, ``A_i = round(65536 atan(2^-i) / (2 pi))`` rounded to nearest (no entry is near a
+tie):
+
+.. list-table:: Arctangent table
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+   * - ``A_i``
+     - 8192
+     - 4836
+     - 2555
+     - 1297
+     - 651
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+
+The angle is unfolded from ``z_12`` in units of 1/65536 turn, in this order:
+
+* ``t = z_12``. With swap, ``t = 16384 - t``.
+* If ``X < 0``, ``t = 32768 - t``.
+* If ``Y < 0``, ``t = -t``.
+* ``met_angle = ((t mod 65536) + 32) >> 6``, and a result of 1024 becomes 0.
+
+The magnitude removes the CORDIC gain ``K = 1.64676...``, the product of ``sqrt(1 + 2^(-2i))`` for
+i from 0 to 11, with the constant ``G = round(2^20 / K) = 636751``:
+
+* ``M = ((x_12 >> 8) * G + 2^27) >> 28``, in counts and rounded half up.
+* ``met = min(65535, M)``.
+
+The accuracy target is stated against a float computation with exact cosines and sines, with
+``Xf`` and ``Yf`` in counts: ``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))`` and
+``met_angle`` within one table step (1024/72 units, taken around the circle) of
+``atan2(Yf, Xf)``. The angle is compared only where ``hypot(Xf, Yf)`` is at least one count. A
+smaller float vector is left by cancelling rows, and its direction is set by rounding in the float
+sum rather than by the towers.
 
 Output frame
 ------------
