@@ -8,6 +8,7 @@ from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, NUM_PHI, PRELOCK_COM
                     QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES, TOWERS_PER_LANE,
                     WINDOW_CYCLES)
 from .check import CheckReport, check_event
+from .jet_check import check_jets_and_sums, jet_statistics
 from .event import frame_beats, process_event
 from .link import build_timelines, crc32_words, header_fields, towers_from_words
 from .stimulus import (UNCHECKED, Backpressure, End, ExpectedFrame, Read, Reset, Slot,
@@ -35,6 +36,10 @@ class EventSummary:
     unclustered_et: int
     stats: dict
     check: CheckReport
+    jets: list = field(default_factory=list)
+    ht: int = 0
+    met: int = 0
+    met_angle: int = 0
 
 
 def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
@@ -42,6 +47,7 @@ def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
     report = CheckReport()
     if with_check:
         check_event(tag, result, report)
+        check_jets_and_sums(tag, result, settings, report)
     stats = {
         "seeds": len(result.seed_positions),
         "mask": int(result.mask.sum()),
@@ -56,9 +62,11 @@ def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
         "max_fifo": result.stats["max_fifo"],
         "side": result.stats["side"],
     }
+    stats.update(jet_statistics(result))
     return EventSummary(result.clusters, result.seed_overflow, result.unconverged,
                         result.far_drop, result.sat_flag, result.total_et,
-                        result.unclustered_et, stats, report)
+                        result.unclustered_et, stats, report, result.jets, result.ht,
+                        result.met, result.met_angle)
 
 
 @dataclass
@@ -511,6 +519,8 @@ class BlockModel:
                     self.count(name, n)
             if summary.clusters:
                 self.count("clusters", n, amount=len(summary.clusters))
+            if summary.jets:
+                self.count("jets", n, amount=len(summary.jets))
         occupied = self.occupancy
         if FIFO_BEATS - occupied == FRAME_BEATS - 1 and self.tready[n]:
             raise AmbiguousStimulus(f"release at {n} finds 39 beats free while one leaves")

@@ -3,6 +3,8 @@ import numpy as np
 from . import registers as reg
 from .build import BUILDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
 from .events import GENERATORS, random_calibration
+from .jet_cases import JET_CASES
+from .jet_events import JET_GENERATORS
 from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
 FIRST_ACCESS = 12
@@ -441,7 +443,7 @@ def registers_case(sc, count):
     sc.read_counters(lanes=True)
 
     # Unmapped addresses
-    unmapped = [0x0014, 0x0018, 0x003C, 0x0040, 0x0080 + 4 * nl, 0x0138, 0x0200 + 8 * nl,
+    unmapped = [0x0014, 0x0018, 0x003C, 0x0040, 0x0080 + 4 * nl, 0x0140, 0x0200 + 8 * nl,
                 reg.cal_addr(ne, 0), 0x2000 + 8 * NUM_PHI, 0x3000, 0xFFFC, 0x0022, 0x1001]
     for addr in unmapped:
         sc.write_then_read(addr, 0xFFFFFFFF)
@@ -539,7 +541,9 @@ CASES = {
     "backpressure": backpressure_case,
     "registers": registers_case,
     "lock": lock_case,
+    **JET_CASES,
 }
+GENERATORS = {**GENERATORS, **JET_GENERATORS}
 
 
 def build_case(spec):

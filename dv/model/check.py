@@ -20,6 +20,15 @@ class CheckReport:
     max_phi_error: float = 0.0
     failures: list = field(default_factory=list)
     accuracy: list = field(default_factory=list)  # float split more than 1/16 tower away
+    jet_events: int = 0
+    jets_compared: int = 0
+    met_events: int = 0
+    met_worst: float = 0.0
+    met_beyond: list = field(default_factory=list)
+    angle_events: int = 0
+    angle_undefined: int = 0
+    angle_worst: float = 0.0
+    angle_beyond: list = field(default_factory=list)
 
     def fail(self, tag, text):
         self.failures.append(f"{tag}: {text}")
@@ -34,6 +43,15 @@ class CheckReport:
         self.max_phi_error = max(self.max_phi_error, other.max_phi_error)
         self.failures.extend(other.failures)
         self.accuracy.extend(other.accuracy)
+        self.jet_events += other.jet_events
+        self.jets_compared += other.jets_compared
+        self.met_events += other.met_events
+        self.met_worst = max(self.met_worst, other.met_worst)
+        self.met_beyond.extend(other.met_beyond)
+        self.angle_events += other.angle_events
+        self.angle_undefined += other.angle_undefined
+        self.angle_worst = max(self.angle_worst, other.angle_worst)
+        self.angle_beyond.extend(other.angle_beyond)
 
 
 # COMPONENTS ACROSS THE SEAM

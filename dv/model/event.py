@@ -5,8 +5,11 @@ import numpy as np
 from .build import (ET_MAX, FRAME_BEATS, FRAME_MARKER, LAST_ISSUE_CYCLE, MAX_SEEDS, NUM_PHI,
                     NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEPTH,
                     QUEUE_WINDOW, SIDE_DEPTH, STAGING_ROWS, TOWERS_PER_LANE, wrap_phi)
+from .jets import find_jets, scalar_ht
+from .sums import missing_components, polar, row_sums
 
 NO_LABEL = -1
+JET_FIRST_BEAT = 34
 RECIPROCAL = [0] + [65536 // n for n in range(1, NUM_PHI + 1)]
 NEIGHBOUR_ORDER = ((-1, -1), (-1, 0), (-1, 1), (0, -1), (0, 1), (1, -1), (1, 0), (1, 1))
 
@@ -19,6 +22,8 @@ class EventSettings:
     gain: np.ndarray      # (NE, 16), unsigned 8.8
     offset: np.ndarray    # (NE, 16), signed
     tower_mask: np.ndarray  # (72, NE) bool
+    jet_thr: int = 200
+    ht_thr: int = 120
 
     @classmethod
     def identity(cls, num_eta):
@@ -71,6 +76,16 @@ class EventResult:
     far_records: int = 0
     shared_towers: int = 0
     stats: dict = field(default_factory=dict)
+    raw_et: np.ndarray = None
+    raw_sat: np.ndarray = None
+    jets: list = field(default_factory=list)
+    jet_candidates: int = 0
+    window: np.ndarray = None
+    ht: int = 0
+    met_x: int = 0
+    met_y: int = 0
+    met: int = 0
+    met_angle: int = 0
 
 
 # CALIBRATION AND PILE-UP
@@ -438,10 +453,20 @@ def process_event(raw, lane_fail, settings):
     clusters, far_drop, unclustered, orphan, records, shared = split_and_collect(
         sub_et, sub_sat, final, seeds)
 
-    return EventResult(sub_et, sub_sat, rho, mask, positions, overflow, initial, passes, final,
-                       unconverged, trace.pops, trace.drop, clusters, far_drop,
-                       int(sub_et.sum()), unclustered, bool(sub_sat.any()), orphan, records,
-                       shared, {"max_fifo": trace.max_fifo, "side": trace.side_used})
+    result = EventResult(sub_et, sub_sat, rho, mask, positions, overflow, initial, passes,
+                         final, unconverged, trace.pops, trace.drop, clusters, far_drop,
+                         int(sub_et.sum()), unclustered, bool(sub_sat.any()), orphan, records,
+                         shared, {"max_fifo": trace.max_fifo, "side": trace.side_used})
+
+    # Jets on the unsubtracted stream, sums on the subtracted one
+    result.raw_et = np.where(failed[None, :], 0, cal_et)
+    result.raw_sat = sub_sat
+    result.jets, result.jet_candidates, result.window = find_jets(
+        result.raw_et, result.raw_sat, rho, settings.jet_thr)
+    result.ht = scalar_ht(result.jets, settings.ht_thr)
+    result.met_x, result.met_y = missing_components(row_sums(sub_et))
+    result.met, result.met_angle = polar(result.met_x, result.met_y)
+    return result
 
 
 def frame_beats(result, seq, bcid, lane_fail, resync, dropped_before):
@@ -458,8 +483,12 @@ def frame_beats(result, seq, bcid, lane_fail, resync, dropped_before):
     header |= int(result.far_drop) << 40
     header |= int(result.sat_flag) << 41
     header |= len(result.clusters) << 44
+    header |= len(result.jets) << 51
     beats[0] = header
-    beats[1] = result.total_et | (result.unclustered_et << 25)
+    beats[1] = (result.total_et | (result.unclustered_et << 25) | (result.ht << 50)
+                | (result.met << 66) | (result.met_angle << 82))
     for i, cluster in enumerate(result.clusters):
         beats[2 + i // 2] |= cluster.word << (64 * (i % 2))
+    for i, jet in enumerate(result.jets):
+        beats[JET_FIRST_BEAT + i // 2] |= jet.word << (64 * (i % 2))
     return beats

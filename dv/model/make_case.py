@@ -9,6 +9,7 @@ import numpy as np
 from .block import AmbiguousStimulus, BlockModel
 from .cases import build_case
 from .check import CheckReport
+from .jet_check import ANGLE_TOLERANCE, DEFINED_MAGNITUDE, MET_TOLERANCE
 from .stimulus import Read, Slot, Write, read_expect, read_stim, write_expect, write_stim
 
 CONVERGENCE_TARGET = 0.999
@@ -84,6 +85,15 @@ def summarise(name, spec, build, model, scenario, frames):
             f"{total('orphan_pools')}, far records {total('far_records')}, shared towers "
             f"{total('shared')}, sat clusters {total('sat_clusters')}, clusters above 65535 "
             f"{total('big_clusters')}, clusters with E 0 {total('zero_clusters')}")
+        lines.append(
+            f"jets {total('jets')} (max {max(s.summary.stats['jets'] for s in evaluated)} per "
+            f"event), candidates {total('jet_candidates')}, beyond 12 "
+            f"{total('jets_over_limit')}, sat jets {total('sat_jets')}, jets above 65535 "
+            f"{total('big_jets')}, events with HT {total('ht_nonzero')}, met clamped "
+            f"{total('met_clamped')}")
+    lines.append(f"jet check: {report.jet_events} events against the brute-force finder, "
+                 f"{report.jets_compared} jets compared")
+    lines += missing_et_lines(report)
     failed = [(s.seq, s.t0, s.lane_fail) for s in model.slots if s.lane_fail and not s.resync]
     lines.append("lane failures (event number@T0:mask): "
                  + (" ".join(f"{q}@{t}:{m:03x}" for q, t, m in failed[:60]) or "none")
@@ -95,14 +105,32 @@ def summarise(name, spec, build, model, scenario, frames):
 
     problems = []
     if report.failures:
-        problems.append("scipy or invariant check failed")
+        problems.append("scipy, jet or invariant check failed")
     slots_by_t0 = {s.t0: s for s in model.slots}
     for t0, mask in sorted(scenario.intended.items()):
         slot = slots_by_t0.get(t0)
         if slot is not None and not slot.resync and slot.lane_fail != mask:
             problems.append(f"slot T0 {t0}: lane failures {slot.lane_fail:03x}, case built for "
                             f"{mask:03x}")
-    return lines, problems, (len(evaluated), len(unconverged), len(report.accuracy))
+    return lines, problems, (len(evaluated), len(unconverged), len(report.accuracy),
+                             len(report.met_beyond) + len(report.angle_beyond))
+
+
+def missing_et_lines(report):
+    met_verdict = "met" if not report.met_beyond else "NOT MET"
+    angle_verdict = "met" if not report.angle_beyond else "NOT MET"
+    lines = [
+        f"missing ET magnitude: {report.met_events} events against the float sums, worst error "
+        f"{report.met_worst:.3f} counts, {len(report.met_beyond)} beyond {MET_TOLERANCE} "
+        f"(target {MET_TOLERANCE} counts, {met_verdict})",
+        f"missing ET angle: {report.angle_events} events, worst error {report.angle_worst:.3f} "
+        f"units of 1/1024 turn, {len(report.angle_beyond)} beyond {ANGLE_TOLERANCE:.3f} "
+        f"(target one table step, {angle_verdict}), {report.angle_undefined} events below "
+        f"{DEFINED_MAGNITUDE:.0f} count not compared",
+    ]
+    for item in (report.met_beyond + report.angle_beyond)[:10]:
+        lines.append(f"  {item}")
+    return lines
 
 
 def main(argv=None):
@@ -140,13 +168,15 @@ def main(argv=None):
             [(f.t0, f.exact, f.beats) for f in frames]:
         problems.append("expect.txt round trip differs")
 
-    lines, more, (evaluated, unconverged, inaccurate) = summarise(name, spec, build, model,
-                                                                  scenario, frames)
+    lines, more, (evaluated, unconverged, inaccurate, missed_met) = summarise(
+        name, spec, build, model, scenario, frames)
     problems += more
     if args.strict and evaluated and 1 - unconverged / evaluated < CONVERGENCE_TARGET:
         problems.append("convergence target not met")
     if args.strict and inaccurate:
         problems.append("centroid target not met")
+    if args.strict and missed_met:
+        problems.append("missing-ET target not met")
     lines.append("result: " + ("FAIL, " + "; ".join(problems) if problems else "pass"))
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))

@@ -32,7 +32,7 @@ SETTINGS = {
 SETTING_ADDR = {name: addr for addr, (name, _, _) in SETTINGS.items()}
 
 COUNTERS = ["events", "dropped", "unconverged", "seed_overflow", "far_drop", "resync",
-            "clusters"]
+            "clusters", "jets"]
 COUNTER_ADDR = {name: 0x0100 + 8 * i for i, name in enumerate(COUNTERS)}
 
 
@@ -70,7 +70,8 @@ class ActiveSet:
                 for eta in range(num_eta):
                     mask[phi, eta] = bool(bits >> eta & 1)
             self._event = EventSettings(self.settings["seed_thr"], self.settings["nbr_thr"],
-                                        self.settings["pu_cut"], gain, offset, mask)
+                                        self.settings["pu_cut"], gain, offset, mask,
+                                        self.settings["jet_thr"], self.settings["ht_thr"])
         return self._event
 
 

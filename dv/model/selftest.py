@@ -11,6 +11,7 @@ from .event import (EventSettings, calibrate, find_seeds, frame_beats, mask_runs
                     run_queue, subtract, sweep)
 from .events import side_fan, snake
 from .link import crc32_words, frame_words
+from .sums import COSINES, SINES, polar
 from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
 NE = 40
@@ -208,8 +209,11 @@ def test_frame_layout():
     c = result.clusters[0]
     assert c.word == 300 | (112 << 16) | (80 << 26) | (128 << 37) | (1 << 63)
     assert beats[0] == (0xABC | (0x1234 << 12) | (0x201 << 28) | (1 << 43) | (1 << 44)
-                        | (0xC7 << 120))
-    assert beats[1] == 300 and beats[2] == c.word and not any(beats[3:])
+                        | (1 << 51) | (0xC7 << 120))
+    # HT 300, met 300 towards 205 degrees (583.1 units)
+    assert beats[1] == 300 | (300 << 50) | (300 << 66) | (583 << 82)
+    assert beats[2] == c.word and not any(beats[3:34])
+    assert beats[34] == 300 | (3 << 16) | (1 << 22) | (1 << 63) and not any(beats[35:])
     resync = frame_beats(None, 7, 0x10, 0x3FF, True, False)
     assert resync[0] == 0x10 | (7 << 12) | (1 << 42) | (0xC7 << 120) and not any(resync[1:])
 
@@ -223,6 +227,170 @@ def test_checker_can_fail():
     report = check_event("broken", result, CheckReport())
     assert any("components" in f for f in report.failures)
     assert any("grey dilation" in f for f in report.failures)
+
+
+# JETS
+
+def jets_of(result):
+    return [(j.phi, j.eta, j.energy, j.sat) for j in result.jets]
+
+
+def test_jet_lone_tower():
+    # 81 equal window sums: the tie rule keeps the first centre in raster order
+    result = process_event(image({(10, 20): 300}), 0, identity())
+    assert jets_of(result) == [(6, 16, 300, False)]
+    assert result.window[6, 16] == result.window[14, 24] == 300 and result.window[5, 16] == 0
+    assert result.ht == 300
+    assert result.jets[0].word == 300 | (16 << 16) | (6 << 22) | (1 << 63)
+
+
+def test_jet_seam_and_edges():
+    # The plateau of a tower at phi 2 spans rows 70 to 6, so its first row is 70
+    assert jets_of(process_event(image({(2, 10): 300}), 0, identity())) == [(70, 6, 300, False)]
+    assert jets_of(process_event(image({(70, 10): 300}), 0, identity())) == [(66, 6, 300, False)]
+    # Beyond the eta edges there are no centres
+    assert jets_of(process_event(image({(30, 0): 300}), 0, identity())) == [(26, 0, 300, False)]
+    assert jets_of(process_event(image({(30, 39): 300}), 0, identity())) == [(26, 35, 300, False)]
+    small = process_event(image({(30, 15): 250}, ne=16), 0, EventSettings.identity(16))
+    assert jets_of(small) == [(26, 11, 250, False)]
+
+
+def test_jet_peak_across_seam():
+    # Falling by 20 per ring of Chebyshev distance around (0, 20)
+    cells = {}
+    for dphi in range(-5, 6):
+        for deta in range(-5, 6):
+            cells[(dphi % NUM_PHI, 20 + deta)] = 120 - 20 * max(abs(dphi), abs(deta))
+    result = process_event(image(cells), 0, identity())
+    # Chebyshev rings 0 to 4 of the window
+    expected = 120 + 8 * 100 + 16 * 80 + 24 * 60 + 32 * 40
+    assert result.window[0, 20] == expected
+    assert jets_of(result) == [(0, 20, expected, False)]
+
+
+def test_two_saturated_towers():
+    # Towers at phi 20 and 28 share only the centres of row 24, so row 24 takes both and phi 16
+    # is the first centre that sees the tower at 20 alone
+    raw = image({(20, 20): 0x2000, (28, 20): 0x2000})
+    result = process_event(raw, 0, identity())
+    assert jets_of(result) == [(24, 16, 16382, True), (16, 16, 8191, True)]
+    assert result.ht == 24573
+
+
+def test_jet_area_and_thresholds():
+    cells = {(phi, 5): 2 for phi in range(NUM_PHI)}
+    cells[(40, 8)] = 400
+    result = process_event(image(cells), 0, identity())
+    # rho of ring 5 is (144 * 910) >> 16 = 1, area 9 * 1 over rings 0 to 8
+    assert result.rho[5] == 1 and result.rho.sum() == 1
+    assert jets_of(result) == [(36, 4, 418 - 9, False)]
+
+    settings = identity()
+    settings.jet_thr = 409
+    assert process_event(image(cells), 0, settings).jets == []
+    settings.jet_thr = 408
+    settings.ht_thr = 409
+    result = process_event(image(cells), 0, settings)
+    assert len(result.jets) == 1 and result.ht == 0
+    settings.ht_thr = 408
+    assert process_event(image(cells), 0, settings).ht == 409
+
+
+def test_jet_ranking():
+    # Lone towers 13 apart, so no plateau reaches another's box of centres. Each jet sits at its
+    # plateau's first centre (phi - 4, eta - 4, eta clipped at 0). Equal J ranks by position.
+    higher = [(0, 13), (13, 26), (26, 39), (39, 0), (52, 13), (0, 39)]
+    equal = [(13, 0), (26, 13), (39, 26), (52, 39), (0, 26), (13, 13), (26, 26), (39, 39)]
+    cells = {site: 600 + k for k, site in enumerate(higher)}
+    cells.update({site: 500 for site in equal})
+    result = process_event(image(cells), 0, identity())
+    assert result.jet_candidates == 14 and len(result.jets) == 12
+    assert [(j.phi, j.eta, j.energy) for j in result.jets] == [
+        (68, 35, 605), (48, 9, 604), (35, 0, 603), (22, 35, 602), (9, 22, 601), (68, 9, 600),
+        (9, 0, 500), (9, 9, 500), (22, 9, 500), (22, 22, 500), (35, 22, 500), (35, 35, 500)]
+    assert result.ht == 600 * 6 + 15 + 500 * 6
+
+
+def test_jet_lane_failure():
+    cells = {(10, 21): 300, (40, 30): 250}
+    result = process_event(image(cells), 1 << 5, identity())
+    assert jets_of(result) == [(36, 26, 250, False)]
+    assert result.raw_et[10, 21] == 0
+
+
+def test_jet_full_scale():
+    # A 3x3 block at 8191 gives J = 73719, reported as 65535 with sat
+    cells = {(phi, eta): 8191 for phi in (30, 31, 32) for eta in (10, 11, 12)}
+    result = process_event(image(cells), 0, identity())
+    jet = result.jets[0]
+    assert (jet.phi, jet.eta, jet.energy, jet.et, jet.sat) == (28, 8, 73719, 65535, True)
+    assert result.ht == 65535 and not result.sat_flag
+
+
+def test_jet_check_can_fail():
+    from .jet_check import check_jets_and_sums
+    settings = identity()
+    result = process_event(image({(10, 20): 300, (50, 3): 260}), 0, settings)
+    assert not check_jets_and_sums("clean", result, settings, CheckReport()).failures
+    result.jets = result.jets[::-1]
+    report = check_jets_and_sums("swapped", result, settings, CheckReport())
+    assert any("brute-force jets" in f for f in report.failures)
+    result = process_event(image({(10, 20): 300}), 0, settings)
+    result.window = result.window.copy()
+    result.window[0, 0] += 1
+    report = check_jets_and_sums("window", result, settings, CheckReport())
+    assert any("window sums" in f for f in report.failures)
+
+
+# ENERGY SUMS
+
+def test_trig_tables():
+    assert (COSINES[0], SINES[0], COSINES[18], SINES[18]) == (65536, 0, 0, 65536)
+    assert (COSINES[5], SINES[5], COSINES[12]) == (59396, 27697, 32768)  # 59395.79, 27696.68
+    assert all(COSINES[p + 36] == -COSINES[p] and SINES[p + 36] == -SINES[p] for p in range(36))
+
+
+def test_cordic():
+    unit = 65536
+    assert polar(0, 0) == (0, 0)
+    assert polar(3 * unit, 4 * unit) == (5, 151)          # 53.13 degrees is 151.1 units
+    assert polar(-7 * unit, 0) == (7, 512)
+    assert polar(9 * unit, 9 * unit) == (13, 128)         # 9 sqrt(2) is 12.73
+    assert polar(1000 * unit, -1) == (1000, 0)            # 1024 wraps to 0
+    assert polar(1000 * unit, -5 * unit) == (1000, 1023)
+    assert polar(1 << 38, 1 << 38) == (65535, 128)
+
+
+def test_missing_et():
+    # Rows at phi and phi + 36 cancel exactly, so only the row with the tower is left
+    cells = {(phi, 8): 3 for phi in range(NUM_PHI)}
+    cells[(40, 8)] = 400
+    result = process_event(image(cells), 0, identity())
+    # rho of ring 8 is (213 * 923) >> 16 = 2, so row 40 holds 398 and every other row 1
+    assert result.rho[8] == 2 and result.sub_et[40, 8] == 398
+    assert (result.met_x, result.met_y) == (-397 * COSINES[40], -397 * SINES[40])
+    assert (result.met, result.met_angle) == (397, 57)    # 200 + 180 degrees, 56.9 units
+
+    assert process_event(image({(0, 10): 100}), 0, identity()).met_angle == 512
+    result = process_event(image({(18, 10): 100, (18, 30): 100}), 0, identity())
+    assert (result.met, result.met_angle) == (200, 768)
+    result = process_event(image({(18, 10): 100, (54, 30): 100}), 0, identity())
+    assert (result.met_x, result.met_y, result.met, result.met_angle) == (0, 0, 0, 0)
+
+    # A failed lane is zero for the sums as well
+    result = process_event(image({(18, 10): 100, (54, 30): 100}), 1 << 7, identity())
+    assert (result.met, result.met_angle) == (100, 768)
+
+
+def test_missing_et_check_can_fail():
+    from .jet_check import check_jets_and_sums
+    settings = identity()
+    result = process_event(image({(18, 10): 100}), 0, settings)
+    assert not check_jets_and_sums("clean", result, settings, CheckReport()).met_beyond
+    result.met += 3
+    result.met_angle = (result.met_angle + 15) % 1024
+    report = check_jets_and_sums("off", result, settings, CheckReport())
+    assert len(report.met_beyond) == 1 and len(report.angle_beyond) == 1
 
 
 # BLOCK TIMING
@@ -283,6 +451,19 @@ def test_backpressure_drop():
     assert [f.exact for f in frames] == [False, False, False, True, True]
     assert [(f.beats[0] >> 43) & 1 for f in frames] == [0, 0, 1, 0, 0]
     assert [s.t0 for s in model.slots if s.dropped] == [371]
+
+
+def test_jet_counter():
+    # Lone towers of 201 to 204 against JET_THR 202: two jets, one in the dropped third frame
+    upstream = [100 + 90 * i for i in range(5)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
+    records += [Write(20, reg.SETTING_ADDR["jet_thr"], 202), Write(22, reg.ADDR_CTRL, 1),
+                Backpressure(821, 200), Write(1100, reg.ADDR_CTRL, reg.CTRL_SNAPSHOT),
+                Read(1102, 0x0130), Read(1104, 0x0138), Read(1106, 0x013C), Read(1108, 0x0108)]
+    model, frames = run_block(records, 1240)
+    reads = [r.data for r in records if isinstance(r, Read)]
+    assert reads == [4, 2, 0, 1], reads
+    assert [(f.beats[0] >> 51) & 0xF for f in frames] == [0, 0, 1, 0]
 
 
 def test_reset_access():

@@ -110,6 +110,7 @@ package tb_pkg;
       16'h0120, 16'h0124: return addr[2] ? "CNT_FAR_DROP high" : "CNT_FAR_DROP";
       16'h0128, 16'h012c: return addr[2] ? "CNT_RESYNC high" : "CNT_RESYNC";
       16'h0130, 16'h0134: return addr[2] ? "CNT_CLUSTERS high" : "CNT_CLUSTERS";
+      16'h0138, 16'h013c: return addr[2] ? "CNT_JETS high" : "CNT_JETS";
       default: return "unmapped";
     endcase
   endfunction
@@ -118,11 +119,12 @@ package tb_pkg;
   function automatic string describe_header(input logic [127:0] beat);
     string text;
     text = $sformatf(
-        "crossing ID 0x%03h, event %0d, failed lanes 0x%03h, clusters %0d, marker 0x%02h",
+        "crossing ID 0x%03h, event %0d, failed lanes 0x%03h, clusters %0d, jets %0d, marker 0x%02h",
         beat[11:0],
         beat[27:12],
         beat[37:28],
         beat[50:44],
+        beat[54:51],
         beat[127:120]
     );
     text = {
@@ -137,7 +139,7 @@ package tb_pkg;
           beat[43]
       )
     };
-    if (beat[119:51] != 0) text = {text, $sformatf(", reserved bits 0x%0h", beat[119:51])};
+    if (beat[119:55] != 0) text = {text, $sformatf(", reserved bits 0x%0h", beat[119:55])};
     return text;
   endfunction
 
@@ -171,6 +173,20 @@ package tb_pkg;
     return text;
   endfunction
 
+  function automatic string describe_jet(input logic [63:0] object);
+    string text;
+    text = $sformatf(
+        "valid %0d et %0d eta %0d phi %0d sat %0d",
+        object[63],
+        object[15:0],
+        object[21:16],
+        object[28:22],
+        object[62]
+    );
+    if (object[61:29] != 0) text = {text, $sformatf(" reserved 0x%0h", object[61:29])};
+    return text;
+  endfunction
+
   function automatic string describe_difference(input int beat_index, input logic [127:0] expected,
                                                 input logic [127:0] observed);
     string text;
@@ -196,8 +212,8 @@ package tb_pkg;
           };
         end else begin
           number = 2 * (beat_index - 34) + half;
-          text   = {text, $sformatf("  jet %0d expected %016h\n", number, want)};
-          text   = {text, $sformatf("  jet %0d observed %016h\n", number, got)};
+          text   = {text, $sformatf("  jet %0d expected: ", number), describe_jet(want)};
+          text   = {text, $sformatf("\n  jet %0d observed: ", number), describe_jet(got), "\n"};
         end
       end
     end

@@ -1,0 +1,91 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from .build import NUM_PHI
+
+JET_HALF = 4
+JET_SPAN = 2 * JET_HALF + 1
+MAX_JETS = 12
+OBJECT_MAX = 65535
+NOT_A_CENTRE = -1  # below every window sum, so an eta position beyond the edge never blocks
+
+
+@dataclass
+class Jet:
+    phi: int
+    eta: int
+    window: int  # W at full width
+    energy: int  # J at full width
+    sat: bool
+
+    @property
+    def et(self):
+        return min(OBJECT_MAX, self.energy)
+
+    @property
+    def word(self):
+        return self.et | (self.eta << 16) | (self.phi << 22) | (int(self.sat) << 62) | (1 << 63)
+
+
+# WINDOW SUMS
+
+def window_sums(values):
+    """9x9 box sums from a running sum along eta, then one along phi with the seam wrapped."""
+    num_eta = values.shape[1]
+    padded = np.pad(values.astype(np.int64), ((0, 0), (JET_HALF + 1, JET_HALF)))
+    running = np.cumsum(padded, axis=1)
+    along_eta = running[:, JET_SPAN:] - running[:, :num_eta]
+    rows = np.arange(-JET_HALF - 1, NUM_PHI + JET_HALF) % NUM_PHI
+    running = np.cumsum(along_eta[rows], axis=0)
+    return running[JET_SPAN:] - running[:NUM_PHI]
+
+
+def sliding_max(values, lo, hi, axis):
+    """Maximum over offsets lo to hi along an axis, phi wrapping and eta padded."""
+    if axis == 0:
+        rows = np.arange(lo, NUM_PHI + hi) % NUM_PHI
+        view = np.lib.stride_tricks.sliding_window_view(values[rows], hi - lo + 1, axis=0)
+    else:
+        width = values.shape[1]
+        padded = np.pad(values, ((0, 0), (max(0, -lo), max(0, hi))),
+                        constant_values=NOT_A_CENTRE)
+        start = max(0, -lo) + lo
+        view = np.lib.stride_tricks.sliding_window_view(
+            padded[:, start:start + width + hi - lo], hi - lo + 1, axis=1)
+    return view.max(axis=-1)
+
+
+def local_maxima(window):
+    """Seed tie rule over the 9x9 box of centres: earlier strictly lower, later lower or equal."""
+    across = sliding_max(window, -JET_HALF, JET_HALF, axis=1)
+    earlier_rows = sliding_max(across, -JET_HALF, -1, axis=0)
+    later_rows = sliding_max(across, 1, JET_HALF, axis=0)
+    left = sliding_max(window, -JET_HALF, -1, axis=1)
+    right = sliding_max(window, 1, JET_HALF, axis=1)
+    return (window > np.maximum(earlier_rows, left)) & (window >= np.maximum(later_rows, right))
+
+
+def area_terms(rho):
+    num_eta = len(rho)
+    return np.array([9 * int(rho[max(0, e - JET_HALF):min(num_eta, e + JET_HALF + 1)].sum())
+                     for e in range(num_eta)], dtype=np.int64)
+
+
+# JET LIST
+
+def find_jets(raw_et, raw_sat, rho, jet_thr):
+    window = window_sums(raw_et)
+    maxima = local_maxima(window)
+    energy = np.maximum(0, window - area_terms(rho)[None, :])
+    saturated = window_sums(raw_sat.astype(np.int64)) > 0
+    phis, etas = np.nonzero(maxima & (energy > jet_thr))
+    jets = [Jet(int(p), int(e), int(window[p, e]), int(energy[p, e]),
+                bool(saturated[p, e]) or int(energy[p, e]) > OBJECT_MAX)
+            for p, e in zip(phis, etas)]
+    jets.sort(key=lambda jet: (-jet.energy, jet.phi, jet.eta))
+    return jets[:MAX_JETS], len(jets), window
+
+
+def scalar_ht(jets, ht_thr):
+    return min(OBJECT_MAX, sum(jet.energy for jet in jets if jet.energy > ht_thr))
