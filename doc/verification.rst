@@ -10,7 +10,7 @@ files that the testbench reads. Every expected frame, register response and read
 the model, never from the design.
 
 The model has two layers. The event layer takes one event's raw towers, its lane-failure mask and
-its settings, and returns the clusters, sums and header flags bit-exactly. The timing layer runs
+its settings, and returns the clusters, jets, sums and header flags bit-exactly. The timing layer runs
 cycle by cycle from the stimulus records and decides what the event layer is given: which lane
 words make up each slot, which settings and tables apply, which crossing ID is predicted, when
 frames are released and whether they are dropped, and what every register access returns.
@@ -24,6 +24,12 @@ frames are released and whether they are dropped, and what every register access
      - calibration, failed-lane zeroing, pile-up density and subtraction, mask and seeds, the
        four sweeps, the queue stepped over its 90 window cycles, split, far records and pools,
        cluster properties, sorting and the 40-beat frame
+   * - ``jets.py``
+     - window sums from running sums along eta and then phi, the local-maximum test from
+       sliding maxima, area terms, threshold, ranking and the jet object
+   * - ``sums.py``
+     - the cosine and sine tables computed from their formula, row sums, X and Y, and the
+       CORDIC
    * - ``link.py``
      - lane frames with their CRC, the ``K`` lane modes and the per-lane word timeline
    * - ``block.py``
@@ -33,10 +39,12 @@ frames are released and whether they are dropped, and what every register access
      - address map, shadow and active sets, byte strobes and reserved bits
    * - ``stimulus.py``
      - records, and the writers and readers of ``stim.txt`` and ``expect.txt``
-   * - ``events.py``, ``cases.py``
+   * - ``events.py``, ``jet_events.py``, ``cases.py``, ``jet_cases.py``
      - event images and the case builders
    * - ``check.py``
      - independent clustering check, invariants and float centroids
+   * - ``jet_check.py``
+     - brute-force jet finder, float missing ET and the accuracy figures
    * - ``make_case.py``, ``expect.py``, ``selftest.py``
      - command-line entry points
 
@@ -56,8 +64,8 @@ cycles after the last frame of the last driven slot, so the slots that follow it
 lane, release no frame before the end.
 
 Every case except ``showers_20k`` and ``occupancy_10k`` carries ``"ci": true`` and runs in CI.
-Together the CI cases hold about 3,300 events and 323,000 simulated cycles, of which
-``showers_ci`` takes 182,000.
+Together the 31 CI cases hold about 3,800 events and 369,000 simulated cycles, of which
+``showers_ci`` takes 182,000 and the eleven jet and sums cases 46,000.
 
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus
 written by hand and reports every ``W`` or ``R`` line whose response or data disagrees with the
@@ -138,6 +146,48 @@ model.
      - small
      - 150, 40, 8
      - the small build
+   * - ``jets_seam_centres``
+     - large
+     - 30
+     - peaked jets centred on each of the rows 68 to 71 and 0 to 4
+   * - ``jets_seam_plateaus``
+     - large
+     - 40
+     - lone towers and flat blocks whose plateaus of equal window sums cross the seam
+   * - ``jets_edges``
+     - large
+     - 40
+     - jets within five rings of both eta edges, half of them on an empty background
+   * - ``jets_plateaus``
+     - large
+     - 40
+     - equal lone towers (equal J), rectangles of equal towers, rings around the phi axis
+   * - ``jets_saturation``
+     - large
+     - 40
+     - two saturated towers eight rows apart (phi 20 and 28), full-scale blocks with J above
+       65535, saturated rows that clamp ``met``
+   * - ``jets_many``
+     - large
+     - 30
+     - 13 to 20 lone towers 13 towers apart, more candidates than 12 jets, ties in J
+   * - ``jets_links``, ``small_jet_links``
+     - large, small
+     - 30, 24
+     - a lane lost by a bad CRC or silence in every third event, under jets on lane boundaries
+   * - ``jets_thresholds``
+     - large
+     - 40
+     - ``JET_THR`` 100 and ``HT_THR`` 120, lone towers of J on both sides of both thresholds,
+       and 14 saturated jets that clamp HT
+   * - ``met_edges``
+     - large
+     - 30
+     - rows mirrored at phi + 36 (X = Y = 0), empty events and single towers
+   * - ``small_jets``
+     - small
+     - 60
+     - a mix of the jet events above in the small build
 
 Open behaviour
 ~~~~~~~~~~~~~~
@@ -168,12 +218,51 @@ ET. Each centroid must be the correctly rounded value of its own integer sums. I
 with a float model of the same split, with exact shares in place of the floored ones. The target
 for that comparison is 1/16 tower.
 
+Jets and sums
+~~~~~~~~~~~~~
+
+Every event of every case, whatever its lanes or convergence, is also checked by a second jet
+finder in ``jet_check.py``, written without the model's code. It adds the 81 shifted copies of
+the unsubtracted towers for the window sums, compares each centre with the 80 shifted copies of
+the window sums for the tie rule, sums the area term ring by ring per centre and ranks the
+candidates with a plain sort. The window sums, the candidate count, the 12 jets with their
+full-width J and sat bits, and HT must all agree with the model.
+
+Missing ET is compared with a NumPy float computation from the same subtracted row sums with
+exact cosines and sines. The target is ``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))``
+and ``met_angle`` within 1024/72 units of ``atan2(Yf, Xf)``, taken around the circle. The angle
+is not compared where ``hypot(Xf, Yf)`` is below one count, because the specification leaves it
+undefined there. Such events are counted and listed as not compared in the case summary, and
+their magnitude is still compared. An event beyond either target is listed in the summary. Like
+the centroid target, a miss fails the expansion only with ``--strict``, so a missed target shows
+in the figures rather than stopping the simulation.
+
+The window sums only fall towards an eta edge, because a window that reaches past the edge holds
+a subset of the towers of the window one ring further in. A centre within four rings of the
+lower edge therefore wins only when the towers beyond its window are zero (the tie rule then
+takes the lower eta), and a centre within four rings of the upper edge never wins. The edge cases
+use an empty background in half of their events so that jets at eta 0 to 3 occur.
+
+For the same reason a lone tower's jet is placed at the first centre of its 9x9 plateau of equal
+sums, four rows and four rings before the tower. Two saturated towers at phi 20 and 28 (eta 20)
+give a jet at (24, 16) with J 16382, where both towers are in the window, and one at (16, 16)
+with J 8191, both with sat set. The plateau of the tower at phi 28 alone loses to row 24, so
+neither jet is at a tower's own position. This follows the Jets section of the specification,
+and the selftest and ``jets_saturation`` expect it.
+
 ``python3 -m dv.model.selftest`` runs hand-worked events and timing scenarios against the model.
 These cover CRC, calibration, the reciprocal density, the asymmetric seed rule across the seam,
 the 65th seed, pass-by-pass labels and pop cycles of a serpentine, the side buffer, two-way
 splits, far records and drops, frame packing, lock timing, commit boundaries, a resync shift of
 45, a dropped frame and an access right after reset. It also checks that a corrupted label makes
-the independent check fail.
+the independent check fail. The jet and sums tests work through a lone
+tower (its jet sits at the first centre of its plateau of 81 equal sums), plateaus across the seam
+and at both eta edges, a peaked jet across the seam, two saturated towers eight rows apart, the
+area term and both thresholds at their edges, the ranking of 14 candidates with equal J, a failed
+lane, a full-scale block, the trig tables, CORDIC vectors on the axes, at 45 degrees and at the
+angle wrap, missing ET of a subtracted event and of mirrored rows, the jet count in the header,
+sums and jet beats of a frame, and ``CNT_JETS`` with a dropped frame. They also check that a
+reordered jet list, a corrupted window sum and a shifted ``met`` make the checks fail.
 
 Results
 ~~~~~~~
@@ -374,6 +463,10 @@ cases to ``build/tb/logs/<target>/measure.txt``.
      - ``occupancy_10k``
      - at least one frame
 
+The two long targets then print the missing-ET accuracy lines of the case's ``summary.txt``
+(worst error and events beyond the target, for the magnitude and the angle). They fail if the
+lines are missing or the summary is older than the stimulus of the same run.
+
 Results
 ~~~~~~~
 
@@ -488,10 +581,5 @@ Test plan for later units
 
 These cases wait for the units that they test.
 
-* Jets centred on every phi within four rows of the seam, and a plateau across the seam, against
-  the model.
-* Two saturated towers eight rows apart (phi 20 and 28 at eta 20). Both jets must be found at the
-  towers' own positions, with their sat bits set.
-* Missing-ET magnitude within 2 LSB and angle within one table step of a NumPy float computation.
 * Spy capture of the next event and of a given crossing ID, readout under random backpressure,
   and an arm refused while a readout is in progress.

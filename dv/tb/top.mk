@@ -15,6 +15,13 @@ TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk
 TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) dv/tb/run_top.sh
 
+# Missing-ET accuracy of the expanded events, printed whether or not the simulation passed. A
+# summary older than the stimulus is left from an earlier expansion and is not used.
+MET_REPORT = test -f build/cases/$(1)/stim.txt \
+	&& test ! build/cases/$(1)/summary.txt -ot build/cases/$(1)/stim.txt \
+	&& grep -E '^missing ET (magnitude|angle):' build/cases/$(1)/summary.txt \
+	|| { echo "$(1): no missing-ET accuracy from this expansion in build/cases/$(1)"; false; }
+
 .PHONY: tb-build test-top test-latency test-convergence
 
 $(TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
@@ -35,7 +42,9 @@ test-top: tb-build
 	$(TB_RUN) test-top
 
 test-latency: tb-build
-	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE)
+	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE); status=$$?; \
+	  $(call MET_REPORT,$(TOP_LATENCY_CASE)) || status=1; exit $$status
 
 test-convergence: tb-build
-	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE)
+	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE); status=$$?; \
+	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
