@@ -23,14 +23,23 @@ SYNTH_BASE := rtl/cct_pkg.sv rtl/cct_ram_1r1w.sv rtl/cct_ram_1p.sv rtl/cct_rst_s
 
 need = command -v $(1) >/dev/null || { echo "$(1) not found" >&2; exit 1; }
 
-.PHONY: help lint elab test test-units check-unit-list format-check synth-unit clean
+.PHONY: help lint elab test test-units check-unit-list format-check synth-unit clean tables check-tables
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-unit-,$(UNITS))
 
 help:
-	@echo "targets: lint elab test format-check synth-unit UNIT=<module> [PERIOD=2500] clean"
+	@echo "targets: lint elab test format-check tables synth-unit UNIT=<module> [PERIOD=2500] clean"
+
+# GENERATED TABLES
+tables:
+	python3 rtl/gen/trig_table.py >rtl/cct_sums_trig.sv.new
+	mv rtl/cct_sums_trig.sv.new rtl/cct_sums_trig.sv
+
+check-tables:
+	python3 rtl/gen/trig_table.py | cmp - rtl/cct_sums_trig.sv \
+	  || { echo "rtl/cct_sums_trig.sv differs from its generator, run make tables" >&2; exit 1; }
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: check-tables $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@$(call need,verilator)
