@@ -57,7 +57,9 @@ the build and the generator's options. It is expanded from the repository root b
     python3 -m dv.model.make_case dv/tests/cases/<case>.json <outdir>
 
 which writes ``stim.txt``, ``expect.txt`` and ``summary.txt`` into ``<outdir>`` (we use
-``build/model/<case>``). The stimulus is written, read back and compared with the records in
+``build/model/<case>``). Events are evaluated in ``--workers`` processes, by default the
+environment variable ``MODEL_WORKERS`` or else the number of cores up to eight. The make targets
+set ``MODEL_WORKERS`` to ``JOBS``. The stimulus is written, read back and compared with the records in
 memory before the command ends. Every case begins with a reset, writes and commits the registers
 it needs before the lock event, and then drives one slot every 90 cycles. The stimulus ends 60
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every

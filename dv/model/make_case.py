@@ -137,7 +137,8 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dv.model.make_case")
     parser.add_argument("case")
     parser.add_argument("outdir")
-    parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
+    parser.add_argument("--workers", type=int,
+                        default=int(os.environ.get("MODEL_WORKERS", min(8, os.cpu_count() or 1))))
     parser.add_argument("--strict", action="store_true",
                         help="also fail on unmet convergence or centroid targets")
     args = parser.parse_args(argv)

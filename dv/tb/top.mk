@@ -13,7 +13,7 @@ TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_lane_bfm.sv dv/tb/tb_axil_master.sv \
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal --top-module tb_top
 TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk
-TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) dv/tb/run_top.sh
+TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) MODEL_WORKERS=$(JOBS) dv/tb/run_top.sh
 
 # Missing-ET accuracy of the expanded events, printed whether or not the simulation passed. A
 # summary older than the stimulus is left from an earlier expansion and is not used.
