@@ -114,8 +114,17 @@ def check_jets_and_sums(tag, result, settings, report):
     return report
 
 
+SEAM_ROWS = [68, 69, 70, 71, 0, 1, 2, 3, 4]
+
+
 def jet_statistics(result):
+    num_eta = result.raw_et.shape[1]
+    edge = list(range(HALF)) + list(range(num_eta - HALF, num_eta))
+    seam = {SEAM_ROWS.index(j.phi) for j in result.jets if j.phi in SEAM_ROWS}
+    rings = {edge.index(j.eta) for j in result.jets if j.eta in edge}
     return {
+        "seam_rows": sum(1 << i for i in seam),
+        "edge_rings": sum(1 << i for i in rings),
         "jets": len(result.jets),
         "jet_candidates": result.jet_candidates,
         "jets_over_limit": max(0, result.jet_candidates - LIMIT),

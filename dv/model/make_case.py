@@ -9,7 +9,7 @@ import numpy as np
 from .block import AmbiguousStimulus, BlockModel
 from .cases import build_case
 from .check import CheckReport
-from .jet_check import ANGLE_TOLERANCE, DEFINED_MAGNITUDE, MET_TOLERANCE
+from .jet_check import ANGLE_TOLERANCE, DEFINED_MAGNITUDE, MET_TOLERANCE, SEAM_ROWS
 from .stimulus import Read, Slot, Write, read_expect, read_stim, write_expect, write_stim
 
 CONVERGENCE_TARGET = 0.999
@@ -91,6 +91,16 @@ def summarise(name, spec, build, model, scenario, frames):
             f"{total('jets_over_limit')}, sat jets {total('sat_jets')}, jets above 65535 "
             f"{total('big_jets')}, events with HT {total('ht_nonzero')}, met clamped "
             f"{total('met_clamped')}")
+        seam = edge = 0
+        for s in evaluated:
+            seam |= s.summary.stats["seam_rows"]
+            edge |= s.summary.stats["edge_rings"]
+        lines.append("jet centres on the seam rows 68 to 4: "
+                     + " ".join(str(row) for i, row in enumerate(SEAM_ROWS) if seam >> i & 1)
+                     + ", within four rings of the eta edges: "
+                     + " ".join(str(ring) for i, ring in enumerate(
+                         list(range(4)) + list(range(build.num_eta - 4, build.num_eta)))
+                         if edge >> i & 1))
     lines.append(f"jet check: {report.jet_events} events against the brute-force finder, "
                  f"{report.jets_compared} jets compared")
     lines += missing_et_lines(report)
