@@ -1,0 +1,77 @@
+module tb_jet;
+
+  localparam int unsigned ResetCycles = 10;
+  localparam int unsigned Watchdog = 20000;
+
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+  string       outdir;
+  logic        large_done;
+  logic        small_done;
+
+  // CLOCK AND RESET
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    if (!$value$plusargs("outdir=%s", outdir)) begin
+      $fatal(1, "missing +outdir");
+    end
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  // BENCHES
+  jet_bench #(
+      .SmallBuild(1'b0),
+      .Name      ("large")
+  ) u_large (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .outdir(outdir),
+      .done  (large_done)
+  );
+
+  jet_bench #(
+      .SmallBuild(1'b1),
+      .Name      ("small")
+  ) u_small (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .outdir(outdir),
+      .done  (small_done)
+  );
+
+  // END
+  initial begin
+    wait (cycle > ResetCycles);
+    wait (large_done === 1'b1 && small_done === 1'b1);
+    if (u_large.num_events == 0 || u_large.checked != u_large.num_events ||
+        u_small.num_events == 0 || u_small.checked != u_small.num_events) begin
+      $fatal(1, "events checked: large %0d of %0d, small %0d of %0d", u_large.checked,
+             u_large.num_events, u_small.checked, u_small.num_events);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == Watchdog);
+    $fatal(1, "watchdog at cycle %0d", cycle);
+  end
+
+endmodule
