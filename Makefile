@@ -9,7 +9,7 @@ TOP_large := cct_top_large
 TOP_small := cct_top_small
 
 # Unit testbench folders under dv/unit, each run by test-unit-<name>
-UNITS := cluster front ingest jet queue sort_out sweep
+UNITS := cluster front ingest jet queue sort_out sums sweep
 
 SEED ?= 1
 JOBS ?= 2

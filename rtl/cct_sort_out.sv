@@ -1,4 +1,4 @@
-// Cluster sorting, frame assembly and output stream at a fixed latency from T0.
+// Cluster sorting, frame assembly with jets and sums, and output stream at a fixed latency from T0.
 module cct_sort_out
   import cct_pkg::*;
 #(
@@ -21,6 +21,17 @@ module cct_sort_out
     input logic               [FullSumWidth-1:0] unclustered_et_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the event number of this tag is checked
     input cct_tag_t                              clusters_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Jets and energy sums of one event
+    input logic                               jets_valid_i,
+    input cct_jet_entry_t [      NumJets-1:0] jets_i,
+    input logic           [JetCountWidth-1:0] jet_count_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the event numbers of these tags are used
+    input cct_tag_t                           jets_tag_i,
+    input logic                               sums_valid_i,
+    input cct_sums_t                          sums_i,
+    input cct_tag_t                           sums_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Flags raised after the tag has passed
@@ -52,6 +63,7 @@ module cct_sort_out
   localparam int unsigned NumBanks = 2;
   localparam int unsigned FirstClusterBeat = 2;
   localparam int unsigned FirstJetBeat = FirstClusterBeat + ClusterBeats;
+  localparam int unsigned JetBits = $bits(cct_jet_t);
 
   // TYPES
   typedef logic [KeyWidth-1:0] sort_key_t;
@@ -70,7 +82,8 @@ module cct_sort_out
 
   typedef struct packed {
     logic [7:0]  marker;
-    logic [68:0] zero;
+    logic [64:0] zero;
+    logic [3:0]  jets;
     logic [6:0]  clusters;
     logic        dropped;
     logic        resync;
@@ -170,6 +183,85 @@ module cct_sort_out
       end
     end
   end
+
+  // JET AND SUM STORE
+  // Jets and sums arrive hundreds of cycles before their frame and are kept by event number
+  // modulo 8, like the flags. One RAM word holds the twelve jets of an event.
+  cct_jet_t  [       NumJets-1:0] jets_clean;
+  logic      [      NumSlots-1:0] jets_loaded_q;
+  seq_t                           jets_seq_q    [NumSlots];
+  logic      [ JetCountWidth-1:0] jets_count_q  [NumSlots];
+  logic      [      NumSlots-1:0] sums_loaded_q;
+  seq_t                           sums_seq_q    [NumSlots];
+  cct_sums_t                      sums_q        [NumSlots];
+  logic      [SlotIndexWidth-1:0] jets_slot;
+  logic      [SlotIndexWidth-1:0] sums_slot;
+  logic                           jets_present;
+  logic                           sums_present;
+
+  assign jets_slot = jets_tag_i.seq[SlotIndexWidth-1:0];
+  assign sums_slot = sums_tag_i.seq[SlotIndexWidth-1:0];
+  assign jets_present = jets_loaded_q[release_slot] && jets_seq_q[release_slot] == release_entry.seq;
+  assign sums_present = sums_loaded_q[release_slot] && sums_seq_q[release_slot] == release_entry.seq;
+
+  always_comb begin
+    for (int unsigned jet = 0; jet < NumJets; jet++) begin
+      jets_clean[jet] = '0;
+      if (jets_i[jet].obj.valid) begin
+        jets_clean[jet]          = jets_i[jet].obj;
+        jets_clean[jet].reserved = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jets_loaded_q <= '0;
+      sums_loaded_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (jets_valid_i && jets_slot == SlotIndexWidth'(slot)) begin
+          jets_loaded_q[slot] <= 1'b1;
+        end else if (release_now && release_slot == SlotIndexWidth'(slot)) begin
+          jets_loaded_q[slot] <= 1'b0;
+        end
+        if (sums_valid_i && sums_slot == SlotIndexWidth'(slot)) begin
+          sums_loaded_q[slot] <= 1'b1;
+        end else if (release_now && release_slot == SlotIndexWidth'(slot)) begin
+          sums_loaded_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jets_valid_i) begin
+      jets_seq_q[jets_slot]   <= jets_tag_i.seq;
+      jets_count_q[jets_slot] <= jet_count_i;
+    end
+    if (sums_valid_i) begin
+      sums_seq_q[sums_slot] <= sums_tag_i.seq;
+      sums_q[sums_slot]     <= sums_i;
+    end
+  end
+
+  logic                       jets_read;
+  logic [ SlotIndexWidth-1:0] jets_read_slot;
+  logic [NumJets*JetBits-1:0] jets_read_data;
+
+  cct_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width(NumJets * JetBits)
+  ) u_jet_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (jets_valid_i),
+      .wr_addr_i(jets_slot),
+      .wr_data_i(jets_clean),
+      .rd_en_i  (jets_read),
+      .rd_addr_i(jets_read_slot),
+      .rd_data_o(jets_read_data)
+  );
 
   // CLUSTER CAPTURE
   // Events alternate between two banks by the low bit of the event number.
@@ -344,6 +436,7 @@ module cct_sort_out
     header               = '0;
     header.marker        = FrameMarker;
     header.clusters      = release_present ? bank_count_q[release_bank] : '0;
+    header.jets          = jets_present ? jets_count_q[release_slot] : '0;
     header.dropped       = dropped_since_q;
     header.resync        = release_entry.resync;
     header.sat           = release_flags.sat;
@@ -356,35 +449,52 @@ module cct_sort_out
   end
 
   // FRAME BUILDER
-  logic                       build_active_q;
-  logic       [BeatWidth-1:0] build_beat_q;
-  logic                       build_bank_q;
-  logic                       build_present_q;
-  logic                       build_last;
-  sums_beat_t                 sums;
-  logic       [ OutWidth-1:0] build_data;
-  logic                       push;
-  logic       [   OutWidth:0] push_data;
+  logic                            build_active_q;
+  logic       [     BeatWidth-1:0] build_beat_q;
+  logic                            build_bank_q;
+  logic                            build_present_q;
+  logic                            build_jets_q;  // the event's jets were present at release
+  logic       [SlotIndexWidth-1:0] build_slot_q;
+  cct_sums_t                       build_sums_q;
+  logic                            build_last;
+  sums_beat_t                      sums;
+  logic       [      OutWidth-1:0] build_data;
+  logic                            push;
+  logic       [        OutWidth:0] push_data;
 
   assign build_last = build_beat_q == BeatWidth'(FrameBeats - 1);
 
   always_comb begin
-    sums             = '0;
-    sums.total       = bank_total_q[build_bank_q];
-    sums.unclustered = bank_unclustered_q[build_bank_q];
+    sums = '0;
+    if (build_present_q) begin
+      sums.total       = bank_total_q[build_bank_q];
+      sums.unclustered = bank_unclustered_q[build_bank_q];
+    end
+    sums.ht        = build_sums_q.ht;
+    sums.met       = build_sums_q.met;
+    sums.met_angle = build_sums_q.met_angle;
   end
 
   always_comb begin
     build_data = '0;
-    if (build_present_q) begin
-      if (build_beat_q == BeatWidth'(1)) begin
-        build_data = sums;
-      end else if (build_beat_q >= BeatWidth'(FirstClusterBeat) &&
-                   build_beat_q < BeatWidth'(FirstJetBeat)) begin
-        build_data = frame_read_data;
+    if (build_beat_q == BeatWidth'(1)) begin
+      build_data = sums;
+    end else if (build_present_q && build_beat_q >= BeatWidth'(FirstClusterBeat) &&
+                 build_beat_q < BeatWidth'(FirstJetBeat)) begin
+      build_data = frame_read_data;
+    end else if (build_jets_q) begin
+      for (int unsigned pair = 0; pair < JetBeats; pair++) begin
+        if (build_beat_q == BeatWidth'(FirstJetBeat + pair)) begin
+          build_data = jets_read_data[OutWidth*pair+:OutWidth];
+        end
       end
     end
   end
+
+  // The jets of the event are read once, one cycle before the first jet beat, and the RAM
+  // output holds them for the six beats.
+  assign jets_read = build_active_q && build_beat_q == BeatWidth'(FirstJetBeat - 1);
+  assign jets_read_slot = build_slot_q;
 
   // Cluster beat k is read one cycle ahead of its push.
   assign frame_read = build_active_q && build_beat_q >= BeatWidth'(FirstClusterBeat - 1) &&
@@ -409,6 +519,9 @@ module cct_sort_out
       build_beat_q    <= '0;
       build_bank_q    <= 1'b0;
       build_present_q <= 1'b0;
+      build_jets_q    <= 1'b0;
+      build_slot_q    <= '0;
+      build_sums_q    <= '0;
       dropped_since_q <= 1'b0;
     end else begin
       if (release_now) begin
@@ -416,6 +529,9 @@ module cct_sort_out
         build_beat_q    <= BeatWidth'(1);
         build_bank_q    <= release_bank;
         build_present_q <= release_present;
+        build_jets_q    <= jets_present;
+        build_slot_q    <= release_slot;
+        build_sums_q    <= sums_present ? sums_q[release_slot] : '0;
         dropped_since_q <= !release_accept;
       end else if (build_active_q) begin
         build_beat_q <= build_beat_q + 1'b1;
@@ -471,7 +587,7 @@ module cct_sort_out
             resync: release_entry.resync,
             dropped: !release_accept,
             clusters: header.clusters,
-            jets: '0
+            jets: header.jets
         };
       end
     end
@@ -524,6 +640,21 @@ module cct_sort_out
         bank_seq_q[release_bank],
         release_entry.seq
     );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_now |-> jets_present && sums_present)
+  else $error("jets or sums of event %0d missing at its release", release_entry.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_valid_i |-> !jets_loaded_q[jets_slot] && slot_in_flight[jets_slot])
+  else $error("jets of event %0d arrived for an occupied or idle slot", jets_tag_i.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sums_valid_i |-> !sums_loaded_q[sums_slot] && slot_in_flight[sums_slot])
+  else $error("sums of event %0d arrived for an occupied or idle slot", sums_tag_i.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_valid_i |-> 32'(jet_count_i) <= NumJets)
+  else $error("jet count %0d", jet_count_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) clusters_valid_i |-> !hold_busy_q)
   else $error("clusters arrived while the previous event was still being sorted");

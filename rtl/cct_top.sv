@@ -171,6 +171,15 @@ module cct_top
   logic [FullSumWidth-1:0] unclustered_et;
   cct_tag_t clusters_tag;
 
+  logic jets_valid;
+  cct_jet_entry_t [NumJets-1:0] jets;
+  logic [JetCountWidth-1:0] jet_count;
+  cct_tag_t jets_tag;
+
+  logic sums_valid;
+  cct_sums_t sums;
+  cct_tag_t sums_tag;
+
   logic [NumFlagSources-1:0] flag_valid;
   cct_flag_report_t [NumFlagSources-1:0] flag;
 
@@ -393,6 +402,42 @@ module cct_top
       .flag_o          (flag[4])
   );
 
+  // JETS
+  cct_jet #(
+      .Cfg     (Cfg),
+      .in_row_t(replay_row_t)
+  ) u_jet (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .in_valid_i     (replay_valid),
+      .in_row_i       (replay_row),
+      .in_tag_i       (replay_tag),
+      .density_valid_i(density_valid),
+      .density_i      (density),
+      .jets_valid_o   (jets_valid),
+      .jets_o         (jets),
+      .jet_count_o    (jet_count),
+      .jets_tag_o     (jets_tag)
+  );
+
+  // ENERGY SUMS
+  cct_sums #(
+      .Cfg     (Cfg),
+      .in_row_t(replay_row_t)
+  ) u_sums (
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .in_valid_i  (replay_valid),
+      .in_row_i    (replay_row),
+      .in_tag_i    (replay_tag),
+      .jets_valid_i(jets_valid),
+      .jets_i      (jets),
+      .jets_tag_i  (jets_tag),
+      .sums_valid_o(sums_valid),
+      .sums_o      (sums),
+      .sums_tag_o  (sums_tag)
+  );
+
   // SORT AND OUTPUT
   cct_sort_out #(
       .Cfg(Cfg)
@@ -407,6 +452,13 @@ module cct_top
       .total_et_i          (total_et),
       .unclustered_et_i    (unclustered_et),
       .clusters_tag_i      (clusters_tag),
+      .jets_valid_i        (jets_valid),
+      .jets_i              (jets),
+      .jet_count_i         (jet_count),
+      .jets_tag_i          (jets_tag),
+      .sums_valid_i        (sums_valid),
+      .sums_i              (sums),
+      .sums_tag_i          (sums_tag),
       .flag_valid_i        (flag_valid),
       .flag_i              (flag),
       .out_tdata_o         (out_tdata_o),

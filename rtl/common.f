@@ -22,6 +22,13 @@ rtl/cct_props_far.sv
 rtl/cct_props_final.sv
 rtl/cct_props.sv
 rtl/cct_cluster.sv
+rtl/cct_jet_window.sv
+rtl/cct_jet_peak.sv
+rtl/cct_jet_select.sv
+rtl/cct_jet.sv
+rtl/cct_sums_trig.sv
+rtl/cct_sums_cordic.sv
+rtl/cct_sums.sv
 rtl/cct_sort_out_bitonic.sv
 rtl/cct_sort_out_fifo.sv
 rtl/cct_sort_out.sv

@@ -10,8 +10,6 @@ lint_off -rule SYNCASYNCNET -file "*/cct_rst_sync.sv" -match "*chain_q*"
 lint_off -rule UNUSEDPARAM -file "*/cct_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cct_pkg.sv" -match "*'cfg'*"
 
-// The spy readout, the density vector and the seam row after the last pass feed parts of a
-// later release.
+// The spy readout and the seam row after the last pass feed parts of a later release.
 lint_off -rule UNUSEDSIGNAL -file "*/cct_top.sv" -match "*'spy_tready_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cct_top.sv" -match "*'density*"
 lint_off -rule UNUSEDSIGNAL -file "*/cct_top.sv" -match "*'pass_seam'*"

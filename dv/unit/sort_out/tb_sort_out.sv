@@ -11,6 +11,8 @@ module tb_sort_out;
   localparam int ArrivalEarliest = 585;
   localparam int ArrivalLatest = 606;
   localparam int FlagLatest = FrameLatency - 1;
+  localparam int JetsEarliest = 150;
+  localparam int JetsLatest = FrameLatency - 25;  // the specification's T0+L-24 bound
   localparam int FirstSeq = 65530;  // crosses the event number wrap
   localparam int unsigned Seed = 5;
 
@@ -39,6 +41,13 @@ module tb_sort_out;
   logic               [  FullSumWidth-1:0] total_et;
   logic               [  FullSumWidth-1:0] unclustered_et;
   cct_tag_t                                clusters_tag;
+  logic                                    jets_valid;
+  cct_jet_entry_t     [       NumJets-1:0] jets;
+  logic               [ JetCountWidth-1:0] jet_count;
+  cct_tag_t                                jets_tag;
+  logic                                    sums_valid;
+  cct_sums_t                               sums_in;
+  cct_tag_t                                sums_tag;
   logic               [NumFlagSources-1:0] flag_valid;
   cct_flag_report_t   [NumFlagSources-1:0] flag;
   logic               [      OutWidth-1:0] out_tdata;
@@ -61,6 +70,13 @@ module tb_sort_out;
       .total_et_i          (total_et),
       .unclustered_et_i    (unclustered_et),
       .clusters_tag_i      (clusters_tag),
+      .jets_valid_i        (jets_valid),
+      .jets_i              (jets),
+      .jet_count_i         (jet_count),
+      .jets_tag_i          (jets_tag),
+      .sums_valid_i        (sums_valid),
+      .sums_i              (sums_in),
+      .sums_tag_i          (sums_tag),
       .flag_valid_i        (flag_valid),
       .flag_i              (flag),
       .out_tdata_o         (out_tdata),
@@ -83,6 +99,11 @@ module tb_sort_out;
   logic               [FullSumWidth-1:0] event_total      [NumEvents];
   logic               [FullSumWidth-1:0] event_unclustered[NumEvents];
   cct_flags_t                            event_flags      [NumEvents];
+  cct_jet_entry_t     [     NumJets-1:0] event_jets       [NumEvents];
+  int                                    event_jet_count  [NumEvents];
+  cct_sums_t                             event_sums       [NumEvents];
+  int                                    jets_at          [int];
+  int                                    sums_at          [int];
   int                                    t0_at            [int];
   int                                    arrival_at       [int];
   int                                    release_at       [int];
@@ -184,6 +205,35 @@ module tb_sort_out;
     end
   endfunction
 
+  // Entries past the count carry junk with the valid bit low, and valid ones junk in the reserved
+  // bits. Neither may reach the frame.
+  function automatic void make_jets(int index);
+    int count;
+    cct_jet_entry_t entry;
+
+    count = $urandom_range(0, NumJets);
+    if (index % 6 == 1) count = NumJets;
+    if (event_tag[index].resync) count = 0;
+    for (int slot = 0; slot < NumJets; slot++) begin
+      entry                   = '0;
+      entry.full_et           = JetSumWidth'($urandom());
+      entry.obj               = {$urandom(), $urandom()};
+      entry.obj.valid         = slot < count;
+      event_jets[index][slot] = entry;
+    end
+    event_jet_count[index] = count;
+    event_sums[index] = event_tag[index].resync ? '0 : cct_sums_t'({$urandom(), $urandom()});
+  endfunction
+
+  function automatic int free_cycle(ref int at[int], input int cycle);
+    while (at.exists(
+        cycle
+    )) begin
+      cycle++;
+    end
+    return cycle;
+  endfunction
+
   function automatic void stall(int first, int last);
     for (int cycle = first; cycle <= last; cycle++) begin
       stall_at[cycle] = 1'b1;
@@ -211,13 +261,20 @@ module tb_sort_out;
       event_tag[index].resync = (index % 11 == 7);
       event_flags[index]      = '0;
       make_clusters(index);
+      make_jets(index);
 
       arrival_cycle[index] = t0_cycle[index] + $urandom_range(ArrivalEarliest, ArrivalLatest);
       if (index % 4 == 3) begin
         arrival_cycle[index] = t0_cycle[index] + ArrivalLatest;
       end
 
-      t0_at[t0_cycle[index]]           = index;
+      // Every fifth event's jets and sums come at the latest cycle the specification allows.
+      gap = (index % 5 == 0) ? JetsLatest : $urandom_range(JetsEarliest, JetsLatest);
+      jets_at[free_cycle(jets_at, t0_cycle[index]+gap)] = index;
+      gap = (index % 5 == 0) ? JetsLatest : $urandom_range(JetsEarliest, JetsLatest);
+      sums_at[free_cycle(sums_at, t0_cycle[index]+gap)] = index;
+
+      t0_at[t0_cycle[index]] = index;
       arrival_at[arrival_cycle[index]] = index;
       release_at[release_cycle(index)] = index;
     end
@@ -319,11 +376,15 @@ module tb_sort_out;
     header[42]      = event_tag[index].resync;
     header[43]      = dropped;
     header[50:44]   = 7'(event_count[index]);
+    header[54:51]   = 4'(event_jet_count[index]);
     header[127:120] = 8'hC7;
 
     sums            = '0;
     sums[24:0]      = event_total[index];
     sums[49:25]     = event_unclustered[index];
+    sums[65:50]     = event_sums[index].ht;
+    sums[81:66]     = event_sums[index].met;
+    sums[91:82]     = event_sums[index].met_angle;
 
     // Selection by largest full ET, lowest own label first among equals
     for (int slot = 0; slot < NumClusters; slot++) begin
@@ -347,13 +408,22 @@ module tb_sort_out;
       end
     end
 
+    for (int beat = 2 + ClusterBeats; beat < FrameBeats; beat++) begin
+      model_beats[beat] = '0;
+    end
     model_beats[0] = {1'b0, header};
     model_beats[1] = {1'b0, sums};
     for (int pair = 0; pair < ClusterBeats; pair++) begin
       model_beats[2+pair] = {1'b0, ranked[2*pair+1], ranked[2*pair]};
     end
-    for (int beat = 2 + ClusterBeats; beat < FrameBeats; beat++) begin
-      model_beats[beat] = '0;
+    for (int slot = 0; slot < NumJets; slot++) begin
+      cct_jet_t jet;
+      jet = '0;
+      if (slot < event_jet_count[index]) begin
+        jet          = event_jets[index][slot].obj;
+        jet.reserved = '0;
+      end
+      model_beats[2+ClusterBeats+slot/2][64*(slot%2)+:64] = jet;
     end
     model_beats[FrameBeats-1][OutWidth] = 1'b1;
   endfunction
@@ -399,7 +469,8 @@ module tb_sort_out;
         flags: event_flags[index],
         resync: event_tag[index].resync,
         dropped: !accept,
-        clusters: 7'(event_count[index])
+        clusters: 7'(event_count[index]),
+        jets: 4'(event_jet_count[index])
     };
   endfunction
 
@@ -498,6 +569,25 @@ module tb_sort_out;
       total_et       <= 'x;
       unclustered_et <= 'x;
       clusters_tag   <= 'x;
+    end
+
+    jets_valid <= jets_at.exists(cycle);
+    sums_valid <= sums_at.exists(cycle);
+    jets       <= 'x;
+    jet_count  <= 'x;
+    jets_tag   <= 'x;
+    sums_in    <= 'x;
+    sums_tag   <= 'x;
+    if (jets_at.exists(cycle)) begin
+      index = jets_at[cycle];
+      jets      <= event_jets[index];
+      jet_count <= 4'(event_jet_count[index]);
+      jets_tag  <= event_tag[index];
+    end
+    if (sums_at.exists(cycle)) begin
+      index = sums_at[cycle];
+      sums_in  <= event_sums[index];
+      sums_tag <= event_tag[index];
     end
 
     valid   = '0;
