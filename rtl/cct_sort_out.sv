@@ -617,6 +617,33 @@ module cct_sort_out
     end
   end
 
+  // Jets and sums of an event must arrive before T0+L-24, that is at least 24 cycles before the
+  // cycle in which the release is decided.
+  localparam int unsigned ArrivalMargin = 24;
+  logic jets_in_time;
+  logic sums_in_time;
+
+  always_comb begin
+    jets_in_time = 1'b0;
+    sums_in_time = 1'b0;
+    for (int unsigned entry = 0; entry < NumSlots; entry++) begin
+      seq_t                  seq;
+      logic [TimerWidth-1:0] ahead;
+      seq   = pending_q[pending_head_q+SlotIndexWidth'(entry)].seq;
+      ahead = pending_q[pending_head_q+SlotIndexWidth'(entry)].due - timer_q;
+      if (PendingWidth'(entry) < pending_count_q && 32'(ahead) >= ArrivalMargin) begin
+        jets_in_time = jets_in_time || seq == jets_tag_i.seq;
+        sums_in_time = sums_in_time || seq == sums_tag_i.seq;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jets_valid_i |-> jets_in_time)
+  else $error("jets of event %0d later than T0+L-%0d", jets_tag_i.seq, ArrivalMargin);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sums_valid_i |-> sums_in_time)
+  else $error("sums of event %0d later than T0+L-%0d", sums_tag_i.seq, ArrivalMargin);
+
   initial
     assert (Cfg.latency > FrameBeats && Cfg.slot_cycles > FrameBeats)
     else $fatal(1, "latency and slot period must exceed one frame");

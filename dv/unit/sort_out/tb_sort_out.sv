@@ -229,7 +229,7 @@ module tb_sort_out;
     while (at.exists(
         cycle
     )) begin
-      cycle++;
+      cycle--;
     end
     return cycle;
   endfunction
