@@ -37,8 +37,14 @@ Units
    * - ``cct_cluster`` (``cct_split``, ``cct_props``)
      - delay-line rows, final labels
      - 64 cluster objects, total and unclustered ET
+   * - ``cct_jet``
+     - unsubtracted replay, density per ring
+     - the event's 12 jets with the jet count
+   * - ``cct_sums``
+     - subtracted replay, jets
+     - HT, missing ET magnitude and angle
    * - ``cct_sort_out``
-     - clusters, flags, T0 pulses
+     - clusters, jets, sums, flags, T0 pulses
      - the output frame at T0+L
    * - ``cct_csr``
      - AXI4-Lite
@@ -66,10 +72,46 @@ Schedule
      - 90 cycles from the first pass-4 row
    * - final-label readout
      - 80 rows in window cycles 91 to 170
+   * - jets valid
+     - 199 (15 cycles after the last replay row)
+   * - sums valid
+     - at most 206 (24 cycles after replay index 79, or 3 after the jets)
    * - clusters ready
      - 562 to 587 in the unit test, at most 606
    * - first output beat
      - 630 (L)
+
+Jets and sums
+-------------
+
+The jet finder reads the unsubtracted towers of the 88-row replay, one row per cycle, and needs no
+frame of its own. The halo rows carry the phi seam, so every stage simply works on a stream of
+rows.
+
+* Each row is summed over nine towers along eta, as three sums of three.
+* The column sums run over nine line buffers. The row sums of the last nine rows sit in one
+  ``cct_ram_1r1w``, and the window sum of a column is kept as a running sum that adds the new row
+  and subtracts the row that leaves, so one RAM read per cycle is enough. It restarts at replay
+  index 0, so nothing of one event reaches the next.
+* The local-maximum test is separable on full-width sums. Along eta each centre is compared with
+  the maximum of the four towers on each side. Across rows, the maximum over the nine towers of a
+  row is paired with the previous row and then with the pair two rows back, which gives the
+  maximum of four rows. A centre is compared with the four rows above when it arrives and with
+  the four rows below four rows later.
+* The area term is formed once per event from the density vector and loaded with the event's tag
+  when its first centre row comes out of the test.
+* Two local maxima of one row are at least five towers apart, so each block of five towers holds
+  at most one candidate. The up to eight candidates of a row (four in the small build) are ranked
+  by a comparison matrix and merged into the running list of 12 in one cycle, by rank, because the
+  list and the row are both sorted and listed jets come from earlier rows.
+
+The jets of an event are valid 15 cycles after its last replay row. The next event's first row
+arrives at least three cycles after that row, and its first centre row needs 16 more rows, so
+the event context is never overwritten while a list is still open. Assertions check this in the
+unit.
+
+The sums unit forms HT from the jets and missing ET from the subtracted replay, and joins the two
+by event number. The output unit keeps jets and sums by event number modulo 8 until the release.
 
 Decisions
 ---------
@@ -117,12 +159,27 @@ Memories
    * - calibration tables and mask
      - shadow and active sets
      - flops
+   * - jet line buffers
+     - row sums over nine towers of the last nine replay rows
+     - one ``cct_ram_1r1w``, 9 x 680 (9 x 272 in the small build)
+   * - jet pipeline rows
+     - window sums and test bits of four centre rows, two pair-maximum rows, one row maximum
+     - flops
+   * - missing-ET hold
+     - magnitude and angle of up to 8 events waiting for their jets
+     - flops
    * - cluster hold
      - one event's 64 cluster objects
      - flops (4,096 bits)
    * - output frame
      - sorted cluster beats of two events
      - ``cct_ram_1r1w``, 64 x 128
+   * - jet hold
+     - 12 jet objects of each of 8 events, by event number modulo 8
+     - ``cct_ram_1r1w``, 8 x 768
+   * - sums and jet counts
+     - HT, missing ET and jet count of 8 events
+     - flops
    * - output FIFO
      - two frames
      - ``cct_ram_1r1w``, 80 x 129, with an output and a skid register

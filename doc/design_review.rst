@@ -22,8 +22,10 @@ whose covering test does not exist yet says so.
      - Pile-up replays 88 rows (64 to 71, 0 to 71, 0 to 7), with rows 0 to 7 copied aside during
        the main replay. The clustering path starts at row 71.
      - The replay order across back-to-back events in the front-end unit test
-       (``make test-unit-front``). The jet half is not built yet, so the directed seam jets are
-       in the test plan only.
+       (``make test-unit-front``). Jet unit test (``make test-unit-jet``), both builds against a
+       NumPy implementation of the jet rules: showers centred on every phi from 68 to 4, single
+       towers whose equal window sums form plateaus across the seam, and back-to-back events
+       with no idle cycle between replays.
    * - 2
      - With lane 0 down during lock, lane 1 supplied the first header and T0 came 4 cycles late,
        so lane 0 failed for good on its return. One spurious start strobe after the quiet gap did
@@ -93,7 +95,9 @@ whose covering test does not exist yet says so.
      - high
      - Window sums stay at full width for the local-maximum test and the area subtraction.
        Saturation applies only to the reported ET and its flag.
-     - Not built yet. The rule is in the specification and the case in the test plan.
+     - Jet unit test (``make test-unit-jet``): saturated towers at phi 20 and 28 give both jets
+       on their own towers with the sat bit set and J above 65535, in both builds, and a band of
+       saturated rows gives full-scale window sums of 663,471.
    * - 11
      - A commit described both as a copy and as a bank switch gave different tables after a
        partial update.

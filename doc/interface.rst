@@ -800,7 +800,7 @@ row with ``first`` set, and a unit keeps it for the rest of the event. Row struc
      - ``tower``: ``cct_tower_t [NE]``
      - three cycles later
    * - replay
-     - pile-up, seed (and jet)
+     - pile-up, seed, jet and sums
      - ``index`` (0 to 87), ``tower`` subtracted and ``raw`` unsubtracted, ``cct_tower_t [NE]``
      - rows 64 to 71, 0 to 71, 0 to 7 in 88 consecutive cycles
    * - seed labels
@@ -824,11 +824,15 @@ row with ``first`` set, and a unit keeps it for the rest of the event. Row struc
      - one event's 64 clusters in parallel with full-width E and own label, cluster count, total
        and unclustered ET, valid for one cycle
      - before ``T0+L-24``
+   * - density
+     - pile-up, jet
+     - the event's density vector, ``rho`` of every ring (13 bits each), valid for one cycle
+     - two cycles before the first replay row
    * - jets
      - jet, sums and sort and output
-     - one event's 12 jets in parallel (``cct_jet_t``, zero past the jet count) with full-width J,
-       jet count and the tag, valid for one cycle
-     - before ``T0+L-24``
+     - one event's 12 jets in parallel (``cct_jet_entry_t``, zero past the jet count) with
+       full-width J, jet count and the tag, valid for one cycle, in event order
+     - before ``T0+L-24`` (15 cycles after the last replay row)
    * - sums
      - sums, sort and output
      - ``cct_sums_t`` and the tag, valid for one cycle
@@ -842,6 +846,9 @@ Besides the streams:
   sort and output unit, which keeps them per event number modulo 8 until the frame is released.
   The ingest reports the lane-failure mask, pile-up the saturation flag, seed the overflow, the
   queue the unconverged flag and the properties the far-drop flag.
+* The sort and output unit keeps the jets, the jet count and the sums of each event by event
+  number modulo 8, like the flags, until the frame is released. Jets or sums that arrive later
+  than ``T0+L-24`` stop the simulation with an assertion.
 * The register unit gives the ingest the shadow and active settings, the commit-pending bit and
   the active calibration bank bit. The ingest puts ``bank`` into the tag (toggled when a commit
   applies at that T0) and pulses ``commit_apply``. Calibration copies the shadow tables to the

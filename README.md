@@ -33,12 +33,15 @@ shares the RTL and the schedule.
   in a 90-cycle window that flags unfinished events.
 - Energy sharing between the two leading seeds within two towers, far-tower pools, cluster ET,
   centroids in 1/16 tower, shape and isolation.
+- Jets from full-width 9x9 window sums of the unsubtracted towers (row sums over nine towers,
+  column sums over nine line buffers), a separable 9x9 local-maximum test with the seed tie rule,
+  per-ring area subtraction with the event's density and a pipelined top 12, valid 15 cycles
+  after the last replay row.
 - Bitonic sort and a fixed 40-beat output frame at exactly T0+L, with a two-frame output FIFO.
 - AXI4-Lite register block with snapshot counters. The register map is in
   [doc/interface.rst](doc/interface.rst) and the C header in `sw/include/cct_regs.h`.
 
-Not in this release: the jet finder (`cct_jet`), the HT and missing-ET sums (`cct_sums`) and the
-spy buffers. Their frame beats and sums fields are zero and the spy port stays idle.
+Not in this release: the spy buffers. The spy port stays idle.
 
 ## Layout
 
@@ -90,6 +93,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_seed` | +1,297 ps | `make synth-unit UNIT=cct_seed` |
 | `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
 | `cct_queue` | +927 ps (pop pipeline 1,452 ps) | `make synth-unit UNIT=cct_queue` |
+| `cct_jet` | +938 ps | `make synth-unit UNIT=cct_jet` |
 | `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
 | `cct_cluster` (split and properties) | not run | |
 
