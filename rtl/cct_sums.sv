@@ -37,11 +37,10 @@ module cct_sums
   localparam int unsigned HaloRows = (ReplayRows - NumPhi) / 2;
   localparam int unsigned LastMain = HaloRows + NumPhi - 1;
   localparam int unsigned TreeFanIn = 4;  // two adder levels per stage
-  localparam int unsigned TreeStages = $clog2(NumEta) / 2 + $clog2(NumEta) % 2;
-  localparam int unsigned RowSumWidth = $clog2(NumEta * EtMax + 1);
+  localparam int unsigned TreeStages = ($clog2(NumEta) + 1) / 2;
+  localparam int unsigned RowSumWidth = EtWidth + $clog2(NumEta);
   localparam int unsigned TrigWidth = TrigFracBits + 2;
   localparam int unsigned LowBits = 10;  // split of the row sum for the table products
-  localparam int unsigned HighBits = RowSumWidth - LowBits;
   localparam int unsigned ProductWidth = RowSumWidth + TrigWidth;
   localparam int unsigned AccWidth = $clog2(NumPhi * NumEta * EtMax) + TrigFracBits + 1;
   localparam int unsigned NumSlots = 1 << SlotIndexWidth;
@@ -157,11 +156,8 @@ module cct_sums
   // TABLE PRODUCTS
   // The row sum times an 18-bit table entry is split into two narrow products in one stage and
   // their sum in the next, because the full product does not fit one cycle.
-  localparam int unsigned LowProductWidth = LowBits + 1 + TrigWidth;
-  localparam int unsigned HighProductWidth = HighBits + 1 + TrigWidth;
-
-  typedef logic signed [LowProductWidth-1:0] low_product_t;
-  typedef logic signed [HighProductWidth-1:0] high_product_t;
+  typedef logic signed [LowBits+TrigWidth-1:0] low_product_t;
+  typedef logic signed [RowSumWidth-LowBits+TrigWidth-1:0] high_product_t;
   typedef logic signed [ProductWidth:0] product_t;
 
   row_sum_t      row_sum;
@@ -192,16 +188,16 @@ module cct_sums
   end
 
   always_ff @(posedge clk_i) begin
-    logic signed [ LowBits:0] low;
-    logic signed [HighBits:0] high;
-    low  = $signed({1'b0, row_sum[LowBits-1:0]});
-    high = $signed({1'b0, row_sum[RowSumWidth-1:LowBits]});
+    low_product_t  low;
+    high_product_t high;
+    low  = low_product_t'(row_sum[LowBits-1:0]);
+    high = high_product_t'(row_sum[RowSumWidth-1:LowBits]);
     part_first_q    <= tree_first[TreeStages];
     part_last_q     <= tree_last[TreeStages];
-    part_cos_low_q  <= LowProductWidth'(low) * LowProductWidth'(table_cos);
-    part_cos_high_q <= HighProductWidth'(high) * HighProductWidth'(table_cos);
-    part_sin_low_q  <= LowProductWidth'(low) * LowProductWidth'(table_sin);
-    part_sin_high_q <= HighProductWidth'(high) * HighProductWidth'(table_sin);
+    part_cos_low_q  <= low * low_product_t'(table_cos);
+    part_cos_high_q <= high * high_product_t'(table_cos);
+    part_sin_low_q  <= low * low_product_t'(table_sin);
+    part_sin_high_q <= high * high_product_t'(table_sin);
   end
 
   logic     product_valid_q;
@@ -372,17 +368,13 @@ module cct_sums
   assign ht_slot = group_tag_q.seq[SlotIndexWidth-1:0];
 
   // JOIN
-  // HT normally finds its missing ET waiting. If the jets come first, HT waits in one register
-  // for the missing ET of its event. The next event's jets are a slot later, so one is enough.
-  logic                   wait_valid_q;
-  logic     [HtWidth-1:0] wait_ht_q;
-  cct_tag_t               wait_tag_q;
-  slot_t                  wait_slot;
-  logic                   ht_ready;
+  // HT normally finds its missing ET waiting. If the jets come first, HT stays in the group stage,
+  // which holds until the next jets, and waits there for the missing ET of its event.
+  logic wait_valid_q;
+  logic ht_ready;
 
-  assign wait_slot     = wait_tag_q.seq[SlotIndexWidth-1:0];
   assign ht_ready      = group_valid_q && met_held_q[ht_slot];
-  assign wait_ready    = wait_valid_q && polar_valid && polar_slot == wait_slot;
+  assign wait_ready    = wait_valid_q && polar_valid && polar_slot == ht_slot;
   assign met_take      = ht_ready;
   assign met_take_slot = ht_slot;
 
@@ -393,13 +385,6 @@ module cct_sums
       wait_valid_q <= 1'b1;
     end else if (wait_ready) begin
       wait_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (group_valid_q && !ht_ready) begin
-      wait_ht_q  <= ht;
-      wait_tag_q <= group_tag_q;
     end
   end
 
@@ -425,8 +410,8 @@ module cct_sums
       };
       out_tag_q <= group_tag_q;
     end else if (wait_ready) begin
-      out_sums_q <= '{met_angle: polar_angle, met: polar_met, ht: wait_ht_q};
-      out_tag_q  <= wait_tag_q;
+      out_sums_q <= '{met_angle: polar_angle, met: polar_met, ht: ht};
+      out_tag_q  <= group_tag_q;
     end
   end
 
@@ -513,16 +498,24 @@ module cct_sums
         "missing ET of event %0d found in place of %0d", met_store_q[ht_slot].seq, group_tag_q.seq
     );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid_q && !ht_ready |-> !wait_valid_q)
-  else $error("jets of event %0d arrived while earlier jets waited", group_tag_q.seq);
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ht_ready && wait_ready))
   else $error("two events completed in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wait_valid_q && polar_valid && polar_slot == wait_slot |-> polar_seq == wait_tag_q.seq)
-  else $error("missing ET of event %0d found in place of %0d", polar_seq, wait_tag_q.seq);
+      wait_ready |-> polar_seq == group_tag_q.seq)
+  else $error("missing ET of event %0d found in place of %0d", polar_seq, group_tag_q.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> !group_valid_q)
+  else $error("jets of event %0d arrived while earlier jets waited", group_tag_q.seq);
+
+  // Main rows reach the accumulator in one run from the first, so none can slip in between events.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      product_valid_q && !product_first_q |-> $past(
+      product_valid_q
+  ) && !$past(
+      product_last_q
+  ))
+  else $error("accumulated row outside the run of an event");
 `endif
 
 endmodule

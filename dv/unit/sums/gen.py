@@ -239,6 +239,11 @@ def build_events(ne, rng):
           jets=[b.jet(5462) for _ in range(NUM_JETS)], threshold=5000)
     b.add("ht_saturate", *b.random_towers(0.02),
           jets=[b.jet(5461) for _ in range(NUM_JETS)], threshold=5000)
+    # Single jets and groups of four whose sums sit on powers of two above the clamp
+    for values in ([1 << 18], [1 << 16], [1 << 17] * 2, [1 << 16] * 4, [(1 << 20) - 1, 1],
+                   [65535], [65534, 1], [16384] * 4, [1 << 19] * 12):
+        b.add("ht_saturate", *b.random_towers(0.02), jets=[b.jet(v) for v in values],
+              threshold=0)
 
     # Jets as late as allowed, and jets right after the replay, before the missing ET is ready
     for delay in (JETS_LATEST, JETS_LATEST - 1, 400, 300):
