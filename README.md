@@ -94,7 +94,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
 | `cct_queue` | +927 ps (pop pipeline 1,452 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_jet` | +938 ps | `make synth-unit UNIT=cct_jet` |
-| `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
+| `cct_sort_out` (with the jet and sums store) | +1,130 ps | `make synth-unit UNIT=cct_sort_out` |
 | `cct_cluster` (split and properties) | not run | |
 
 The RAM wrappers are synthesized as flops in these runs, so areas and memory paths are
