@@ -13,7 +13,7 @@ declare -A test_of=(
   [ingest]=test-unit-ingest [calib]=test-unit-front [pileup]=test-unit-front
   [csr]=test-unit-front [seed]=test-unit-sweep [sweep]=test-unit-sweep
   [queue]=test-unit-queue [split]=test-unit-cluster [props]=test-unit-cluster
-  [sort_out]=test-unit-sort_out
+  [sort_out]=test-unit-sort_out [jet]=test-unit-jet [sums]=test-unit-sums
 )
 
 control_words='state|valid|count|ptr|first|last|enable|pending|lock|full|empty|issue|done|start|ready|window|phase|timer|busy|drop|head|tail|slot|bank|commit'
