@@ -65,9 +65,10 @@ it needs before the lock event, and then drives one slot every 90 cycles. The st
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every
 lane, release no frame before the end.
 
-Every case except ``showers_20k`` and ``occupancy_10k`` carries ``"ci": true`` and runs in CI.
-Together the 31 CI cases hold about 3,800 events and 369,000 simulated cycles, of which
-``showers_ci`` takes 182,000 and the eleven jet and sums cases 46,000.
+Every case except ``showers_20k``, ``occupancy_10k`` and ``jets_counter`` carries ``"ci": true``
+and runs in CI. Together the 31 CI cases hold about 4,100 events and 395,000 simulated cycles, of
+which ``showers_ci`` takes 182,000 and the eleven jet and sums cases 72,000. Only
+``jets_counter`` reads ``CNT_JETS``. The other cases read every other counter.
 
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus
 written by hand and reports every ``W`` or ``R`` line whose response or data disagrees with the
@@ -150,46 +151,51 @@ model.
      - the small build
    * - ``jets_seam_centres``
      - large
-     - 30
+     - 60
      - peaked jets centred on each of the rows 68 to 71 and 0 to 4
    * - ``jets_seam_plateaus``
      - large
-     - 40
+     - 80
      - lone towers and flat blocks whose plateaus of equal window sums cross the seam
    * - ``jets_edges``
      - large
-     - 40
+     - 80
      - jets within five rings of both eta edges, half of them on an empty background
    * - ``jets_plateaus``
      - large
-     - 40
+     - 80
      - equal lone towers (equal J), rectangles of equal towers, rings around the phi axis
    * - ``jets_saturation``
      - large
-     - 40
+     - 60
      - two saturated towers eight rows apart (phi 20 and 28), full-scale blocks with J above
        65535, saturated rows that clamp ``met``
    * - ``jets_many``
      - large
-     - 30
+     - 50
      - 13 to 20 lone towers 13 towers apart, more candidates than 12 jets, ties in J
    * - ``jets_links``, ``small_jet_links``
      - large, small
-     - 30, 24
+     - 45, 36
      - a lane lost by a bad CRC or silence in every third event, under jets on lane boundaries
    * - ``jets_thresholds``
      - large
-     - 40
+     - 60
      - ``JET_THR`` 100 and ``HT_THR`` 120, lone towers of J on both sides of both thresholds,
        and 14 saturated jets that clamp HT
    * - ``met_edges``
      - large
-     - 30
+     - 40
      - rows mirrored at phi + 36 (X = Y = 0), empty events and single towers
    * - ``small_jets``
      - small
-     - 60
+     - 100
      - a mix of the jet events above in the small build
+   * - ``jets_counter``
+     - large
+     - 24
+     - ``CNT_JETS`` at reset, after a write, over a dropped frame and at two snapshots, with 12
+       jets per event. Not in CI until the register unit has ``CNT_JETS``
 
 Open behaviour
 ~~~~~~~~~~~~~~

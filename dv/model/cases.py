@@ -57,6 +57,8 @@ class Scenario:
         if at is not None:
             self.read_free = at
         for name in reg.COUNTERS:
+            if name == "jets" and not self.options.get("read_jet_counter"):
+                continue
             self.read(reg.COUNTER_ADDR[name])
             self.read(reg.COUNTER_ADDR[name] + 4)
         if lanes:

@@ -1,5 +1,6 @@
+from . import registers as reg
 from .link import MODE_CRC, MODE_SILENT
-from .stimulus import LaneMod
+from .stimulus import Backpressure, LaneMod
 
 
 def jet_links_case(sc, count):
@@ -21,6 +22,28 @@ def jet_links_case(sc, count):
     sc.finish(t0s[-1])
 
 
+def jet_counter_case(sc, count):
+    """CNT_JETS from reset, against a write, over dropped frames and at two snapshots."""
+    jets = reg.COUNTER_ADDR["jets"]
+    sc.read(jets)
+    sc.read(jets + 4)
+    sc.write_then_read(jets, 0x5A5A5A5A)
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, 2500, generator="many_jets")
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    release = [t0 + sc.build.latency for t0 in t0s]
+
+    # Frames 2 and 3 fill the FIFO and frame 4 is dropped, then a snapshot between releases
+    sc.records.append(Backpressure(release[2] - 60, 200))
+    sc.snapshot(at=release[8] + 40)
+    sc.read(jets, at=release[8] + 42)
+    sc.read(jets + 4, at=release[8] + 44)
+    sc.options["read_jet_counter"] = True
+    sc.finish(t0s[-1])
+
+
 JET_CASES = {
     "jet_links": jet_links_case,
+    "jet_counter": jet_counter_case,
 }
