@@ -186,7 +186,8 @@ model.
    * - ``met_edges``
      - large
      - 40
-     - rows mirrored at phi + 36 (X = Y = 0), empty events and single towers
+     - rows mirrored at phi + 36 (X = Y = 0), empty events, single towers, three saturated
+       rows 120 degrees apart and saturated rows around the circle, where table rounding shows
    * - ``small_jets``
      - small
      - 100

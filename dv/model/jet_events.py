@@ -211,16 +211,25 @@ def lane_jet_event(rng, ne):
 # BACKGROUND FOR MISSING ET
 
 def balance_event(rng, ne):
-    """Towers mirrored at phi + 36 give X = Y = 0, else a single heavy row sets the angle."""
+    """Events whose missing ET is small against large row sums, where table rounding shows."""
     image = quiet(rng, ne, mean=1.0)
-    style = int(rng.integers(0, 3))
+    sat = np.zeros((NUM_PHI, ne), dtype=bool)
+    style = int(rng.integers(0, 5))
     if style == 0:
+        # Rows mirrored at phi + 36: X = Y = 0 exactly
         image[36:] = image[:36]
     elif style == 1:
         image[:] = 0
-    else:
+    elif style == 2:
         image[int(rng.integers(0, NUM_PHI)), int(rng.integers(0, ne))] += int(rng.integers(1, 400))
-    return words(image)
+    elif style == 3:
+        # Three saturated rows 120 degrees apart: the float vector is zero
+        first = int(rng.integers(0, 24))
+        sat[[first, first + 24, first + 48], :] = True
+    else:
+        # Saturated rows all round the circle with a few gaps
+        sat[rng.random(NUM_PHI) < 0.8, :] = True
+    return words(image, sat)
 
 
 def jet_mix_event(rng, ne):
