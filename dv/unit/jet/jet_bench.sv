@@ -228,6 +228,9 @@ module jet_bench
     wait (loaded && rst_n);
     forever begin
       @(negedge clk);
+      if (!dut_rst_n && jets_valid !== 1'b0) begin
+        $fatal(1, "%s: jets valid during reset at cycle %0d", Name, cycle);
+      end
       if (dut_rst_n && jets_valid) begin
         expect_t     item;
         int unsigned errors;
