@@ -604,10 +604,10 @@ Missing ET is computed from the subtracted towers of the event (a saturated towe
 towers of failed lanes are zero).
 
 * The row sum ``R_p`` is the sum of subtracted ET over the towers of row p.
-* The tables are ``C_p = round(65536 cos(2 pi p / 72))`` and ``S_p = round(65536 sin(2 pi p /
-  72))``, rounded half away from zero, signed 18-bit values.
+* The tables are ``C_p = round(2^22 cos(2 pi p / 72))`` and ``S_p = round(2^22 sin(2 pi p /
+  72))``, rounded half away from zero, signed 24-bit values. No entry lies near a tie.
 * ``X = -sum(R_p * C_p)`` and ``Y = -sum(R_p * S_p)`` over p from 0 to 71, exact integers in
-  units of 1/65536 count. Their magnitudes stay below 2\ :sup:`39`.
+  units of 2\ :sup:`-22` count. Their magnitudes stay below 2\ :sup:`45`.
 * The magnitude and angle of ``(X, Y)`` are taken by the CORDIC below. The reported magnitude is
   ``met`` in counts, and the angle ``met_angle`` is in units of 1/1024 turn (0 towards phi 0,
   rising with phi, 0 to 1023).
@@ -616,7 +616,7 @@ CORDIC
 ~~~~~~
 
 The CORDIC works on the integers X and Y as they are, with no scaling. Every value below is an
-integer, kept wide enough never to overflow (42 bits signed are enough), and ``>>`` is an
+integer, kept wide enough never to overflow (48 bits signed are enough), and ``>>`` is an
 arithmetic shift right, which rounds towards minus infinity.
 
 If ``X = Y = 0``, then ``met = 0`` and ``met_angle = 0``, and the rest of this section does not
@@ -676,7 +676,8 @@ The angle is unfolded from ``z_12`` in units of 1/65536 turn, in this order:
 The magnitude removes the CORDIC gain ``K = 1.64676...``, the product of ``sqrt(1 + 2^(-2i))`` for
 i from 0 to 11, with the constant ``G = round(2^20 / K) = 636751``:
 
-* ``M = ((x_12 >> 8) * G + 2^27) >> 28``, in counts and rounded half up.
+* ``M = ((x_12 >> 14) * G + 2^27) >> 28``, in counts and rounded half up. The first shift keeps
+  the magnitude to 1/256 count.
 * ``met = min(65535, M)``.
 
 The accuracy target is stated against a float computation with exact cosines and sines, with

@@ -182,7 +182,7 @@ package cct_pkg;
   localparam int unsigned HtWidth = 16;
   localparam int unsigned MetWidth = 16;
   localparam int unsigned MetAngleWidth = 10;  // 1024 steps per turn
-  localparam int unsigned TrigFracBits = 16;  // cosine and sine table scale
+  localparam int unsigned TrigFracBits = 22;  // cosine and sine table scale
 
   typedef struct packed {
     logic [JetSumWidth-1:0] full_et;  // J before the 16-bit clamp, for ranking and HT

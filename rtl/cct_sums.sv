@@ -154,7 +154,7 @@ module cct_sums
   end
 
   // TABLE PRODUCTS
-  // The row sum times an 18-bit table entry is split into two narrow products in one stage and
+  // The row sum times a table entry is split into two narrow products in one stage and
   // their sum in the next, because the full product does not fit one cycle.
   typedef logic signed [LowBits+TrigWidth-1:0] low_product_t;
   typedef logic signed [RowSumWidth-LowBits+TrigWidth-1:0] high_product_t;

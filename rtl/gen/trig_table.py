@@ -4,7 +4,7 @@ import math
 import sys
 
 NUM_PHI = 72
-FRAC_BITS = 16
+FRAC_BITS = 22
 WIDTH = FRAC_BITS + 2
 PHI_WIDTH = 7
 

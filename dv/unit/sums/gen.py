@@ -21,9 +21,6 @@ ANGLE_TARGET = 1024 / NUM_PHI
 CORDIC_MAG = 0.6  # of the exact polar form of the integer X and Y
 CORDIC_ANGLE = 0.6
 
-# Groups whose float accuracy is expected to miss the target because of the 16-bit table
-# rounding. They are reported and listed as a known issue; every other group must meet it.
-KNOWN_TABLE_LIMIT = {"cancelling", "triple"}
 
 
 # SPECIFICATION MODEL
@@ -31,8 +28,10 @@ def round_half_away(value):
     return int(math.copysign(math.floor(abs(value) + 0.5), value))
 
 
-COS = [round_half_away(65536 * math.cos(2 * math.pi * p / NUM_PHI)) for p in range(NUM_PHI)]
-SIN = [round_half_away(65536 * math.sin(2 * math.pi * p / NUM_PHI)) for p in range(NUM_PHI)]
+TRIG_SCALE = 1 << 22
+
+COS = [round_half_away(TRIG_SCALE * math.cos(2 * math.pi * p / NUM_PHI)) for p in range(NUM_PHI)]
+SIN = [round_half_away(TRIG_SCALE * math.sin(2 * math.pi * p / NUM_PHI)) for p in range(NUM_PHI)]
 ARCTAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5]
 GAIN = 636751
 
@@ -67,7 +66,7 @@ def polar(x, y):
     angle = ((t % 65536) + 32) >> 6
     if angle == 1024:
         angle = 0
-    magnitude = ((cx >> 8) * GAIN + (1 << 27)) >> 28
+    magnitude = ((cx >> 14) * GAIN + (1 << 27)) >> 28
     return min(OBJ_MAX, magnitude), angle
 
 
@@ -99,7 +98,7 @@ def float_errors(rows, met, angle):
 
 def cordic_errors(x, y, met, angle):
     # The CORDIC alone against the exact polar form of the integer vector
-    length = math.hypot(x, y) / 65536
+    length = math.hypot(x, y) / TRIG_SCALE
     mag_error = abs(met - min(float(OBJ_MAX), length))
     if length < 1.0:
         return mag_error, 0.0
@@ -169,7 +168,7 @@ def build_events(ne, rng):
         sat[p, :] = True
         b.add("single_row", et, sat)
 
-    # Saturated halves, all rows but one, and the three-row pattern that table rounding spoils
+    # Saturated halves, all rows but one, and three rows 120 degrees apart (float vector zero)
     for start in range(0, NUM_PHI, 9):
         et, sat = b.towers()
         sat[[(start + k) % NUM_PHI for k in range(36)], :] = True
@@ -273,7 +272,7 @@ def schedule(events, rng):
         previous_jets = event["jets_at"]
 
 
-def write_build(path, ne, rng, reset_after, failures, known):
+def write_build(path, ne, rng, reset_after, failures):
     events = build_events(ne, rng)
     schedule(events, rng)
 
@@ -317,7 +316,7 @@ def write_build(path, ne, rng, reset_after, failures, known):
                 message = (f"ne={ne} event {index} ({group}): met {met} angle {angle}, "
                            f"float {length:.3f}, errors {mag_error:.3f} counts "
                            f"{angle_error if angle_error is None else round(angle_error, 3)} units")
-                (known if group in KNOWN_TABLE_LIMIT else failures).append(message)
+                failures.append(message)
         bcid = int(rng.integers(0, 4096))
         lines.append(f"E {event['group']} {seq} {event['start']} {event['jets_at']} "
                      f"{event['threshold']} {bcid} {int(not cut)} {int(after_reset)} "
@@ -347,14 +346,11 @@ def main():
     check_constants()
     rng = np.random.default_rng(2027)
     failures = []
-    known = []
     for name, ne, reset_after in (("large", 40, 150), ("small", 16, 120)):
         worst = write_build(os.path.join(outdir, f"sums_{name}.txt"), ne, rng, reset_after,
-                            failures, known)
+                            failures)
         for group, (mag, angle) in sorted(worst.items()):
-            print(f"gen: {name} {group:12s} float error max {mag:7.3f} counts {angle:7.3f} units")
-    for message in known:
-        print(f"gen: KNOWN ISSUE, table rounding beyond the accuracy target: {message}")
+            print(f"gen: {name} {group:14s} worst error {mag:6.3f} counts {angle:6.3f} units")
     for message in failures:
         print(f"gen: FAIL accuracy target: {message}")
     if failures:

@@ -12,8 +12,7 @@ references before any simulation starts:
   target of the specification (2 counts, 1024/72 angle units, the angle compared where the float
   vector is at least one count)
 
-Either check failing fails the test, except for the groups listed below as a known issue. The
-generator prints the worst errors of every group.
+Either check failing fails the test. The generator prints the worst errors of every group.
 
 For every event the testbench drives the 88-row replay with its tag on the first row, random
 unsubtracted towers and random event numbers on rows where they must not be read, then the 12
@@ -41,16 +40,7 @@ events are still due, and the next event starts in the first cycle after it with
 | `tiny` | two single towers half a turn apart or nearly, and a pure Y vector |
 | `wrap` | vectors just below phi 0, so the angle rounds from 1023 up to 0 |
 | `sparse`, `moderate`, `dense`, `balanced` | random towers at 2, 10 and 60 percent occupancy, and every tower between 2000 and 6000 |
-| `cancelling` | rows of saturated towers drawn until the vector falls below the magnitude clamp |
+| `cancelling` | rows of saturated towers drawn until the vector falls below the magnitude clamp, where table rounding weighs most |
 | `ht_edge` | jets at, just above and just below the HT threshold, and an invalid slot |
-| `ht_saturate` | HT sums above 65535 and just below |
+| `ht_saturate` | HT sums above 65535 and just below, single jets and groups of four on powers of two |
 | `late`, `early`, `gap` | jets 510 cycles after the replay start, jets right after the replay, longer gaps |
-
-## Known issue
-
-The `triple` and `cancelling` groups miss the 2-count magnitude target against the float
-reference (up to 7 counts in the large build and 3 in the small one). The CORDIC is within
-0.6 counts of the exact integer vector in these events as well. The excess is the rounding of
-the 16-bit cosine and sine tables, up to half a unit per row sum, which large row sums that
-cancel no longer hide. The RTL matches the specification bit for bit in these events, and the
-generator reports them as a known issue rather than a failure.
