@@ -73,9 +73,9 @@ Schedule
    * - final-label readout
      - 80 rows in window cycles 91 to 170
    * - jets valid
-     - 199 (15 cycles after the last replay row)
+     - 199 (15 cycles after the last replay row, which is at 184)
    * - sums valid
-     - at most 206 (24 cycles after replay index 79, or 3 after the jets)
+     - 202
    * - clusters ready
      - 562 to 587 in the unit test, at most 606
    * - first output beat

@@ -25,7 +25,8 @@ whose covering test does not exist yet says so.
        (``make test-unit-front``). Jet unit test (``make test-unit-jet``), both builds against a
        NumPy implementation of the jet rules: showers centred on every phi from 68 to 4, single
        towers whose equal window sums form plateaus across the seam, and back-to-back events
-       with no idle cycle between replays.
+       with no idle cycle between replays. The top-level cases ``jets_seam_centres`` and
+       ``jets_seam_plateaus`` (``make test-top``) compare the whole frame with the model.
    * - 2
      - With lane 0 down during lock, lane 1 supplied the first header and T0 came 4 cycles late,
        so lane 0 failed for good on its return. One spurious start strobe after the quiet gap did
@@ -97,7 +98,8 @@ whose covering test does not exist yet says so.
        Saturation applies only to the reported ET and its flag.
      - Jet unit test (``make test-unit-jet``): saturated towers at phi 20 and 28 give both jets
        on their own towers with the sat bit set and J above 65535, in both builds, and a band of
-       saturated rows gives full-scale window sums of 663,471.
+       saturated rows gives full-scale window sums of 663,471. The top-level case
+       ``jets_saturation`` (``make test-top``) compares the whole frame with the model.
    * - 11
      - A commit described both as a copy and as a bank switch gave different tables after a
        partial update.
