@@ -345,20 +345,21 @@ def test_jet_check_can_fail():
 # ENERGY SUMS
 
 def test_trig_tables():
-    assert (COSINES[0], SINES[0], COSINES[18], SINES[18]) == (65536, 0, 0, 65536)
-    assert (COSINES[5], SINES[5], COSINES[12]) == (59396, 27697, 32768)  # 59395.79, 27696.68
+    assert (COSINES[0], SINES[0], COSINES[18], SINES[18]) == (1 << 22, 0, 0, 1 << 22)
+    # 3801330.38 and 1772589.47
+    assert (COSINES[5], SINES[5], COSINES[12]) == (3801330, 1772589, 1 << 21)
     assert all(COSINES[p + 36] == -COSINES[p] and SINES[p + 36] == -SINES[p] for p in range(36))
 
 
 def test_cordic():
-    unit = 65536
+    unit = 1 << 22
     assert polar(0, 0) == (0, 0)
     assert polar(3 * unit, 4 * unit) == (5, 151)          # 53.13 degrees is 151.1 units
     assert polar(-7 * unit, 0) == (7, 512)
     assert polar(9 * unit, 9 * unit) == (13, 128)         # 9 sqrt(2) is 12.73
     assert polar(1000 * unit, -1) == (1000, 0)            # 1024 wraps to 0
     assert polar(1000 * unit, -5 * unit) == (1000, 1023)
-    assert polar(1 << 38, 1 << 38) == (65535, 128)
+    assert polar(1 << 44, 1 << 44) == (65535, 128)
 
 
 def test_missing_et():

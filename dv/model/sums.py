@@ -4,8 +4,9 @@ import numpy as np
 
 from .build import NUM_PHI
 
-TRIG_SCALE = 65536
-TRIG_BITS = 18
+TRIG_FRAC_BITS = 22
+TRIG_SCALE = 1 << TRIG_FRAC_BITS
+TRIG_BITS = 24
 OBJECT_MAX = 65535
 
 
@@ -36,9 +37,14 @@ def row_sums(sub_et):
     return [int(v) for v in sub_et.sum(axis=1)]
 
 
+COMPONENT_LIMIT = 1 << 45
+
+
 def missing_components(rows):
     x = -sum(r * c for r, c in zip(rows, COSINES))
     y = -sum(r * s for r, s in zip(rows, SINES))
+    if abs(x) >= COMPONENT_LIMIT or abs(y) >= COMPONENT_LIMIT:
+        raise ValueError(f"missing ET component ({x}, {y}) beyond the specified 2^45")
     return x, y
 
 
@@ -93,5 +99,6 @@ def polar(x, y):
     if angle == TURN >> ANGLE_SHIFT:
         angle = 0
 
-    magnitude = ((cx >> 8) * GAIN_INVERSE + (1 << 27)) >> 28
+    # Keep the magnitude to 1/256 count ahead of the gain multiply
+    magnitude = ((cx >> (TRIG_FRAC_BITS - 8)) * GAIN_INVERSE + (1 << 27)) >> 28
     return min(OBJECT_MAX, magnitude), angle
