@@ -615,14 +615,16 @@ towers of failed lanes are zero).
 CORDIC
 ~~~~~~
 
-The CORDIC works on the integers X and Y as they are, with no scaling. Every value below is an
-integer, kept wide enough never to overflow (48 bits signed are enough), and ``>>`` is an
-arithmetic shift right, which rounds towards minus infinity.
+Every value below is an integer, kept wide enough never to overflow (42 bits signed are enough
+after the first step), and ``>>`` is an arithmetic shift right, which rounds towards minus
+infinity. The CORDIC works in units of 1/65536 count on
 
-If ``X = Y = 0``, then ``met = 0`` and ``met_angle = 0``, and the rest of this section does not
+* ``U = X >> 6`` and ``V = Y >> 6``.
+
+If ``U = V = 0``, then ``met = 0`` and ``met_angle = 0``, and the rest of this section does not
 apply. Otherwise the vector is first folded into the octant from 0 to 45 degrees:
 
-* ``a = |X|`` and ``b = |Y|``. The swap flag is set when ``b > a``.
+* ``a = |U|`` and ``b = |V|``. The swap flag is set when ``b > a``.
 * Without swap ``x_0 = a`` and ``y_0 = b``. With swap ``x_0 = b`` and ``y_0 = a``. ``z_0 = 0``.
 
 Twelve iterations follow, for i from 0 to 11:
@@ -669,14 +671,14 @@ tie):
 The angle is unfolded from ``z_12`` in units of 1/65536 turn, in this order:
 
 * ``t = z_12``. With swap, ``t = 16384 - t``.
-* If ``X < 0``, ``t = 32768 - t``.
-* If ``Y < 0``, ``t = -t``.
+* If ``U < 0``, ``t = 32768 - t``.
+* If ``V < 0``, ``t = -t``.
 * ``met_angle = ((t mod 65536) + 32) >> 6``, and a result of 1024 becomes 0.
 
 The magnitude removes the CORDIC gain ``K = 1.64676...``, the product of ``sqrt(1 + 2^(-2i))`` for
 i from 0 to 11, with the constant ``G = round(2^20 / K) = 636751``:
 
-* ``M = ((x_12 >> 14) * G + 2^27) >> 28``, in counts and rounded half up. The first shift keeps
+* ``M = ((x_12 >> 8) * G + 2^27) >> 28``, in counts and rounded half up. The first shift keeps
   the magnitude to 1/256 count.
 * ``met = min(65535, M)``.
 

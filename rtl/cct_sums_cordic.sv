@@ -20,13 +20,15 @@ module cct_sums_cordic
 
   // CONSTANTS
   localparam int unsigned Iterations = 12;
-  localparam int unsigned Width = InWidth + 2;  // gain of the fold and the iterations
+  localparam int unsigned CountFracBits = 16;  // CORDIC units of 1/65536 count
+  localparam int unsigned ScaleShift = TrigFracBits - CountFracBits;
+  localparam int unsigned Width = InWidth - ScaleShift + 2;  // gain of the fold and the iterations
   localparam int unsigned AngleWidth = 16;  // 1/65536 turn
   localparam int unsigned GainBits = 20;
   localparam int unsigned Gain = 636751;  // round(2^20 / K) for twelve iterations
   localparam int unsigned GainSplit = 10;
-  localparam int unsigned DropBits = TrigFracBits - 8;  // magnitude kept to 1/256 count
-  localparam int unsigned MagShift = GainBits + TrigFracBits - DropBits;
+  localparam int unsigned DropBits = CountFracBits - 8;  // magnitude kept to 1/256 count
+  localparam int unsigned MagShift = GainBits + CountFracBits - DropBits;
   localparam int unsigned MagWidth = 25;  // a larger truncated magnitude is above 65535 counts
   localparam int unsigned PartWidth = MagWidth + GainSplit;
   localparam int unsigned ProductWidth = MagWidth + GainBits;
@@ -67,8 +69,10 @@ module cct_sums_cordic
   coord_t        abs_y_q;
   vector_flags_t abs_flags_q;
 
-  assign in_x = coord_t'(in_x_i);
-  assign in_y = coord_t'(in_y_i);
+  // The scale drops to 1/65536 count on entry, which keeps the iteration adders short enough for
+  // one cycle each.
+  assign in_x = coord_t'(in_x_i >>> ScaleShift);
+  assign in_y = coord_t'(in_y_i >>> ScaleShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,7 +269,7 @@ module cct_sums_cordic
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial
-    assert (InWidth <= Width - 2 && MagShift > MetWidth && DropBits + MagWidth < Width)
+    assert (TrigFracBits >= CountFracBits && MagShift > MetWidth && DropBits + MagWidth < Width)
     else $fatal(1, "CORDIC widths out of range");
 
   // After the fold x is the larger leg, and x stays positive through every iteration.

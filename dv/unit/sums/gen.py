@@ -45,6 +45,8 @@ def check_constants():
 
 
 def polar(x, y):
+    x >>= 6
+    y >>= 6
     if x == 0 and y == 0:
         return 0, 0
     a, b = abs(x), abs(y)
@@ -66,7 +68,7 @@ def polar(x, y):
     angle = ((t % 65536) + 32) >> 6
     if angle == 1024:
         angle = 0
-    magnitude = ((cx >> 14) * GAIN + (1 << 27)) >> 28
+    magnitude = ((cx >> 8) * GAIN + (1 << 27)) >> 28
     return min(OBJ_MAX, magnitude), angle
 
 
@@ -191,6 +193,12 @@ def build_events(ne, rng):
     et, sat = b.towers()
     et[18, 2] = 5
     b.add("tiny", et, sat)
+    # Eight or nine equal rows around the circle leave an integer vector of a few table units
+    for step in (8, 9):
+        for value in (1, 3, ET_MAX):
+            et, sat = b.towers()
+            et[1::step, 0] = value
+            b.add("tiny", et, sat)
     et, sat = b.towers()
     sat[36, :] = True
     et[35, 0] = 1
