@@ -2,7 +2,7 @@
 module cct_sums_cordic
   import cct_pkg::*;
 #(
-    parameter int unsigned InWidth = 42
+    parameter int unsigned InWidth = 48
 ) (
     input logic clk_i,
     input logic rst_ni,
