@@ -187,7 +187,9 @@ model.
      - large
      - 40
      - rows mirrored at phi + 36 (X = Y = 0), empty events, single towers, three saturated
-       rows 120 degrees apart and saturated rows around the circle, where table rounding shows
+       rows 120 degrees apart and saturated rows around the circle, where table rounding shows,
+       and three small towers 120 degrees apart, whose X and Y of a few units meet the CORDIC
+       entry shift
    * - ``small_jets``
      - small
      - 100
@@ -268,8 +270,8 @@ the independent check fail. The jet and sums tests work through a lone
 tower (its jet sits at the first centre of its plateau of 81 equal sums), plateaus across the seam
 and at both eta edges, a peaked jet across the seam, two saturated towers eight rows apart, the
 area term and both thresholds at their edges, the ranking of 14 candidates with equal J, a failed
-lane, a full-scale block, the trig tables, CORDIC vectors on the axes, at 45 degrees and at the
-angle wrap, missing ET of a subtracted event and of mirrored rows, the jet count in the header,
+lane, a full-scale block, the trig tables, CORDIC vectors on the axes, at 45 degrees, at the
+angle wrap and below the entry shift, missing ET of a subtracted event and of mirrored rows, the jet count in the header,
 sums and jet beats of a frame, and ``CNT_JETS`` with a dropped frame. They also check that a
 reordered jet list, a corrupted window sum and a shifted ``met`` make the checks fail.
 

@@ -214,7 +214,7 @@ def balance_event(rng, ne):
     """Events whose missing ET is small against large row sums, where table rounding shows."""
     image = quiet(rng, ne, mean=1.0)
     sat = np.zeros((NUM_PHI, ne), dtype=bool)
-    style = int(rng.integers(0, 5))
+    style = int(rng.integers(0, 6))
     if style == 0:
         # Rows mirrored at phi + 36: X = Y = 0 exactly
         image[36:] = image[:36]
@@ -226,9 +226,17 @@ def balance_event(rng, ne):
         # Three saturated rows 120 degrees apart: the float vector is zero
         first = int(rng.integers(0, 24))
         sat[[first, first + 24, first + 48], :] = True
-    else:
+    elif style == 4:
         # Saturated rows all round the circle with a few gaps
         sat[rng.random(NUM_PHI) < 0.8, :] = True
+    else:
+        # Three equal towers 120 degrees apart on an empty image: X and Y are the table rounding
+        # residue, a few units of 2^-22 count, so the CORDIC entry shift meets values near zero
+        image[:] = 0
+        first = int(rng.integers(0, 24))
+        value = int(rng.integers(1, 4))
+        for k in range(3):
+            image[first + 24 * k, int(rng.integers(0, ne))] = value
     return words(image, sat)
 
 

@@ -361,6 +361,11 @@ def test_cordic():
     assert polar(1000 * unit, -5 * unit) == (1000, 1023)
     assert polar(1 << 44, 1 << 44) == (65535, 128)
 
+    # Entry at 1/65536 count: both components shift to zero, or -1 >> 6 stays -1. The floored
+    # shifts of the unit vector then walk z to -1793, unfolded to 32768 + 1793 = 34561.
+    assert polar(63, 63) == (0, 0)
+    assert polar(-1, 0) == (0, 540)
+
 
 def test_missing_et():
     # Rows at phi and phi + 36 cancel exactly, so only the row with the tower is left

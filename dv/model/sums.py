@@ -51,6 +51,7 @@ def missing_components(rows):
 # CORDIC
 
 CORDIC_STEPS = 12
+CORDIC_FRAC_BITS = 16  # the CORDIC works in 1/65536 count
 TURN = 65536
 ANGLE_SHIFT = 6  # 1/65536 turn to 1/1024 turn
 GAIN_INVERSE = 636751  # round(2^20 / K)
@@ -71,12 +72,14 @@ arctangent_table()
 
 
 def polar(x, y):
-    if x == 0 and y == 0:
+    u = x >> (TRIG_FRAC_BITS - CORDIC_FRAC_BITS)
+    v = y >> (TRIG_FRAC_BITS - CORDIC_FRAC_BITS)
+    if u == 0 and v == 0:
         return 0, 0
 
     # Fold into the first octant
-    a = abs(x)
-    b = abs(y)
+    a = abs(u)
+    b = abs(v)
     swap = b > a
     cx, cy = (b, a) if swap else (a, b)
     z = 0
@@ -91,14 +94,14 @@ def polar(x, y):
     t = z
     if swap:
         t = TURN // 4 - t
-    if x < 0:
+    if u < 0:
         t = TURN // 2 - t
-    if y < 0:
+    if v < 0:
         t = -t
     angle = ((t % TURN) + (1 << (ANGLE_SHIFT - 1))) >> ANGLE_SHIFT
     if angle == TURN >> ANGLE_SHIFT:
         angle = 0
 
     # Keep the magnitude to 1/256 count ahead of the gain multiply
-    magnitude = ((cx >> (TRIG_FRAC_BITS - 8)) * GAIN_INVERSE + (1 << 27)) >> 28
+    magnitude = ((cx >> (CORDIC_FRAC_BITS - 8)) * GAIN_INVERSE + (1 << 27)) >> 28
     return min(OBJECT_MAX, magnitude), angle
