@@ -10,8 +10,8 @@ files that the testbench reads. Every expected frame, register response and read
 the model, never from the design.
 
 The model has two layers. The event layer takes one event's raw towers, its lane-failure mask and
-its settings, and returns the clusters, jets, sums and header flags bit-exactly. The timing layer runs
-cycle by cycle from the stimulus records and decides what the event layer is given: which lane
+its settings, and returns the clusters, jets, sums and header flags bit-exactly. The timing layer
+runs cycle by cycle from the stimulus records and decides what the event layer is given: which lane
 words make up each slot, which settings and tables apply, which crossing ID is predicted, when
 frames are released and whether they are dropped, and what every register access returns.
 
@@ -59,8 +59,8 @@ the build and the generator's options. It is expanded from the repository root b
 which writes ``stim.txt``, ``expect.txt`` and ``summary.txt`` into ``<outdir>`` (we use
 ``build/model/<case>``). Events are evaluated in ``--workers`` processes, by default the
 environment variable ``MODEL_WORKERS`` or else the number of cores up to eight. The make targets
-set ``MODEL_WORKERS`` to ``JOBS``. The stimulus is written, read back and compared with the records in
-memory before the command ends. Every case begins with a reset, writes and commits the registers
+set ``MODEL_WORKERS`` to ``JOBS``. The stimulus is written, read back and compared with the records
+in memory before the command ends. Every case begins with a reset, writes and commits the registers
 it needs before the lock event, and then drives one slot every 90 cycles. The stimulus ends 60
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every
 lane, release no frame before the end.
@@ -254,8 +254,9 @@ lower edge therefore wins only when the towers beyond its window are zero (the t
 takes the lower eta), and a centre within four rings of the upper edge never wins. The edge cases
 use an empty background in half of their events so that jets at eta 0 to 3 occur.
 
-For the same reason a lone tower's jet is placed at the first centre of its 9x9 plateau of equal
-sums, four rows and four rings before the tower. Two saturated towers at phi 20 and 28 (eta 20)
+Because equal window sums go to the earliest centre, a lone tower's jet is placed at the first
+centre of its 9x9 plateau of equal sums, four rows and four rings before the tower (eta clipped
+at 0). Two saturated towers at phi 20 and 28 (eta 20)
 give a jet at (24, 16) with J 16382, where both towers are in the window, and one at (16, 16)
 with J 8191, both with sat set. The plateau of the tower at phi 28 alone loses to row 24, so
 neither jet is at a tower's own position. This follows the Jets section of the specification,
@@ -266,12 +267,12 @@ These cover CRC, calibration, the reciprocal density, the asymmetric seed rule a
 the 65th seed, pass-by-pass labels and pop cycles of a serpentine, the side buffer, two-way
 splits, far records and drops, frame packing, lock timing, commit boundaries, a resync shift of
 45, a dropped frame and an access right after reset. It also checks that a corrupted label makes
-the independent check fail. The jet and sums tests work through a lone
-tower (its jet sits at the first centre of its plateau of 81 equal sums), plateaus across the seam
-and at both eta edges, a peaked jet across the seam, two saturated towers eight rows apart, the
-area term and both thresholds at their edges, the ranking of 14 candidates with equal J, a failed
-lane, a full-scale block, the trig tables, CORDIC vectors on the axes, at 45 degrees, at the
-angle wrap and below the entry shift, missing ET of a subtracted event and of mirrored rows, the jet count in the header,
+the independent check fail. The jet and sums tests work through a lone tower (its jet sits at the
+first centre of its plateau of 81 equal sums), plateaus across the seam and at both eta edges, a
+peaked jet across the seam, two saturated towers eight rows apart, the area term and both
+thresholds at their edges, the ranking of 14 candidates with equal J, a failed lane, a full-scale
+block, the trig tables, CORDIC vectors on the axes, at 45 degrees, at the angle wrap and below the
+entry shift, missing ET of a subtracted event and of mirrored rows, the jet count in the header,
 sums and jet beats of a frame, and ``CNT_JETS`` with a dropped frame. They also check that a
 reordered jet list, a corrupted window sum and a shifted ``met`` make the checks fail.
 
