@@ -82,7 +82,8 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | convergence | at least 99.9% on the high-occupancy set | 97.34% (9,734 of 10,000), not met | `make test-convergence` |
 | centroids | within 1/16 tower of a float model | 98 of 289,562 clusters beyond 1/16 tower (largest 0.131) against a float split of the shares, not met | `make test-convergence` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree | 0 failures on 9,734 converged high-occupancy events and 20,000 shower events | `make test-convergence`, `make test-latency` |
-| jet ET | bit-exact against the model | 312 jets of 70 unit-test events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds, bit-exact against a NumPy implementation of the jet rules | `make test-unit-jet` |
+| jet ET | bit-exact against the model | every jet beat of the 31 CI cases (4,061 frames, eleven of them jet and missing-ET cases) bit-exact, both builds | `make test-top` |
+| jet ET, unit | bit-exact against the model | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds, bit-exact against a NumPy implementation of the jet rules | `make test-unit-jet` |
 | missing-ET accuracy | 2 LSB, one table step | not built | |
 
 | unit | worst setup slack at 2.5 ns | make target |
