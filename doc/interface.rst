@@ -86,9 +86,6 @@ There is one clock and one reset. All ports are synchronous to ``clk``.
        ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
        ``araddr``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``
 
-The spy buffers are not built in this release. ``spy_tvalid_o`` and ``spy_tlast_o`` are held low
-and ``spy_tdata_o`` is zero.
-
 Lane frames
 -----------
 
@@ -333,6 +330,28 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - RO snapshot
      - 0
      - jets in released frames
+   * - ``0x0300``
+     - ``SPY_CTRL``
+     - WO
+     - 0
+     - ``[0]`` ARM, ``[1]`` DISARM, ``[2]`` READ_IN, ``[3]`` READ_OUT. Write one to act. Reads
+       return zero
+   * - ``0x0304``
+     - ``SPY_STATUS``
+     - RO
+     - 0
+     - ``[0]`` ARMED, ``[1]`` TRIGGERED, ``[2]`` IN_CAPTURED, ``[3]`` OUT_CAPTURED, ``[4]``
+       OUT_DROPPED, ``[5]`` READING, ``[6]`` READ_SEL (1 while the output buffer is read)
+   * - ``0x0308``
+     - ``SPY_MATCH``
+     - RW
+     - 0
+     - ``[11:0]`` BCID, ``[16]`` ENABLE (capture only the event with this crossing ID)
+   * - ``0x030C``
+     - ``SPY_EVENT``
+     - RO
+     - 0
+     - ``[15:0]`` event number and ``[27:16]`` crossing ID of the spy event
    * - ``0x0200 + 8k``
      - ``CNT_LANE_ERR[k]``
      - RO snapshot
@@ -378,7 +397,8 @@ Reset
   port accepts a transfer: ``awready``, ``wready`` and ``arready`` are low, ``out_tvalid_o`` and
   ``spy_tvalid_o`` are low and lane words are ignored. An access presented in the first cycle
   after the internal reset ends completes normally. After reset the ingest must lock again before
-  any frame is produced.
+  any frame is produced. The spy comes out of reset disarmed, with no buffer captured and no
+  readout running (Spy section).
 
 Calibration
 -----------
@@ -673,6 +693,110 @@ Backpressure
   fewer than 40 beats are free at that cycle, the frame is dropped whole, ``CNT_DROPPED``
   increments, and the next frame that is released gets header bit 43. A frame is never cut.
 
+Spy
+---
+
+The spy keeps one event as it entered the block and as it left it, and software reads both on the
+spy stream. It only listens to the lane ports and the output stream, so a capture or a readout
+never changes the event path, its timing or its results. The spy has two buffers. The input
+buffer holds the lane words of one slot and the output buffer holds the frame of the same event.
+
+Arming
+  Writing ``SPY_CTRL.ARM`` arms the spy. ARMED is set, and TRIGGERED, IN_CAPTURED, OUT_CAPTURED
+  and OUT_DROPPED are cleared. The spy event is then the event of the first normal slot (not a
+  resync slot) whose T0 is later than the cycle in which the write is accepted. When
+  ``SPY_MATCH.ENABLE`` is set, it is the first such slot whose predicted crossing ID (the one its
+  frame header carries) equals ``SPY_MATCH.BCID``. ``SPY_MATCH`` is sampled when ARM is accepted,
+  and a later write to it acts only at the next ARM. At the spy event's T0, TRIGGERED is set and
+  ``SPY_EVENT`` takes the event number and crossing ID. Both read so from ``T0+2``. ARMED
+  clears when IN_CAPTURED is set and OUT_CAPTURED or OUT_DROPPED is set, and TRIGGERED clears
+  with it.
+
+Input capture
+  For every lane k from 0 to NL-1 the input buffer records 74 words, starting in the cycle of the
+  lane's accepted header of the spy slot (Skew, under Event timing and lock). Word i is what the
+  lane carried i cycles after its header: ``lane_data_i`` when ``lane_valid_i`` was high, zero
+  when it was low. ``lane_start_i`` is not recorded. This gives the following for each lane.
+
+  * A lane in time or up to 16 cycles late: header, 72 rows and trailer as they arrived.
+  * A gap or a short frame: a zero word for every cycle with ``lane_valid_i`` low, and the words
+    after it as they came, up to 74 words from the header.
+  * A duplicated header: the accepted header is the first one in the window. A further header
+    inside the 74 words is recorded as an ordinary word, and one after them is not recorded.
+  * No accepted header (missing, or 17 or more cycles late): 74 zero words, and the lane's bit
+    of the header mask is clear.
+  * A disabled lane: recorded like an enabled one, although its towers read as zero in the event.
+
+  The spy also keeps the slot's event number, its crossing ID, its lane-failure mask (the one of
+  the frame header, known at ``T0+90``) and the header mask (lanes with an accepted header).
+  IN_CAPTURED reads as set from ``T0+91``.
+
+Output capture
+  The output buffer records the 40 beats of the spy event's frame as they are transferred on the
+  output stream (``out_tvalid_o`` and ``out_tready_i`` high). The frame is recognised by its
+  header event number. OUT_CAPTURED reads as set from the cycle after the transfer of beat 39.
+  If the output FIFO drops the frame, nothing is recorded, OUT_CAPTURED stays clear and
+  OUT_DROPPED reads as set from ``T0+L+4`` at the latest. A frame held back by ``out_tready_i``
+  is captured whenever it leaves.
+
+Readout
+  Writing ``SPY_CTRL.READ_IN`` or ``SPY_CTRL.READ_OUT`` sends the input or the output buffer as
+  one packet on the spy stream. READING is set from the cycle after the command is accepted up to
+  and including the cycle in which the last word is transferred. READ_SEL tells which buffer is
+  being read. A captured buffer can be read any number of times until the next ARM.
+
+  .. list-table:: Spy packets (64-bit words, word 0 first)
+     :header-rows: 1
+
+     * - packet
+       - words
+       - content
+     * - input buffer
+       - ``1 + 74 NL`` (741 or 297)
+       - descriptor, then lane 0 words 0 to 73, lane 1 words 0 to 73 and so on
+     * - output buffer
+       - 81
+       - descriptor, then for each beat b from 0 to 39 its bits ``[63:0]`` followed by its bits
+         ``[127:64]``
+
+  The descriptor holds the event number in ``[15:0]``, the crossing ID in ``[27:16]`` and a
+  marker in ``[63:56]`` (``0x5A`` for the input buffer, ``0x5B`` for the output buffer). In the
+  input descriptor ``[37:28]`` is the lane-failure mask and ``[47:38]`` the header mask, lane k at
+  bits ``28+k`` and ``38+k``. All other bits are zero. ``spy_tlast_o`` is high on the last word of
+  the packet only.
+
+  The first word is valid at most four cycles after the command is accepted. Once it is valid,
+  a word is offered in every cycle until the packet ends, and the words follow one per cycle while
+  ``spy_tready_i`` is high. ``spy_tready_i`` may be low for any number of cycles. While
+  ``spy_tvalid_o`` is high and ``spy_tready_i`` low, ``spy_tvalid_o``, ``spy_tdata_o`` and
+  ``spy_tlast_o`` hold.
+
+Refused commands
+  A ``SPY_CTRL`` write answers ``SLVERR`` and has no effect in these cases.
+
+  * More than one of its command bits is set.
+  * ARM, READ_IN or READ_OUT while READING is set. A readout in progress is never cut, so software
+    must drain it before it arms again.
+  * READ_IN while IN_CAPTURED is clear, or READ_OUT while OUT_CAPTURED is clear. This refuses a
+    readout of a buffer that is being captured.
+
+  Command bits act only if byte 0 is strobed. A write with no command bit set answers ``OKAY``.
+  ``SPY_CTRL.DISARM`` is always accepted. It clears ARMED and TRIGGERED and stops any capture
+  under way, and a buffer whose capture had already ended keeps its captured bit. A readout in
+  progress is not affected by DISARM.
+
+Meeting requests
+  The spy acts on the state before the cycle in which a command is accepted. A capture that would
+  end in the cycle of an ARM or DISARM is dropped. A READ command in the cycle in which the capture
+  of its buffer ends is refused, because the captured bit is not yet set. An ARM accepted in the
+  cycle of a slot's T0 does not take that slot.
+
+Reset
+  Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout.
+  ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command in the
+  first cycle after reset answers ``SLVERR``. ``spy_tvalid_o`` is low while the internal reset is
+  asserted and in the first cycle after it.
+
 Error cases
 -----------
 
@@ -698,6 +822,8 @@ Error cases
    * - resync
      - empty frames with the resync flag for the slots of the old timer until the takeover
    * - unmapped address, shadow write or commit while a commit is pending
+     - ``SLVERR``, no effect
+   * - spy command refused (Spy section)
      - ``SLVERR``, no effect
 
 Unit interfaces

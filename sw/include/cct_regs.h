@@ -22,7 +22,12 @@
 #define CCT_REG_CNT_FAR_DROP      0x0120u
 #define CCT_REG_CNT_RESYNC        0x0128u
 #define CCT_REG_CNT_CLUSTERS      0x0130u
+#define CCT_REG_CNT_JETS          0x0138u
 #define CCT_REG_CNT_LANE_ERR(k)   (0x0200u + 8u * (unsigned)(k))
+#define CCT_REG_SPY_CTRL          0x0300u
+#define CCT_REG_SPY_STATUS        0x0304u
+#define CCT_REG_SPY_MATCH         0x0308u
+#define CCT_REG_SPY_EVENT         0x030Cu
 #define CCT_REG_CAL(r, s)         (0x1000u + 4u * (16u * (unsigned)(r) + (unsigned)(s)))
 #define CCT_REG_MASK_LO(p)        (0x2000u + 8u * (unsigned)(p))
 #define CCT_REG_MASK_HI(p)        (0x2004u + 8u * (unsigned)(p))
@@ -87,6 +92,41 @@
 #define CCT_CAL_GAIN_FRAC_BITS    8u
 #define CCT_CAL_SEGMENT_SHIFT     9u
 #define CCT_CAL_IDENTITY          0x00000100u
+
+/* SPY_CTRL, write one to act, one command per write */
+#define CCT_SPY_CTRL_ARM_MASK             0x00000001u
+#define CCT_SPY_CTRL_DISARM_MASK          0x00000002u
+#define CCT_SPY_CTRL_READ_IN_MASK         0x00000004u
+#define CCT_SPY_CTRL_READ_OUT_MASK        0x00000008u
+
+/* SPY_STATUS */
+#define CCT_SPY_STATUS_ARMED_MASK         0x00000001u
+#define CCT_SPY_STATUS_TRIGGERED_MASK     0x00000002u
+#define CCT_SPY_STATUS_IN_CAPTURED_MASK   0x00000004u
+#define CCT_SPY_STATUS_OUT_CAPTURED_MASK  0x00000008u
+#define CCT_SPY_STATUS_OUT_DROPPED_MASK   0x00000010u
+#define CCT_SPY_STATUS_READING_MASK       0x00000020u
+#define CCT_SPY_STATUS_READ_SEL_MASK      0x00000040u
+
+/* SPY_MATCH */
+#define CCT_SPY_MATCH_BCID_SHIFT          0u
+#define CCT_SPY_MATCH_BCID_MASK           0x00000FFFu
+#define CCT_SPY_MATCH_ENABLE_MASK         0x00010000u
+
+/* SPY_EVENT */
+#define CCT_SPY_EVENT_NUMBER_SHIFT        0u
+#define CCT_SPY_EVENT_NUMBER_MASK         0x0000FFFFu
+#define CCT_SPY_EVENT_BCID_SHIFT          16u
+#define CCT_SPY_EVENT_BCID_MASK           0x0FFF0000u
+
+/* Spy packets: a descriptor word, then the buffer */
+#define CCT_SPY_IN_WORDS(nl)              (1u + 74u * (unsigned)(nl))
+#define CCT_SPY_OUT_WORDS                 81u
+#define CCT_SPY_MARKER_SHIFT              56u
+#define CCT_SPY_MARKER_IN                 0x5Au
+#define CCT_SPY_MARKER_OUT                0x5Bu
+#define CCT_SPY_DESC_FAIL_SHIFT           28u
+#define CCT_SPY_DESC_HEADER_SHIFT         38u
 
 /* MASK_LO holds eta 0 to 31 and MASK_HI eta 32 and up */
 #define CCT_MASK_HI_FIRST_ETA     32u
