@@ -36,6 +36,7 @@ module cct_ingest
     output logic          [CycleWidth-1:0]                phase_o,
     output logic          [  NumLanes-1:0][SkewWidth-1:0] lane_skew_o,
     output logic          [  NumLanes-1:0]                lane_err_o,
+    output logic          [  NumLanes-1:0]                lane_accept_o,
 
     // Event start
     output logic     t0_o,
@@ -129,6 +130,7 @@ module cct_ingest
         .slot_fail_o     (lane_slot_fail[k]),
         .slot_accepted_o (lane_slot_accepted[k]),
         .slot_skew_o     (lane_slot_skew[k]),
+        .accept_o        (lane_accept_o[k]),
         .header_o        (lane_header[k]),
         .header_bcid_o   (lane_header_bcid[k]),
         .attempt_open_i  (attempt_open),

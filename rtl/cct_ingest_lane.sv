@@ -23,6 +23,7 @@ module cct_ingest_lane
     input  logic [PointerWidth-1:0] write_pointer_i,
     input  logic                    keep_i,           // row belongs to a normal frame, lane enabled
     output logic [   LaneWidth-1:0] word_o,
+    output logic                    accept_o,         // header accepted for the slot
 
     // Slot checks, one cycle behind the port
     input  logic                   check_run_i,
@@ -308,6 +309,7 @@ module cct_ingest_lane
                          slot_bcid_d == slot_bcid_i && slot_frame_d == FrameGood);
   assign slot_accepted_o = slot_headers_d != 2'd0 && slot_in_window_d;
   assign slot_skew_o = slot_skew_d;
+  assign accept_o = accept;
 
   // LOCK ATTEMPT
   logic               member_q;

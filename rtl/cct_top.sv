@@ -125,6 +125,7 @@ module cct_top
   logic              [         6:0]              phase;
   logic              [NumLanes-1:0][        4:0] lane_skew;
   logic              [NumLanes-1:0]              lane_err;
+  logic              [NumLanes-1:0]              lane_accept;
   logic                                          frame_report_valid;
   cct_frame_report_t                             frame_report;
 
@@ -175,9 +176,9 @@ module cct_top
   cct_flag_report_t [NumFlagSources-1:0] flag;
 
   // REGISTERS
-  cct_csr #(
+  cct_csr_spy #(
       .Cfg(Cfg)
-  ) u_csr (
+  ) u_csr_spy (
       .clk_i               (clk),
       .rst_ni              (rst_sync_n),
       .s_axil_awaddr_i     (s_axil_awaddr),
@@ -220,7 +221,22 @@ module cct_top
       .lane_skew_i         (lane_skew),
       .lane_err_i          (lane_err),
       .frame_report_valid_i(frame_report_valid),
-      .frame_report_i      (frame_report)
+      .frame_report_i      (frame_report),
+      .lane_data_i         (lane_data_i),
+      .lane_valid_i        (lane_valid_i),
+      .lane_accept_i       (lane_accept),
+      .t0_i                (t0),
+      .t0_tag_i            (t0_tag),
+      .lane_fail_valid_i   (lane_fail_valid),
+      .lane_fail_i         (lane_fail),
+      .out_tdata_i         (out_tdata_o),
+      .out_tvalid_i        (out_tvalid_o),
+      .out_tready_i        (out_tready_i),
+      .out_tlast_i         (out_tlast_o),
+      .spy_tdata_o         (spy_tdata_o),
+      .spy_tvalid_o        (spy_tvalid_o),
+      .spy_tready_i        (spy_tready_i),
+      .spy_tlast_o         (spy_tlast_o)
   );
 
   // INGEST
@@ -246,6 +262,7 @@ module cct_top
       .phase_o          (phase),
       .lane_skew_o      (lane_skew),
       .lane_err_o       (lane_err),
+      .lane_accept_o    (lane_accept),
       .t0_o             (t0),
       .t0_tag_o         (t0_tag),
       .row_valid_o      (lane_row_valid),
@@ -416,12 +433,6 @@ module cct_top
       .frame_report_valid_o(frame_report_valid),
       .frame_report_o      (frame_report)
   );
-
-  // SPY
-  // The spy buffers are not part of this release; the port stays idle.
-  assign spy_tdata_o  = '0;
-  assign spy_tvalid_o = 1'b0;
-  assign spy_tlast_o  = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -2,7 +2,10 @@ rtl/cct_pkg.sv
 rtl/cct_ram_1r1w.sv
 rtl/cct_ram_1p.sv
 rtl/cct_rst_sync.sv
-rtl/cct_csr.sv
+rtl/cct_csr_spy_regs.sv
+rtl/cct_csr_spy_capture.sv
+rtl/cct_csr_spy_readout.sv
+rtl/cct_csr_spy.sv
 rtl/cct_ingest_lane.sv
 rtl/cct_ingest.sv
 rtl/cct_calib.sv

@@ -6,12 +6,12 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 seed=${SEED:-corundumite}
 per_class=${PER_CLASS:-15}
-units=${UNITS:-"ingest calib pileup csr seed sweep queue split props sort_out"}
+units=${UNITS:-"ingest calib pileup csr_spy seed sweep queue split props sort_out"}
 
 # Unit files and the test that runs each unit's RTL
 declare -A test_of=(
   [ingest]=test-unit-ingest [calib]=test-unit-front [pileup]=test-unit-front
-  [csr]=test-unit-front [seed]=test-unit-sweep [sweep]=test-unit-sweep
+  [csr_spy]=test-unit-front [seed]=test-unit-sweep [sweep]=test-unit-sweep
   [queue]=test-unit-queue [split]=test-unit-cluster [props]=test-unit-cluster
   [sort_out]=test-unit-sort_out
 )

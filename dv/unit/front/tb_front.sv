@@ -2,11 +2,13 @@
 module tb_front;
   import cct_pkg::*;
 
-  localparam int MaxCycles = 12000;
+  localparam int MaxCycles = 80000;
 
   logic clk = 1'b0;
   logic done_large;
   logic done_small;
+  logic done_spy_large;
+  logic done_spy_small;
   int   cycles = 0;
 
   // The first edge comes after the benches have asserted reset
@@ -33,6 +35,24 @@ module tb_front;
       .done(done_small)
   );
 
+  tb_front_spy #(
+      .Cfg (CfgLarge),
+      .Seed(31),
+      .Name("large")
+  ) u_spy_large (
+      .clk (clk),
+      .done(done_spy_large)
+  );
+
+  tb_front_spy #(
+      .Cfg (CfgSmall),
+      .Seed(37),
+      .Name("small")
+  ) u_spy_small (
+      .clk (clk),
+      .done(done_spy_small)
+  );
+
   // WATCHDOG
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -41,7 +61,7 @@ module tb_front;
   end
 
   initial begin
-    wait (done_large && done_small);
+    wait (done_large && done_small && done_spy_large && done_spy_small);
     $display("TEST PASSED");
     $finish;
   end

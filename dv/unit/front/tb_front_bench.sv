@@ -13,8 +13,11 @@ module tb_front_bench
   localparam int NE = Cfg.num_eta;
   localparam int NL = Cfg.num_lanes;
   localparam int NP = NumPhi;
-  localparam int NumCnt = 7 + NL;
+  localparam int NumFrameCnt = 8;
+  localparam int NumCnt = NumFrameCnt + NL;
   localparam int CntClusters = 6;
+  localparam int CntJets = 7;
+  localparam int CntLane0 = NumFrameCnt;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
 
@@ -105,6 +108,9 @@ module tb_front_bench
   logic              [NL-1:0]              lane_err = '0;
   logic                                    frame_report_valid = 1'b0;
   cct_frame_report_t                       frame_report = '0;
+  logic              [  63:0]              spy_tdata;
+  logic                                    spy_tvalid;
+  logic                                    spy_tlast;
 
   logic                                    lane_row_valid = 1'b0;
   lane_row_t                               lane_row = '0;
@@ -123,9 +129,9 @@ module tb_front_bench
   cct_flag_report_t                        flag;
 
   // DEVICES UNDER TEST
-  cct_csr #(
+  cct_csr_spy #(
       .Cfg(Cfg)
-  ) u_csr (
+  ) u_csr_spy (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .s_axil_awaddr_i     (awaddr),
@@ -168,7 +174,22 @@ module tb_front_bench
       .lane_skew_i         (lane_skew),
       .lane_err_i          (lane_err),
       .frame_report_valid_i(frame_report_valid),
-      .frame_report_i      (frame_report)
+      .frame_report_i      (frame_report),
+      .lane_data_i         ('0),
+      .lane_valid_i        ('0),
+      .lane_accept_i       ('0),
+      .t0_i                (frame_report_valid),
+      .t0_tag_i            ('0),
+      .lane_fail_valid_i   (1'b0),
+      .lane_fail_i         ('0),
+      .out_tdata_i         ('0),
+      .out_tvalid_i        (1'b0),
+      .out_tready_i        (1'b0),
+      .out_tlast_i         (1'b0),
+      .spy_tdata_o         (spy_tdata),
+      .spy_tvalid_o        (spy_tvalid),
+      .spy_tready_i        (1'b1),
+      .spy_tlast_o         (spy_tlast)
   );
 
   cct_calib #(
@@ -228,6 +249,8 @@ module tb_front_bench
   logic [31:0] m_set_shadow[7];
   logic [31:0] m_set_active[7];
   logic [31:0] m_lane_enable;
+  logic [31:0] m_spy_match;
+  bit m_spy_armed;
   bit m_pending;  // STATUS.COMMIT_PENDING as the scenario knows it
   bit m_wait_t0;  // commit accepted after lock, not yet applied
   bit tb_bank;
@@ -255,7 +278,11 @@ module tb_front_bench
     KSkew,
     KCounter,
     KCal,
-    KMask
+    KMask,
+    KSpyCtrl,
+    KSpyStatus,
+    KSpyMatch,
+    KSpyEvent
   } kind_e;
 
   typedef struct {
@@ -388,7 +415,7 @@ module tb_front_bench
 
     function logic [15:0] reg_counter(int i, bit high);
       int base;
-      base = i < 7 ? 32'h100 + 8 * i : 32'h200 + 8 * (i - 7);
+      base = i < NumFrameCnt ? 32'h100 + 8 * i : 32'h200 + 8 * (i - NumFrameCnt);
       return 16'(base + (high ? 4 : 0));
     endfunction
 
@@ -432,6 +459,8 @@ module tb_front_bench
         m_set_active[i] = SetReset[i];
       end
       m_lane_enable = (32'd1 << NL) - 1;
+      m_spy_match = '0;
+      m_spy_armed = 0;
       m_pending = 0;
       m_wait_t0 = 0;
       tb_bank = 0;
@@ -488,10 +517,14 @@ module tb_front_bench
       else if (a == 16) d.kind = KLaneEnable;
       else if (a >= 'h20 && a <= 'h38) d = '{kind: KSetting, index: (a - 'h20) / 4, sub: 0};
       else if (a >= 'h80 && a < 'h80 + 4 * NL) d = '{kind: KSkew, index: (a - 'h80) / 4, sub: 0};
-      else if (a >= 'h100 && a < 'h138)
+      else if (a >= 'h100 && a < 'h100 + 8 * NumFrameCnt)
         d = '{kind: KCounter, index: (a - 'h100) / 8, sub: (a / 4) % 2};
       else if (a >= 'h200 && a < 'h200 + 8 * NL)
-        d = '{kind: KCounter, index: 7 + (a - 'h200) / 8, sub: (a / 4) % 2};
+        d = '{kind: KCounter, index: NumFrameCnt + (a - 'h200) / 8, sub: (a / 4) % 2};
+      else if (a == 'h300) d.kind = KSpyCtrl;
+      else if (a == 'h304) d.kind = KSpyStatus;
+      else if (a == 'h308) d.kind = KSpyMatch;
+      else if (a == 'h30C) d.kind = KSpyEvent;
       else if (a >= 'h1000 && a < 'h1000 + 64 * NE)
         d = '{kind: KCal, index: (a - 'h1000) / 64, sub: ((a - 'h1000) / 4) % 16};
       else if (a >= 'h2000 && a < 'h2000 + 8 * NP)
@@ -520,6 +553,8 @@ module tb_front_bench
         KCounter: data = d.sub == 1 ? m_snap[d.index][63:32] : m_snap[d.index][31:0];
         KCal: data = m_cal_shadow[d.index][d.sub];
         KMask: data = d.sub == 1 ? m_mask_shadow[d.index][63:32] : m_mask_shadow[d.index][31:0];
+        KSpyMatch: data = m_spy_match;
+        KSpyStatus: data = 32'(m_spy_armed);
         default: ;
       endcase
     endfunction
@@ -530,6 +565,9 @@ module tb_front_bench
       if (d.kind == KNone) return Slverr;
       if (m_pending && d.kind inside {KSetting, KCal, KMask}) return Slverr;
       if (m_pending && d.kind == KCtrl && strb[0] && data[0]) return Slverr;
+      // The spy sees no traffic here, so neither buffer is ever captured or read.
+      if (d.kind == KSpyCtrl && strb[0] && (data[2] || data[3] || $countones(data[3:0]) > 1))
+        return Slverr;
       return Okay;
     endfunction
 
@@ -540,6 +578,11 @@ module tb_front_bench
       d = model_decode(addr);
       case (d.kind)
         KLaneEnable: m_lane_enable = strobe_merge(m_lane_enable, data, strb) & ((32'd1 << NL) - 1);
+        KSpyMatch: m_spy_match = strobe_merge(m_spy_match, data, strb) & 32'h0001_0FFF;
+        KSpyCtrl: begin
+          if (strb[0] && data[0]) m_spy_armed = 1;
+          if (strb[0] && data[1]) m_spy_armed = 0;
+        end
         KSetting: begin
           m_set_shadow[d.index] = strobe_merge(m_set_shadow[d.index], data, strb) &
               ((32'd1 << SetWidth[d.index]) - 1);
@@ -939,10 +982,13 @@ module tb_front_bench
           16'h007C,
           reg_skew(NL),
           16'h00FC,
-          16'h0138,
+          16'h0140,
           16'h01FC,
-          reg_counter(7 + NL, 0),
-          reg_counter(7 + NL, 1),
+          reg_counter(NumFrameCnt + NL, 0),
+          reg_counter(NumFrameCnt + NL, 1),
+          16'h02FC,
+          16'h0310,
+          16'h0302,
           16'h0FFC,
           reg_cal(NE, 0),
           16'h1FFC,
@@ -957,6 +1003,35 @@ module tb_front_bench
       };
       foreach (unmapped[i]) rd_exp(unmapped[i], 32'h0, Slverr);
       foreach (unmapped[i]) wr_resp(unmapped[i], 32'h00FF_FFFF, 4'hF, Slverr);
+
+      // spy registers with nothing captured
+      rd(16'h0300);
+      rd(16'h0304);
+      rd(16'h0308);
+      rd(16'h030C);
+      wr(16'h0308, 32'hFFFF_FFFF, 4'hF);
+      rd(16'h0308);
+      wr(16'h0308, 32'h0000_0ABC, 4'h1);
+      rd(16'h0308);
+      wr(16'h0308, 32'h0000_0000, 4'h4);
+      rd(16'h0308);
+      wr(16'h0300, 32'h4, 4'hF);
+      wr(16'h0300, 32'h8, 4'h1);
+      wr(16'h0300, 32'h3, 4'h1);
+      wr(16'h0300, 32'h1, 4'h2);
+      rd(16'h0304);
+      wr(16'h0300, 32'h1, 4'h1);
+      rd(16'h0304);
+      wr(16'h0300, 32'h4, 4'h1);
+      wr(16'h0300, 32'h1, 4'h1);
+      rd(16'h0304);
+      wr(16'h0300, 32'h2, 4'h1);
+      rd(16'h0304);
+      rd(16'h0300);
+      rd(16'h030C);
+      wr(16'h0304, 32'hFFFF_FFFF, 4'hF);
+      wr(16'h030C, 32'hFFFF_FFFF, 4'hF);
+      rd(16'h0304);
       rd(reg_cal(0, 0));
       rd(reg_cal(NE - 1, 15));
       rd(reg_mask(NP - 1, 1));
@@ -1207,15 +1282,15 @@ module tb_front_bench
       preload_now = 1;
       while (preload_now) @(negedge clk);
       m_base[CntClusters] = 64'h0000_0000_FFFF_FF80;
-      m_base[7] = 64'h0000_0001_FFFF_FFFF;
+      m_base[CntLane0] = 64'h0000_0001_FFFF_FFFF;
       m_log_from[CntClusters] = preload_cycle + 1;
-      m_log_from[7] = preload_cycle + 1;
+      m_log_from[CntLane0] = preload_cycle + 1;
       schedule_report(cyc + 1, 1, 1);
       for (int n = 2; n < 6; n++) schedule_report(cyc + n, 1);
       wr(RegCtrl, 32'h4, 4'h1, cyc + 6);
       read_counters();
       sync();
-      if (m_snap[CntClusters][63:32] != 1 || m_snap[7][63:32] != 2) begin
+      if (m_snap[CntClusters][63:32] != 1 || m_snap[CntLane0][63:32] != 2) begin
         fail("scenario error, counters did not cross 32 bits");
       end
 
@@ -1365,11 +1440,11 @@ module tb_front_bench
       @(negedge clk);
       if (preload_now) begin
         preload_cycle = cyc;
-        force u_csr.count_q[CntClusters] = 64'h0000_0000_FFFF_FF80;
-        force u_csr.count_q[7] = 64'h0000_0001_FFFF_FFFF;
+        force u_csr_spy.u_regs.count_q[CntClusters] = 64'h0000_0000_FFFF_FF80;
+        force u_csr_spy.u_regs.count_q[CntLane0] = 64'h0000_0001_FFFF_FFFF;
         @(negedge clk);
-        release u_csr.count_q[CntClusters];
-        release u_csr.count_q[7];
+        release u_csr_spy.u_regs.count_q[CntClusters];
+        release u_csr_spy.u_regs.count_q[CntLane0];
         preload_now = 0;
       end
     end
@@ -1377,6 +1452,13 @@ module tb_front_bench
 
   // CYCLE COUNT
   always @(posedge clk) cyc <= cyc + 1;
+
+  // SPY PORT
+  // Nothing reaches the spy here, so its port stays idle. Its T0 input pulses with every frame
+  // report, so no report comes without a T0 in flight.
+  always @(negedge clk) begin
+    if (spy_tvalid !== 1'b0 || spy_tlast !== 1'b0) bench.fail("spy port active without a capture");
+  end
 
   // BUS ENGINES
   initial begin : write_engine
@@ -1626,6 +1708,7 @@ module tb_front_bench
       errs = NL'($urandom);
       if (report_reqs[0].full) begin
         rep.clusters = 7'd127;
+        rep.jets = 4'd15;
         errs = '1;
       end
       frame_report_valid = report_reqs[0].valid;
@@ -1641,8 +1724,9 @@ module tb_front_bench
         entry.inc[4] = 64'(rep.flags.far_drop);
         entry.inc[5] = 64'(rep.resync);
         entry.inc[6] = 64'(rep.clusters);
+        entry.inc[CntJets] = 64'(rep.jets);
       end
-      for (int k = 0; k < NL; k++) entry.inc[7+k] = 64'(errs[k]);
+      for (int k = 0; k < NL; k++) entry.inc[CntLane0+k] = 64'(errs[k]);
       report_log.push_back(entry);
       void'(report_reqs.pop_front());
     end

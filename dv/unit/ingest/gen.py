@@ -195,6 +195,7 @@ class Model:
         self.frames = []
         self.windows = []
         self.locks = []
+        self.accept = {}  # cycle -> lanes whose header is accepted, over normal slot periods
 
     def frame_result(self, lane, head):
         """(end cycle, good, intact rows) of the frame started by the header at head."""
@@ -315,6 +316,8 @@ class Model:
                 ever_locked = False
                 for cycle in [c for c in later if c >= t]:
                     del later[cycle]
+                for cycle in [c for c in self.accept if c >= t]:
+                    del self.accept[cycle]
                 continue
 
             record = out[t]
@@ -361,6 +364,10 @@ class Model:
                     mask, words, skews = 0, [0] * ROWS, {}
                 else:
                     mask, words, skews = self.lane_results(t, bcid)
+                    for cycle in range(t - 1, t + PERIOD - 1):
+                        self.accept.setdefault(cycle, 0)
+                    for lane, offset in skews.items():
+                        self.accept[t - 1 + offset] |= 1 << lane
                 self.frames.append(dict(t0=t, seq=seq, bcid=bcid, resync=resync, mask=mask))
                 for r in range(ROWS):
                     row = dict(row_valid=1, first=int(r == 0), last=int(r == ROWS - 1), phi=r,
@@ -802,12 +809,14 @@ def write_vectors(outdir, prefix, cases):
                     exp_file.write("0\n")
                     continue
                 skew = sum(v << (5 * k) for k, v in enumerate(r["skew"]))
+                accept_check = int(t in model.accept)
+                accept = model.accept.get(t, 0)
                 exp_file.write(
                     f"1 {r['t0']} {r['tag']:x} {r['apply']} {r['row_valid']} {r['first']} "
                     f"{r['last']} {r['phi']} {r['towers']:x} {r['row_tag']:x} {r['fail_valid']} "
                     f"{r['fail']:x} {r['err']:x} {r['flag']:x} {r['locked']} "
                     f"{r['ever_locked']} {r['resync_active']} {r['phase_check']} {r['phase']} "
-                    f"{skew:x}\n")
+                    f"{skew:x} {accept_check} {accept:x}\n")
             frames = model.frames
             summary.append(f"{case.name}: {case.cycles} cycles, windows {model.windows}, "
                            f"locks (T0, verdict, first) {model.locks}, "

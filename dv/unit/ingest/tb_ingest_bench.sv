@@ -40,6 +40,7 @@ module tb_ingest_bench
   logic             [         6:0]                phase;
   logic             [NumLanes-1:0][          4:0] lane_skew;
   logic             [NumLanes-1:0]                lane_err;
+  logic             [NumLanes-1:0]                lane_accept;
   logic                                           t0;
   cct_tag_t                                       t0_tag;
   logic                                           row_valid;
@@ -72,6 +73,7 @@ module tb_ingest_bench
       .phase_o          (phase),
       .lane_skew_o      (lane_skew),
       .lane_err_o       (lane_err),
+      .lane_accept_o    (lane_accept),
       .t0_o             (t0),
       .t0_tag_o         (t0_tag),
       .row_valid_o      (row_valid),
@@ -188,6 +190,8 @@ module tb_ingest_bench
   logic exp_phase_check;
   logic [6:0] exp_phase;
   logic [NumLanes-1:0][4:0] exp_skew;
+  logic exp_accept_check;
+  logic [NumLanes-1:0] exp_accept;
 
   function automatic void read_expected();
     int fields;
@@ -200,7 +204,7 @@ module tb_ingest_bench
     end
     fields = $fscanf(
         exp_file,
-        " %d %h %d %d %d %d %d %h %h %d %h %h %h %d %d %d %d %d %h\n",
+        " %d %h %d %d %d %d %d %h %h %d %h %h %h %d %d %d %d %d %h %d %h\n",
         exp_t0,
         exp_tag,
         exp_apply,
@@ -219,9 +223,11 @@ module tb_ingest_bench
         exp_resync_active,
         exp_phase_check,
         exp_phase,
-        exp_skew
+        exp_skew,
+        exp_accept_check,
+        exp_accept
     );
-    if (fields != 19) begin
+    if (fields != 21) begin
       $fatal(1, "%s: unreadable expected line, %0d fields", Prefix, fields);
     end
   endfunction
@@ -285,6 +291,9 @@ module tb_ingest_bench
       mismatch("phase", 256'(phase), 256'(exp_phase));
     end
     if (lane_skew !== exp_skew) mismatch("lane skew", 256'(lane_skew), 256'(exp_skew));
+    if (exp_accept_check && lane_accept !== exp_accept) begin
+      mismatch("lane accept", 256'(lane_accept), 256'(exp_accept));
+    end
   endtask
 
   // RUN

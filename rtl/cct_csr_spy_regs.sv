@@ -1,8 +1,17 @@
-// AXI4-Lite register file with shadow settings, commit control and snapshot counters.
-module cct_csr
+// AXI4-Lite register file with shadow settings, commit control, snapshot counters and spy commands.
+module cct_csr_spy_regs
   import cct_pkg::*;
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
+    parameter type spy_status_t = struct packed {
+      logic read_sel;
+      logic reading;
+      logic out_dropped;
+      logic out_captured;
+      logic in_captured;
+      logic triggered;
+      logic armed;
+    },
     localparam int unsigned NumLanes = Cfg.num_lanes,
     localparam int unsigned NumEta = Cfg.num_eta
 ) (
@@ -52,7 +61,18 @@ module cct_csr
     input logic              [NumLanes-1:0][4:0] lane_skew_i,
     input logic              [NumLanes-1:0]      lane_err_i,
     input logic                                  frame_report_valid_i,
-    input cct_frame_report_t                     frame_report_i
+    input cct_frame_report_t                     frame_report_i,
+
+    // Spy
+    output logic        spy_arm_o,
+    output logic        spy_disarm_o,
+    output logic        spy_read_in_o,
+    output logic        spy_read_out_o,
+    output logic        spy_match_enable_o,
+    output bcid_t       spy_match_bcid_o,
+    input  spy_status_t spy_status_i,
+    input  seq_t        spy_event_seq_i,
+    input  bcid_t       spy_event_bcid_i
 );
 
   // REGISTER MAP
@@ -70,11 +90,20 @@ module cct_csr
   localparam int unsigned AddrLaneSkew = 'h0080;
   localparam int unsigned AddrCounters = 'h0100;
   localparam int unsigned AddrLaneErr = 'h0200;
+  localparam int unsigned AddrSpyCtrl = 'h0300;
+  localparam int unsigned AddrSpyStatus = 'h0304;
+  localparam int unsigned AddrSpyMatch = 'h0308;
+  localparam int unsigned AddrSpyEvent = 'h030C;
   localparam int unsigned AddrCal = 'h1000;
   localparam int unsigned AddrMask = 'h2000;
 
   localparam int unsigned NumSettings = 7;
-  localparam int unsigned NumFrameCounters = 7;
+  localparam int unsigned SpyArm = 0;
+  localparam int unsigned SpyDisarm = 1;
+  localparam int unsigned SpyReadIn = 2;
+  localparam int unsigned SpyReadOut = 3;
+  localparam int unsigned MatchEnableBit = 16;
+  localparam int unsigned NumFrameCounters = 8;
   localparam int unsigned NumCounters = NumFrameCounters + NumLanes;
   localparam int unsigned CalBytes = 4 * NumSegments * NumEta;
   localparam int unsigned MaskBytes = 8 * NumPhi;
@@ -87,7 +116,8 @@ module cct_csr
     CntSeedOverflow,
     CntFarDrop,
     CntResync,
-    CntClusters
+    CntClusters,
+    CntJets
   } frame_counter_e;
 
   typedef enum logic [3:0] {
@@ -101,7 +131,11 @@ module cct_csr
     RegLaneSkew,
     RegCounter,
     RegCal,
-    RegMask
+    RegMask,
+    RegSpyCtrl,
+    RegSpyStatus,
+    RegSpyMatch,
+    RegSpyEvent
   } reg_kind_e;
 
   typedef struct packed {
@@ -140,6 +174,14 @@ module cct_csr
         sel.kind  = RegCounter;
         sel.index = 5'(NumFrameCounters + ((a - AddrLaneErr) >> 3));
         sel.high  = addr[2];
+      end else if (a == AddrSpyCtrl) begin
+        sel.kind = RegSpyCtrl;
+      end else if (a == AddrSpyStatus) begin
+        sel.kind = RegSpyStatus;
+      end else if (a == AddrSpyMatch) begin
+        sel.kind = RegSpyMatch;
+      end else if (a == AddrSpyEvent) begin
+        sel.kind = RegSpyEvent;
       end else if (a >= AddrCal && a < AddrCal + CalBytes) begin
         sel.kind = RegCal;
       end else if (a >= AddrMask && a < AddrMask + MaskBytes) begin
@@ -212,6 +254,9 @@ module cct_csr
   logic            wr_error;
   logic            wr_ok;
   logic            pending_q;
+  logic     [ 3:0] spy_cmd;
+  logic            spy_several;
+  logic            spy_refused;
 
   assign b_free = !bvalid_q || s_axil_bready_i;
   assign s_axil_awready_o = rst_ni && !aw_held_q && b_free;
@@ -229,7 +274,17 @@ module cct_csr
   assign cmd_commit = wr_sel.kind == RegCtrl && wr_strb[0] && wr_data[0];
   assign cmd_resync = wr_sel.kind == RegCtrl && wr_strb[0] && wr_data[1];
   assign cmd_snapshot = wr_sel.kind == RegCtrl && wr_strb[0] && wr_data[2];
-  assign wr_error = wr_sel.kind == RegNone || (pending_q && (wr_shadow || cmd_commit));
+
+  // Spy commands, one per write
+  assign spy_cmd = (wr_sel.kind == RegSpyCtrl && wr_strb[0]) ? wr_data[3:0] : 4'b0000;
+  assign spy_several = (spy_cmd & (spy_cmd - 4'd1)) != 4'b0000;
+  assign spy_refused = spy_several ||
+      (spy_status_i.reading && (spy_cmd[SpyArm] || spy_cmd[SpyReadIn] || spy_cmd[SpyReadOut])) ||
+      (spy_cmd[SpyReadIn] && !spy_status_i.in_captured) ||
+      (spy_cmd[SpyReadOut] && !spy_status_i.out_captured);
+
+  assign wr_error = wr_sel.kind == RegNone || (pending_q && (wr_shadow || cmd_commit)) ||
+      spy_refused;
   assign wr_ok = wr_fire && !wr_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,6 +393,34 @@ module cct_csr
   assign bank_o            = bank_q;
   assign copy_now_o        = copy_now_q;
 
+  // SPY REGISTERS
+  logic  match_enable_q;
+  bcid_t match_bcid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_enable_q <= 1'b0;
+      match_bcid_q   <= '0;
+    end else if (wr_ok && wr_sel.kind == RegSpyMatch) begin
+      if (wr_strb[0]) begin
+        match_bcid_q[7:0] <= wr_data[7:0];
+      end
+      if (wr_strb[1]) begin
+        match_bcid_q[BcidWidth-1:8] <= wr_data[BcidWidth-1:8];
+      end
+      if (wr_strb[2]) begin
+        match_enable_q <= wr_data[MatchEnableBit];
+      end
+    end
+  end
+
+  assign spy_arm_o          = wr_ok && spy_cmd[SpyArm];
+  assign spy_disarm_o       = wr_ok && spy_cmd[SpyDisarm];
+  assign spy_read_in_o      = wr_ok && spy_cmd[SpyReadIn];
+  assign spy_read_out_o     = wr_ok && spy_cmd[SpyReadOut];
+  assign spy_match_enable_o = match_enable_q;
+  assign spy_match_bcid_o   = match_bcid_q;
+
   // COUNTERS
   logic [NumCounters-1:0][63:0] count_q;
   logic [NumCounters-1:0][63:0] snap_q;
@@ -353,6 +436,7 @@ module cct_csr
       increment[CntFarDrop]      = 7'(frame_report_i.flags.far_drop);
       increment[CntResync]       = 7'(frame_report_i.resync);
       increment[CntClusters]     = frame_report_i.clusters;
+      increment[CntJets]         = 7'(frame_report_i.jets);
     end
     for (int k = 0; k < NumLanes; k++) begin
       increment[NumFrameCounters+k] = 7'(lane_err_i[k]);
@@ -404,6 +488,12 @@ module cct_csr
       RegCounter: begin
         rd_word = rd_sel.high ? snap_q[rd_sel.index][63:32] : snap_q[rd_sel.index][31:0];
       end
+      RegSpyStatus: rd_word = 32'(spy_status_i);
+      RegSpyMatch: begin
+        rd_word[BcidWidth-1:0] = match_bcid_q;
+        rd_word[MatchEnableBit] = match_enable_q;
+      end
+      RegSpyEvent: rd_word = {4'h0, spy_event_bcid_i, spy_event_seq_i};
       default: ;
     endcase
   end
@@ -441,8 +531,7 @@ module cct_csr
   // Lane failures and saturation have no counter, and counter words take no writes.
   logic unused_bits;
 
-  assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, frame_report_i.jets,
-                        wr_sel.high};
+  assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, wr_sel.high};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -30,6 +30,7 @@ The bench checks these outputs in every cycle:
 | `lane_fail_o`, `flag_o` | with `lane_fail_valid_o` |
 | `locked_o`, `ever_locked_o`, `resync_active_o`, `lane_skew_o` | always |
 | `phase_o` | while locked |
+| `lane_accept_o` | over the period of every normal slot, `T0-1` to `T0+88` |
 
 Each case also states what it was built to show: the lane-failure mask of every frame it sends traffic for, and where it matters the T0 cycles and the resync frames. `gen.py` stops if the model disagrees, so a slip in the model that happens to match the RTL does not pass unseen.
 
