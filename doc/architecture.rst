@@ -40,9 +40,9 @@ Units
    * - ``cct_sort_out``
      - clusters, flags, T0 pulses
      - the output frame at T0+L
-   * - ``cct_csr``
-     - AXI4-Lite
-     - settings, table writes, status and counters
+   * - ``cct_csr_spy``
+     - AXI4-Lite, lane ports, header accepts, T0 pulses, output stream
+     - settings, table writes, status and counters, spy readout stream
 
 Schedule
 --------
@@ -126,3 +126,33 @@ Memories
    * - output FIFO
      - two frames
      - ``cct_ram_1r1w``, 80 x 129, with an output and a skid register
+   * - input spy
+     - 74 lane words per lane
+     - one ``cct_ram_1r1w`` per lane, 74 x 64
+   * - output spy
+     - one 40-beat frame
+     - two ``cct_ram_1r1w``, 40 x 64, for the low and high half of each beat
+
+Spy
+---
+
+The spy only listens. It takes the lane ports and the output stream at the top level, so the event
+path carries no spy logic and its timing cannot change when a capture or a readout runs. The unit
+is split into the register block (``cct_csr_spy_regs``), the capture (``cct_csr_spy_capture``) and
+the readout (``cct_csr_spy_readout``), with the buffers in ``cct_csr_spy``.
+
+* The ingest gives one pulse per lane in the port cycle of the header it accepts for a slot. The
+  capture delays the lane ports by two cycles, so a header accepted at T0-1 arrives with the
+  trigger decision, which is made one cycle after the T0 pulse from the registered tag. Each lane
+  then writes its 74 words into its own buffer, so all lanes can write in the same cycle.
+* A lane without an accepted header writes nothing. Its bit in the header mask stays clear and the
+  readout sends zeros for it, so stale words of an earlier capture never leave the block.
+* The output frame is recognised on the output stream by the event number in its header beat. A
+  frame dropped by the output FIFO never reaches the stream, so the capture counts T0 pulses
+  against frame reports, which come one per T0 and in order, to find the spy event's report and
+  its dropped bit. Event numbers are not used for this.
+* The readout issues one buffer read per cycle into a four-word FIFO while the FIFO and the read in
+  flight leave room. A stalled stream then never loses a word, and a running one gets a word in
+  every cycle.
+* Arming, reading and capturing never meet on one buffer: a buffer is readable only once its
+  capture has ended, and an arm is refused while a readout runs.

@@ -158,7 +158,8 @@ Resync
   frame with the predicted crossing ID and the resync flag. The old timer stops at the verdict of
   the new lock, and the new timer takes over as given under Phase, so two slots are never closer
   than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect, and one written between
-  a verdict and the takeover acts at the takeover, so that slot is already a resync frame.
+  a verdict and the takeover acts at the takeover, so that slot is already a resync frame. A
+  write accepted in the verdict cycle itself counts as written after the verdict.
   Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. Frames are never produced
   before the first lock after reset. A resync frame carries zero towers, a zero lane-failure mask
   and the resync flag.
@@ -389,6 +390,14 @@ AXI4-Lite rules
   value before the write. ``WSTRB`` bytes that are low leave their bytes unchanged. A command bit of
   ``CTRL`` acts only if its byte is strobed. A write to an address with an ``SLVERR`` answer has
   no effect.
+
+  Once ``AWVALID`` or ``WVALID`` has been accepted alone, that channel's ready stays low and the
+  other channel's ready stays high until the write takes effect, however many cycles apart the
+  two come. A response is held with ``bresp`` (or ``rdata`` and ``rresp``) stable until
+  ``bready`` (``rready``) takes it. While a write response waits, ``awready`` and ``wready`` are
+  low. A write presented then is accepted in the cycle in which ``bready`` takes the response,
+  and acts in that cycle. The read channel works the same way with ``rready``, and the write and
+  read channels never wait for each other.
 
 Reset
   ``rst_n`` low clears all control state, counters and settings to their reset values, returns the
@@ -901,3 +910,6 @@ Besides the streams:
   applies at that T0) and pulses ``commit_apply``. Calibration copies the shadow tables to the
   active ones when a first row arrives whose tag bank differs from its own, and then pulses
   ``copy_done``. Before the first lock the register unit pulses ``copy_now`` instead.
+* The spy in the register unit takes the lane ports and the output stream from the top level. The
+  ingest gives it one ``lane_accept`` pulse per lane in the port cycle of the header accepted for
+  a slot, and the T0 pulses, the lane-failure report and the frame reports go to it as well.
