@@ -10,8 +10,10 @@ from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, NUM_PHI, PRELOCK_COM
 from .check import CheckReport, check_event
 from .event import frame_beats, process_event
 from .link import build_timelines, crc32_words, header_fields, towers_from_words
-from .stimulus import (UNCHECKED, Backpressure, End, ExpectedFrame, Read, Reset, Slot,
-                       Write)
+from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, SpyAmbiguity, \
+    SpyModel
+from .stimulus import (UNCHECKED, Backpressure, Deposit, End, ExpectedFrame, Read, Reset, Slot,
+                       SpyBackpressure, Write)
 
 SEARCH = "search"
 ATTEMPT = "attempt"
@@ -101,11 +103,13 @@ class Attempt:
     when: int
     bcid: int = 0
     headers: dict = field(default_factory=dict)
+    settled: int = 0
 
 
 class BlockModel:
-    def __init__(self, build, records, workers=1, with_check=True):
+    def __init__(self, build, records, workers=1, with_check=True, keep_raw=False):
         self.build = build
+        self.keep_raw = keep_raw
         self.records = records
         self.workers = workers
         self.with_check = with_check
@@ -137,19 +141,32 @@ class BlockModel:
                     if n < len(self.tready):
                         self.tready[n] = 0
 
+        spy_tready = bytearray([1]) * (self.end + 1)
+        for r in records:
+            if isinstance(r, SpyBackpressure):
+                for n in range(r.cycle, min(self.end + 1, r.cycle + r.length)):
+                    spy_tready[n] = 0
+        self.spy = SpyModel(build, self.timelines, spy_tready, self.end)
+
+        self.deposits = {}
+        for r in records:
+            if isinstance(r, Deposit):
+                self.deposits.setdefault(r.cycle, []).append(r)
+
         self.reads = {}
         self.writes = {}
-        for r in records:
-            if isinstance(r, (Read, Write)):
-                table = self.reads if isinstance(r, Read) else self.writes
-                if r.cycle in table:
-                    raise AmbiguousStimulus(f"two accesses on one channel at cycle {r.cycle}")
-                if r.cycle - 1 in table:
-                    raise AmbiguousStimulus(f"access at cycle {r.cycle} during a response")
+        self.presented = set()
+        for kind in (Read, Write):
+            table = self.reads if kind is Read else self.writes
+            done = -1
+            for r in sorted((r for r in records if isinstance(r, kind)), key=lambda r: r.cycle):
+                first = r.cycle - (abs(r.lead) if kind is Write else 0)
+                if first <= done:
+                    raise AmbiguousStimulus(f"access at cycle {first} while the one before is"
+                                            f" still open until {done}")
+                done = r.cycle + 1 + r.stall
                 table[r.cycle] = r
-        self.lane_enable_writes = [w.cycle for w in self.writes.values()
-                                   if w.addr == reg.ADDR_LANE_ENABLE]
-        self.sample_cycles = set()
+                self.presented.update(range(first, r.cycle + 1))
 
     # RESET
 
@@ -157,12 +174,14 @@ class BlockModel:
         self.regs = reg.RegisterFile(self.build)
         self.commit = None
         self.increments = {}
+        self.counter_base = {}
         self.snapshot = {}
         self.snapshot_at = None
         self.skew_updates = {k: [] for k in range(self.build.num_lanes)}
         self.state = SEARCH
-        self.search_from = (0, 0)
+        self.search_from = 0
         self.last_header = -1
+        self.deferred_resync = False
         self.attempt = None
         self.timer = None
         self.ever_locked_at = None
@@ -178,10 +197,12 @@ class BlockModel:
         if self.occupancy:
             raise AmbiguousStimulus(f"reset at cycle {n} while the output FIFO holds beats")
         self.reset_state()
+        self.spy.reset(n)
 
     def leave_reset(self, n):
-        self.search_from = (n, n)
+        self.search_from = n
         self.last_header = n - 1
+        self.spy.leave_reset(n)
 
     # COUNTERS
 
@@ -198,9 +219,28 @@ class BlockModel:
                 elif earliest < n:
                     total = None
                     break
+            if total is not None:
+                total = (total + self.counter_base.get(name, 0)) % 2 ** 64
             snap[name] = total
+        for name, base in self.counter_base.items():
+            snap.setdefault(name, base)
         self.snapshot = snap
         self.snapshot_at = n
+
+    # COUNTER START VALUES
+
+    def deposit(self, n, d):
+        """A testbench deposit into a live counter, made before the first lock."""
+        if self.ever_locked_at is not None:
+            raise AmbiguousStimulus(f"deposit at {n} after the first lock")
+        if d.name == "event":
+            self.seq = d.value & 0xFFFF
+        elif d.name.startswith("lane"):
+            self.counter_base[("lane", int(d.name[4:]))] = d.value % 2 ** 64
+        elif d.name in reg.COUNTERS:
+            self.counter_base[d.name] = d.value % 2 ** 64
+        else:
+            raise ValueError(f"unknown counter {d.name} in a deposit")
 
     # COMMIT
 
@@ -227,6 +267,9 @@ class BlockModel:
 
     def start_slot(self, n):
         timer = self.timer
+        if self.deferred_resync and n == self.takeover_t0:
+            self.deferred_resync = False
+            self.start_resync(n - 1)
         c = self.commit
         if c and not c.immediate and c.apply_t0 is None and c.accept < n:
             self.regs.active = c.captured
@@ -240,7 +283,6 @@ class BlockModel:
         timer.prev_bcid = bcid
         timer.last_t0 = n
         timer.next_t0 = n + SLOT_CYCLES
-        self.sample_cycles.add(n)
 
         resync = timer.resync_after is not None and n > timer.resync_after
         slot = SlotRun(n, self.seq, bcid, resync)
@@ -249,6 +291,7 @@ class BlockModel:
         if not resync:
             self.check_lanes(slot, n, self.regs.lane_enable)
             slot.settings = active.event_settings(self.build.num_eta)
+        self.spy.slot(slot, n)
         release = n + self.build.latency
         if release <= self.end:
             self.releases[release] = slot
@@ -286,7 +329,8 @@ class BlockModel:
     def submit(self, slot):
         args = (slot.raw, slot.lane_fail, slot.settings, f"event {slot.seq} (T0 {slot.t0})",
                 self.with_check)
-        slot.raw = None
+        if not self.keep_raw:
+            slot.raw = None
         if self.executor is not None:
             return self.executor.submit(evaluate_event, *args)
         return args
@@ -302,9 +346,7 @@ class BlockModel:
 
     # INGEST
 
-    def open_attempt(self, h0):
-        enable = self.regs.lane_enable
-        self.sample_cycles.add(h0)
+    def open_attempt(self, h0, enable):
         bcids = set()
         headers = {}
         header_fail = False
@@ -326,7 +368,10 @@ class BlockModel:
             headers[k] = h
         header_fail |= len(bcids) != 1
         if header_fail or frame_fail:
-            attempt = Attempt(h0, False, h0 + WINDOW_CYCLES)
+            # A frame failure shows somewhere up to the last trailer, a header failure by the
+            # end of the window.
+            settled = h0 + WINDOW_CYCLES if header_fail else h0 + LATE_DISCARD
+            attempt = Attempt(h0, False, h0 + WINDOW_CYCLES, settled=settled)
         else:
             attempt = Attempt(h0, True, max(headers.values()) + 74, bcids.pop(), headers)
         self.attempts.append(attempt)
@@ -340,43 +385,40 @@ class BlockModel:
         self.attempt = None
         if not attempt.success:
             self.state = SEARCH
-            self.search_from = (n, attempt.h0 + LATE_DISCARD)
+            self.search_from = attempt.settled
             return
         t0 = attempt.h0 + 1
         for k, h in attempt.headers.items():
             self.skew_updates[k].append((h, n, h - attempt.h0, True))
         if self.ever_locked_at is None:
             self.ever_locked_at = n
-        first = t0 + SLOT_CYCLES
         old = self.timer
+        if old and old.next_t0 == n:
+            self.start_slot(n)
+        first = t0 + SLOT_CYCLES
         while first <= n or (old and old.last_t0 is not None
                               and first < old.last_t0 + SLOT_CYCLES):
             first += SLOT_CYCLES
-        if old and old.next_t0 == n:
-            raise AmbiguousStimulus(f"old timer slot at the verdict cycle {n}")
         self.timer = Timer(first, t0, attempt.bcid)
         self.takeover_t0 = first
         self.state = LOCKED
 
-    def search(self, n, headers):
+    def search(self, n, headers, enable):
         if self.state != SEARCH or not headers:
             return
-        early, late = self.search_from
-        quiet_any = n - self.last_header - 1
-        quiet_early = n - max(self.last_header + 1, early)
-        quiet_late = n - max(self.last_header + 1, late) if n >= late else -1
-        decisions = {quiet_any >= QUIET_CYCLES, quiet_early >= QUIET_CYCLES,
-                     quiet_late >= QUIET_CYCLES}
-        if len(decisions) != 1:
-            raise AmbiguousStimulus(f"lock window at cycle {n} depends on when the quiet count"
-                                    " starts")
-        if quiet_any >= QUIET_CYCLES:
-            self.open_attempt(n)
+        if n - self.last_header - 1 < QUIET_CYCLES:
+            return
+        if n < self.search_from:
+            raise AmbiguousStimulus(f"lock window at cycle {n} depends on when the attempt"
+                                    " before it is discarded")
+        self.open_attempt(n, enable)
 
     # REGISTER ACCESSES
 
     def status(self, n):
         if not self.ever_locked(n) or self.state != LOCKED or n < self.ever_locked_at + 3:
+            return UNCHECKED
+        if self.deferred_resync:
             return UNCHECKED
         if self.takeover_t0 is not None and self.resync_at is not None \
                 and n <= self.takeover_t0 + 2:
@@ -419,6 +461,8 @@ class BlockModel:
             return self.status(n), reg.OKAY
         if addr == reg.ADDR_LANE_ENABLE:
             return regs.lane_enable, reg.OKAY
+        if kind == "spy":
+            return self.read_spy(n, addr), reg.OKAY
         if kind == "shadow":
             return regs.read_shadow(addr), reg.OKAY
         if reg.ADDR_LANE_SKEW <= addr < 0x0100:
@@ -435,12 +479,31 @@ class BlockModel:
                                     f"{self.snapshot_at}")
         return (value >> 32 if high else value) & 0xFFFFFFFF, reg.OKAY
 
+    def read_spy(self, n, addr):
+        if addr == ADDR_SPY_STATUS:
+            value, mask = self.spy.status(n)
+        elif addr == ADDR_SPY_EVENT:
+            value, mask = self.spy.event(n)
+        elif addr == ADDR_SPY_MATCH:
+            value, mask = self.spy.match, 0xFFFFFFFF
+        else:
+            value, mask = 0, 0xFFFFFFFF
+        if mask == 0xFFFFFFFF:
+            return value
+        return UNCHECKED if mask == 0 else (value & mask, mask)
+
     def write(self, n, w):
         regs = self.regs
         kind = regs.classify(w.addr)
         if kind is None:
             return reg.SLVERR
         if kind == "ro":
+            return reg.OKAY
+        if kind == "spy":
+            if w.addr == ADDR_SPY_CTRL:
+                return self.spy.command(n, w.data, w.strb)
+            if w.addr == ADDR_SPY_MATCH:
+                self.spy.write_match(w.data, w.strb)
             return reg.OKAY
         if kind == "lane_enable":
             regs.write_lane_enable(w.data, w.strb)
@@ -470,12 +533,17 @@ class BlockModel:
             if immediate:
                 regs.active = self.commit.captured
         if command & reg.CTRL_RESYNC and self.state == LOCKED:
-            self.state = SEARCH
-            self.search_from = (n + 1, n + 1)
-            self.timer.resync_after = n
-            self.resync_at = n
-            self.takeover_t0 = None
+            if n < self.takeover_t0:
+                self.deferred_resync = True
+            else:
+                self.start_resync(n)
         return reg.OKAY
+
+    def start_resync(self, n):
+        self.state = SEARCH
+        self.timer.resync_after = n
+        self.resync_at = n
+        self.takeover_t0 = None
 
     def accesses(self, n):
         r = self.reads.get(n)
@@ -518,21 +586,23 @@ class BlockModel:
             slot.dropped = True
             self.count("dropped", n)
             self.drop_pending = True
+            self.spy.frame_dropped(slot, n)
             return
         beats = frame_beats(summary, slot.seq, slot.bcid, slot.lane_fail, slot.resync,
                             self.drop_pending)
         self.drop_pending = False
         exact = occupied == 0 and all(self.tready[n:n + FRAME_BEATS])
         self.frames.append(ExpectedFrame(slot.t0, exact, beats))
-        self.fifo.append(FRAME_BEATS)
+        self.fifo.append([FRAME_BEATS, slot, beats, exact])
         self.occupancy += FRAME_BEATS
 
     def drain(self, n):
         if self.occupancy and self.tready[n]:
             self.occupancy -= 1
-            self.fifo[0] -= 1
-            if self.fifo[0] == 0:
-                self.fifo.pop(0)
+            self.fifo[0][0] -= 1
+            if self.fifo[0][0] == 0:
+                _, slot, beats, exact = self.fifo.pop(0)
+                self.spy.frame_sent(slot, n, beats, exact)
 
     # MAIN LOOP
 
@@ -541,12 +611,11 @@ class BlockModel:
         self.executor = ProcessPoolExecutor(self.workers) if self.workers > 1 else None
         try:
             self._run()
+        except SpyAmbiguity as error:
+            raise AmbiguousStimulus(str(error)) from error
         finally:
             if self.executor is not None:
                 self.executor.shutdown(cancel_futures=True)
-        for cycle in self.lane_enable_writes:
-            if cycle in self.sample_cycles:
-                raise AmbiguousStimulus(f"LANE_ENABLE written in the cycle it is sampled ({cycle})")
         if self.occupancy:
             raise AmbiguousStimulus("frames left in the output FIFO at the end cycle")
         return self.frames
@@ -559,22 +628,25 @@ class BlockModel:
                 if not resetting:
                     self.enter_reset(n)
                     resetting = True
-                if n in self.reads or n in self.writes:
-                    raise AmbiguousStimulus(f"access at cycle {n} during reset")
+                if n in self.presented or n in self.deposits:
+                    raise AmbiguousStimulus(f"access or deposit at cycle {n} during reset")
                 continue
             if resetting:
                 self.leave_reset(n)
                 resetting = False
 
+            for d in self.deposits.get(n, ()):
+                self.deposit(n, d)
             self.verdict(n)
             if self.timer is not None and self.timer.next_t0 == n:
                 self.start_slot(n)
             if n in self.releases:
                 self.release(n)
+            enable = self.regs.lane_enable
             if n in self.reads or n in self.writes:
                 self.accesses(n)
-            headers = self.header_lanes.get(n, 0) & self.regs.lane_enable
-            self.search(n, headers)
+            headers = self.header_lanes.get(n, 0) & enable
+            self.search(n, headers, enable)
             if headers:
                 self.last_header = n
             if self.occupancy:

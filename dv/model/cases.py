@@ -1,9 +1,12 @@
 import numpy as np
 
 from . import registers as reg
-from .build import BUILDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
+from .build import BUILDS, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
 from .events import GENERATORS, random_calibration
-from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
+from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
+                  FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
+from .stimulus import (Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, SpyBackpressure,
+                       Write)
 
 FIRST_ACCESS = 12
 COMMIT_CLEAR = 31  # first cycle after an applying T0 with the pending bit surely clear
@@ -25,19 +28,22 @@ class Scenario:
         self.generator = options.get("generator_event", "showers")
         self.event_options = options.get("event_options", {})
         self.masks = {}
+        self.locks = None  # header cycles of the lock attempts that must succeed
+        self.resync_frames = None  # T0 of every released resync frame
+        self.mix = None
 
     # ACCESSES
 
-    def write(self, addr, data, strb=0xF, at=None):
-        cycle = self.write_free if at is None else at
-        self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb))
-        self.write_free = max(self.write_free, cycle + 2)
+    def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0):
+        cycle = self.write_free + abs(lead) if at is None else at
+        self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall))
+        self.write_free = max(self.write_free, cycle + 2 + stall)
         return cycle
 
-    def read(self, addr, at=None):
+    def read(self, addr, at=None, stall=0):
         cycle = self.read_free if at is None else at
-        self.records.append(Read(cycle, addr))
-        self.read_free = max(self.read_free, cycle + 2)
+        self.records.append(Read(cycle, addr, stall=stall))
+        self.read_free = max(self.read_free, cycle + 2 + stall)
         return cycle
 
     def write_then_read(self, addr, data, strb=0xF):
@@ -441,7 +447,7 @@ def registers_case(sc, count):
     sc.read_counters(lanes=True)
 
     # Unmapped addresses
-    unmapped = [0x0014, 0x0018, 0x003C, 0x0040, 0x0080 + 4 * nl, 0x0138, 0x0200 + 8 * nl,
+    unmapped = [0x0014, 0x0018, 0x003C, 0x0040, 0x0080 + 4 * nl, 0x0140, 0x0200 + 8 * nl,
                 reg.cal_addr(ne, 0), 0x2000 + 8 * NUM_PHI, 0x3000, 0xFFFC, 0x0022, 0x1001]
     for addr in unmapped:
         sc.write_then_read(addr, 0xFFFFFFFF)
@@ -531,6 +537,436 @@ def lock_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# AXI4-LITE CHANNEL TIMING
+
+def axi_case(sc, count):
+    addr = reg.SETTING_ADDR
+
+    # AW ahead of W, and W ahead of AW, with reads around the completing cycle
+    c = sc.write(addr["seed_thr"], 41, lead=3)
+    sc.read(addr["seed_thr"], at=c - 2)
+    sc.read(addr["seed_thr"], at=c)
+    sc.read(addr["seed_thr"], at=c + 2)
+    c = sc.write(addr["nbr_thr"], 9, lead=-4)
+    sc.read(addr["nbr_thr"], at=c - 1)
+    sc.read(addr["nbr_thr"], at=c + 1)
+
+    # Responses held by BREADY and RREADY, the other channel going on meanwhile
+    c = sc.write(addr["pu_cut"], 17, stall=40)
+    sc.read(addr["pu_cut"], at=c + 1, stall=25)
+    sc.read(addr["pu_cut"])
+    sc.read(addr["jet_thr"], stall=3)
+    sc.write(addr["pu_cut"], 15)
+    sc.write(addr["ht_thr"], 0x1234, strb=0x1, lead=1, stall=1)
+
+    # Back-to-back accesses with every channel order
+    leads = [0, 1, -1, 2, -2, 5, -5, 0]
+    for i, lead in enumerate(leads):
+        c = sc.write(reg.cal_addr(i, 3), 0x100 + 8 * i, lead=lead, stall=i % 3)
+        sc.read(reg.cal_addr(i, 3), at=max(sc.read_free, c + i % 2))
+    both = max(sc.write_free + 2, sc.read_free)
+    sc.write(addr["jet_thr"], 300, at=both, lead=2)
+    sc.read(addr["jet_thr"], at=both)
+    sc.read(addr["jet_thr"], stall=7)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, lead=-2)
+    sc.read(reg.ADDR_STATUS, stall=2)
+    first_h = max(200, sc.write_free + LOCK_MARGIN, sc.read_free + LOCK_MARGIN)
+
+    t0s, _ = sc.stream(first_h, count, 1500)
+    for t0 in t0s:
+        sc.intended[t0] = 0
+
+    # Commits whose later channel lands just before or on a T0
+    def commit_at(k, nbr, cycle, lead):
+        sc.write(addr["nbr_thr"], nbr, at=t0s[k - 1] + 40, lead=3, stall=4)
+        sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=cycle, lead=lead)
+        sc.read(reg.ADDR_STATUS, at=cycle + 1, stall=5)
+        sc.read(addr["nbr_thr"], at=t0s[k] + 35, stall=1)
+
+    commit_at(3, 20, t0s[3] - 1, 4)
+    commit_at(6, 8, t0s[6], 3)
+    commit_at(9, 24, t0s[9], -3)
+    commit_at(12, 8, t0s[12] - 1, -6)
+
+    # LANE_ENABLE completed in a sampling cycle is seen from the next slot
+    sc.write(reg.ADDR_LANE_ENABLE, sc.build.lane_mask & ~(1 << 3), at=t0s[14], lead=2)
+    sc.write(reg.ADDR_LANE_ENABLE, sc.build.lane_mask, at=t0s[15] + 30, lead=-1, stall=9)
+    sc.intended[t0s[15]] = 1 << 3
+    sc.read(reg.ADDR_LANE_ENABLE, at=t0s[15] + 20, stall=12)
+
+    last = t0s[-1] + sc.build.latency
+    sc.snapshot(at=last + 2)
+    sc.read_free = last + 4
+    for name in reg.COUNTERS:
+        sc.read(reg.COUNTER_ADDR[name], stall=1)
+        sc.read(reg.COUNTER_ADDR[name] + 4)
+    sc.end(last + END_MARGIN)
+
+
+# LOCK CORNERS
+
+def lock_corners_case(sc, count):
+    nl = sc.build.num_lanes
+    first_h = sc.setup(sc.options)
+    everything = sc.build.lane_mask
+    locks = []
+
+    # A failed attempt followed 33 cycles later by a good frame set. The quiet count is not
+    # restarted by the discard, so the second set opens a window and locks.
+    bcid = 900
+    sc.frame(first_h, bcid, mods=[LaneMod(0, 0, 2, 1)] + [LaneMod(k, 0, 5, 0)
+                                                         for k in range(1, nl)])
+    h = first_h + 33
+    locks.append(h)
+    hcycles = [h]
+    sc.frame(h, bcid)
+    per_run = max(6, count // 3)
+
+    def run(h, bcid, slots):
+        for _ in range(slots):
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+            sc.frame(h, bcid)
+            hcycles.append(h)
+        return h, bcid
+
+    h, bcid = run(h, bcid, per_run)
+
+    # Resync to a phase 17 cycles later, so the verdict of the new lock falls on an old T0
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=h + 40)
+    h_new = h + SLOT_CYCLES + 17
+    bcid = sc.next_bcid(bcid)
+    sc.frame(h_new, bcid)
+    locks.append(h_new)
+    verdict = h_new + 74
+    if (verdict - (h + 1)) % SLOT_CYCLES:
+        raise ValueError("verdict does not meet an old T0")
+    resync_frames = [t for t in range(h + 1 + SLOT_CYCLES, verdict + 1, SLOT_CYCLES)]
+    h, bcid = run(h_new, bcid, per_run)
+
+    # Lane 5 disabled and silent, then enabled in the cycle the next window opens. A lane
+    # disabled inside the window (lane 7) still belongs to the attempt.
+    quiet_lane = 5 % nl
+    late_lane = 7 % nl
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~(1 << quiet_lane), at=h - 200)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=h + 20)
+    resync_old = h + 1
+    h_new = h + SLOT_CYCLES + 40
+    bcid = sc.next_bcid(bcid)
+    sc.frame(h_new, bcid, mods=[LaneMod(quiet_lane, 0, 5, 0)])
+    locks.append(h_new)
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=h_new, lead=2)
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~(1 << late_lane), at=h_new + 6)
+    verdict = h_new + 74
+    resync_frames += [t for t in range(resync_old + SLOT_CYCLES, verdict + 1, SLOT_CYCLES)]
+    h, bcid = run(h_new, bcid, per_run)
+    takeover = h_new + 1 + 2 * SLOT_CYCLES
+    sc.intended[takeover] = 1 << late_lane
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=takeover + 50)
+    sc.read(reg.ADDR_STATUS, at=takeover + 3 * SLOT_CYCLES + 10)
+
+    sc.locks = locks
+    sc.resync_frames = resync_frames
+    sc.finish(h + 1)
+
+
+# RESYNC AND RESET CORNERS
+
+def resync_corners_case(sc, count):
+    first_h = sc.setup(sc.options)
+    per_run = max(6, count // 3)
+    k = per_run
+    m = k + 11  # the resync frames of the first part are out before the reset
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(m + 4 + per_run)]
+    bcid = 40
+    bcids = []
+    for h in hcycles:
+        bcids.append(bcid)
+        bcid = sc.next_bcid(bcid)
+    locks = [hcycles[0]]
+    resync_frames = []
+    extra = {}
+
+    # Resync written in the verdict cycle of a lock. It acts at the takeover, whose slot is
+    # already a resync frame, and the search that follows locks on the next header.
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=hcycles[k] + 30)
+    locks.append(hcycles[k + 1])
+    verdict = hcycles[k + 1] + 74
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=verdict)
+    # Old slots up to the verdict, then the takeover slot and one more before the next lock
+    resync_frames += [hcycles[k + 1] + 1, hcycles[k + 2] + 1, hcycles[k + 3] + 1]
+    locks.append(hcycles[k + 3])
+
+    # Reset during a resync attempt, ending 33 cycles before a header. A header strobe on lane 0
+    # in the first cycle after the internal reset restarts the quiet count, so the frame set
+    # 32 cycles later opens no window and lock waits one more slot. Lane 0 of the frame before
+    # stops short to make room for the strobe.
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=hcycles[m] + 20)
+    h = hcycles[m + 2]
+    first_free = h - 32
+    length = 4
+    sc.records.append(Reset(first_free - 2 - length, length))
+    extra[m + 1] = [LaneMod(0, 0, 2, first_free - hcycles[m + 1])]
+    extra[m + 2] = [LaneMod(0, 0, 6, first_free - h)]
+    locks.append(hcycles[m + 3])
+    sc.write(reg.SETTING_ADDR["seed_thr"], 45, at=first_free)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=first_free)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=first_free + 2)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=first_free + 3, lead=1)
+    sc.read(reg.ADDR_STATUS, at=first_free + 10)
+
+    for i, h in enumerate(hcycles):
+        sc.frame(h, bcids[i], mods=extra.get(i, []))
+        sc.intended[h + 1] = 0
+    sc.locks = locks
+    sc.resync_frames = resync_frames
+    sc.finish(hcycles[-1] + 1)
+
+
+# SPY
+
+class SpyPlan:
+    """Random spy TREADY and the timing of readouts under it."""
+
+    def __init__(self, sc, start, stop):
+        self.sc = sc
+        self.low = set()
+        n = start
+        while n < stop:
+            n += int(sc.rng.integers(2, 40))
+            length = int(sc.rng.integers(1, 16))
+            sc.records.append(SpyBackpressure(n, length))
+            self.low.update(range(n, n + length))
+            n += length
+
+    def command(self, bits, at, strb=0xF):
+        return self.sc.write(ADDR_SPY_CTRL, bits, strb=strb, at=at)
+
+    def read_out(self, kind, at):
+        """Start a readout at `at` and return the first cycle after its latest end."""
+        self.command(READ_IN if kind == "in" else READ_OUT, at)
+        words = 1 + FRAME_WORDS * self.sc.build.num_lanes if kind == "in" else OUT_WORDS
+        n = at + FIRST_WORD_LATEST
+        while True:
+            if n not in self.low:
+                words -= 1
+                if words == 0:
+                    return n + 1
+            n += 1
+
+    def status(self, at):
+        self.sc.read(ADDR_SPY_STATUS, at=at)
+
+    def trim(self, end):
+        self.sc.records = [r for r in self.sc.records
+                           if not (isinstance(r, SpyBackpressure) and r.cycle > end)]
+
+
+def spy_case(sc, count):
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 1)]
+    t0 = [h + 1 for h in hcycles[1:]]
+    spy = SpyPlan(sc, first_h, hcycles[-1] + latency)
+    mods = {}
+    bcids = [sc.next_bcid(2500, i) for i in range(len(hcycles))]
+
+    def slot_after(cycle):
+        return next(i for i, t in enumerate(t0) if t > cycle)
+
+    # Round 1: next event, with every kind of lane content, input then output then input again
+    if nl == 10:
+        mods[2] = [LaneMod(1, 16, 0, 0), LaneMod(2, 0, 1, 0x5555), LaneMod(3, 0, 2, 40),
+                   LaneMod(4, 0, 7, 30), LaneMod(5, 5, 6, 0), LaneMod(6, 0, 5, 0),
+                   LaneMod(7, 17, 0, 0)]
+        mods[3] = [LaneMod(7, 1, 0, 0)]
+        off_lane = 8
+    else:
+        mods[2] = [LaneMod(1, 16, 0, 0), LaneMod(2, 0, 2, 40), LaneMod(3, 5, 6, 0)]
+        off_lane = 0
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~(1 << off_lane), at=t0[0] + 40)
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0[2] + 40)
+    spy.command(ARM, t0[1] + 10)
+    spy.command(READ_IN, t0[1] + 20)
+    spy.status(t0[1] + 12)
+    spy.status(t0[2] + 2)
+    sc.read(ADDR_SPY_EVENT, at=t0[2] + 4)
+    spy.status(t0[2] + 91)
+    spy.command(READ_IN, t0[2] + 90)
+    start = t0[2] + 92
+    done = spy.read_out("in", start)
+    spy.status(start + 1)
+    spy.command(ARM, start + 10)
+    spy.command(READ_OUT, start + 12)
+    sent = t0[2] + latency + FRAME_BEATS - 1
+    done = spy.read_out("out", max(done, sent + 1))
+    done = spy.read_out("in", done)
+    spy.status(done)
+
+    # Round 2: crossing-ID match, a second read, ARM and DISARM during an output readout
+    j = slot_after(done + 3 * SLOT_CYCLES)
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[j + 1], at=done)
+    spy.command(ARM, done + 2)
+    sc.read(ADDR_SPY_MATCH, at=done + 2)
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[j + 2], at=t0[j - 1] + 5)
+    mods[j] = [LaneMod(0, 0, 3, 0x010), LaneMod(nl - 1, 0, 4, 1)]
+    sent = t0[j] + latency + FRAME_BEATS - 1
+    spy.command(READ_OUT, sent)
+    spy.status(sent + 1)
+    start = sent + 2
+    done = spy.read_out("out", start)
+    spy.command(READ_OUT, start + 4)
+    spy.command(ARM, start + 6)
+    spy.command(DISARM, start + 8)
+    spy.status(start + 10)
+    done = spy.read_out("in", done)
+
+    # Round 3: the spy event's frame is dropped at the output FIFO
+    k = slot_after(done + 40)
+    sc.write(ADDR_SPY_MATCH, 0, at=t0[k] - 24)
+    spy.command(ARM, t0[k] - 20)
+    sc.records.append(Backpressure(t0[k - 2] + latency, 200))
+    spy.status(t0[k] + latency + 5)
+    spy.command(READ_OUT, t0[k] + latency + 7)
+    done = spy.read_out("in", t0[k] + latency + 9)
+
+    # Refused and empty commands, an ARM on a T0, and a DISARM that stops a capture
+    m = slot_after(done + 10)
+    spy.command(ARM | READ_IN, t0[m] - 10)
+    spy.command(ARM, t0[m] - 6, strb=0xE)
+    spy.status(t0[m] - 4)
+    spy.command(ARM, t0[m])
+    sc.read(ADDR_SPY_EVENT, at=t0[m + 1] + 2)
+    spy.command(DISARM, t0[m + 1] + 30)
+    spy.status(t0[m + 1] + 95)
+    spy.command(READ_IN, t0[m + 1] + 97)
+
+    # Round 4: reset in the middle of an input readout, with accesses in the first cycle after
+    q = m + 3
+    spy.command(ARM, t0[q] - 20)
+    start = t0[q] + 92
+    spy.read_out("in", start)
+    reset_at = start + 48
+    sc.records.append(Reset(reset_at, 4))
+    first_free = reset_at + 4 + 2
+    spy.command(READ_IN, first_free)
+    spy.status(first_free)
+    sc.read(ADDR_SPY_EVENT, at=first_free + 2)
+    sc.read(ADDR_SPY_MATCH, at=first_free + 4)
+
+    # Lock again after the reset, then capture and read one more event
+    after = next(h for h in hcycles if h >= first_free)
+    lock_h = after if after - first_free >= 32 else after + SLOT_CYCLES
+    r = slot_after(lock_h + 2 * SLOT_CYCLES)
+    spy.command(ARM, t0[r] - 30)
+    sent = t0[r] + latency + FRAME_BEATS - 1
+    done = spy.read_out("out", sent + 1)
+    done = spy.read_out("in", done)
+    if done > t0[-1] + latency:
+        raise ValueError("spy case needs more slots")
+
+    for i, h in enumerate(hcycles):
+        sc.frame(h, bcids[i], mods=mods.get(i - 1, []))
+    end = t0[-1] + latency + END_MARGIN
+    spy.trim(end)
+    sc.end(end)
+
+
+# MIXED TRAFFIC FOR THE LATENCY FIGURE
+
+def mixed_case(sc, count):
+    nl = sc.build.num_lanes
+    ne = sc.build.num_eta
+    first_h = sc.setup(sc.options)
+    rng = sc.rng
+    kinds = {"empty": 0, "showers": 0, "occupancy": 0}
+    errors = {"crc": 0, "drop": 0, "skew16": 0}
+    commits = 0
+    nbr = 8
+    bcid = sc.options.get("lock_bcid", 1000)
+    sc.frame(first_h, bcid)
+    t0s = []
+    for i in range(count):
+        bcid = sc.next_bcid(bcid)
+        h = first_h + SLOT_CYCLES * (i + 1)
+        draw = rng.random()
+        if draw < 0.2:
+            kind = "empty"
+            rows = np.zeros((NUM_PHI, ne), dtype=np.uint16)
+        elif draw < 0.4:
+            kind = "occupancy"
+            rows = sc.event("occupancy")
+        else:
+            kind = "showers"
+            rows = sc.event("showers")
+        kinds[kind] += 1
+        mods = []
+        intended = 0
+        if rng.random() < 0.06:
+            lane = int(rng.integers(0, nl))
+            error = ("crc", "drop", "skew16")[int(rng.integers(0, 3))]
+            errors[error] += 1
+            if error == "crc":
+                mods.append(LaneMod(lane, 0, 1, int(rng.integers(1, 1 << 32))))
+                intended = 1 << lane
+            elif error == "drop":
+                mods.append(LaneMod(lane, 0, 2, int(rng.integers(2, 73))))
+                intended = 1 << lane
+            else:
+                mods.append(LaneMod(lane, 16, 0, 0))
+        sc.frame(h, bcid, rows, mods)
+        t0 = h + 1
+        t0s.append(t0)
+        sc.intended[t0] = intended
+
+        # A shadow write and a commit every 40 slots, snapshots and reads now and then
+        if i % 40 == 20 and i + 2 < count:
+            nbr = 12 if nbr == 8 else 8
+            sc.setting("nbr_thr", nbr, at=t0 + 35)
+            ring = int(rng.integers(0, ne))
+            segment = int(rng.integers(0, 3))
+            gain = int(rng.integers(0xE0, 0x120))
+            sc.write(reg.cal_addr(ring, segment), gain, at=t0 + 37)
+            sc.commit(at=t0 + 40 + int(rng.integers(0, 50)))
+            commits += 1
+        if i % 40 == 5 and i > 40:
+            sc.read(reg.ADDR_STATUS, at=t0 + 10)
+            sc.read(reg.SETTING_ADDR["nbr_thr"], at=t0 + 12)
+        if i % 500 == 250:
+            sc.snapshot(at=t0 + 20)
+            sc.read(reg.COUNTER_ADDR["events"], at=t0 + 22)
+            sc.read(reg.COUNTER_ADDR["clusters"], at=t0 + 24)
+    sc.mix = {"kinds": kinds, "errors": errors, "commits": commits}
+    sc.finish(t0s[-1])
+
+
+# COUNTER WRAPS
+
+def wraps_case(sc, count):
+    first_h = sc.setup(sc.options)
+    top = 2 ** 64
+    start = sc.write_free + 4
+    deposits = [("event", 0xFFFD), ("events", top - 3), ("clusters", top - 20),
+                ("resync", top - 1), ("dropped", 2 ** 32 - 1), ("unconverged", top - 2),
+                ("lane3", top - 1), ("lane0", 2 ** 32 - 1)]
+    for i, (name, value) in enumerate(deposits):
+        sc.records.append(Deposit(start + i, name, value))
+    faults = {1: [LaneMod(3, 0, 1, 0x1)], 2: [LaneMod(3, 0, 1, 0x1), LaneMod(0, 0, 2, 9)]}
+    t0s, _ = sc.stream(first_h, count, 3000, mods=lambda i: faults.get(i, []))
+    for i, t0 in enumerate(t0s):
+        sc.intended[t0] = {1: 0x8, 2: 0x9}.get(i, 0)
+    # Frames 4 and 5 wait in the FIFO, so frame 6 is dropped and CNT_DROPPED carries
+    sc.records.append(Backpressure(t0s[4] + sc.build.latency, 200))
+    snap = t0s[2] + sc.build.latency + 5
+    if snap + 40 > t0s[-1] + SLOT_CYCLES - 1:
+        raise ValueError("wraps case needs more slots")
+    sc.snapshot(at=snap)
+    sc.read_counters(lanes=True, at=snap + 2)
+    sc.finish(t0s[-1])
+
+
 CASES = {
     "links": links_case,
     "commits": commits_case,
@@ -539,6 +975,12 @@ CASES = {
     "backpressure": backpressure_case,
     "registers": registers_case,
     "lock": lock_case,
+    "axi": axi_case,
+    "lock_corners": lock_corners_case,
+    "resync_corners": resync_corners_case,
+    "spy": spy_case,
+    "mixed": mixed_case,
+    "wraps": wraps_case,
 }
 
 

@@ -4,7 +4,7 @@ import sys
 from pathlib import Path
 
 from .block import AmbiguousStimulus, BlockModel
-from .stimulus import read_stim, write_expect
+from .stimulus import read_stim, write_expect, write_spy
 
 
 def main(argv=None):
@@ -22,6 +22,7 @@ def main(argv=None):
         print(f"{args.stim}: stimulus leans on open behaviour: {error}", file=sys.stderr)
         return 2
     write_expect(Path(args.expect), build, frames)
+    write_spy(Path(args.expect).with_name("spy.txt"), model.spy.packets)
     for line in model.mismatches:
         print(f"mismatch: {line}")
     failures = [f for s in model.slots if s.summary for f in s.summary.check.failures]

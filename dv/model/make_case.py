@@ -6,10 +6,12 @@ from pathlib import Path
 
 import numpy as np
 
-from .block import AmbiguousStimulus, BlockModel
+from .block import AmbiguousStimulus, BlockModel, evaluate_event
+from .event import frame_beats
 from .cases import build_case
 from .check import CheckReport
-from .stimulus import Read, Slot, Write, read_expect, read_stim, write_expect, write_stim
+from .stimulus import (Read, Slot, Write, read_expect, read_stim, write_expect, write_spy,
+                       write_stim)
 
 CONVERGENCE_TARGET = 0.999
 
@@ -88,6 +90,16 @@ def summarise(name, spec, build, model, scenario, frames):
     lines.append("lane failures (event number@T0:mask): "
                  + (" ".join(f"{q}@{t}:{m:03x}" for q, t, m in failed[:60]) or "none")
                  + (" ..." if len(failed) > 60 else ""))
+    if scenario.mix is not None:
+        mix = scenario.mix
+        lines.append("traffic mix: " + ", ".join(f"{k} {v}" for k, v in mix["kinds"].items())
+                     + " events; lane errors " + ", ".join(f"{k} {v}"
+                                                          for k, v in mix["errors"].items())
+                     + f"; commits {mix['commits']}")
+    packets = model.spy.packets
+    lines.append(f"spy packets {len(packets)} (input {sum(p.kind == 'in' for p in packets)}, "
+                 f"output {sum(p.kind == 'out' for p in packets)}, cut by reset "
+                 f"{sum(p.cut for p in packets)})")
     writes = [r for r in scenario.records if isinstance(r, Write)]
     reads = [r for r in scenario.records if isinstance(r, Read)]
     lines.append(f"register writes {len(writes)} ({sum(w.resp == 2 for w in writes)} SLVERR), "
@@ -102,7 +114,39 @@ def summarise(name, spec, build, model, scenario, frames):
         if slot is not None and not slot.resync and slot.lane_fail != mask:
             problems.append(f"slot T0 {t0}: lane failures {slot.lane_fail:03x}, case built for "
                             f"{mask:03x}")
+    if scenario.locks is not None:
+        locks = [a.h0 for a in model.attempts if a.success]
+        if locks != scenario.locks:
+            problems.append(f"locks at {locks}, case built for {scenario.locks}")
+    if scenario.resync_frames is not None:
+        resync = [s.t0 for s in released if s.resync]
+        if resync != scenario.resync_frames:
+            problems.append(f"resync frames at {resync}, case built for "
+                            f"{scenario.resync_frames}")
     return lines, problems, (len(evaluated), len(unconverged), len(report.accuracy))
+
+
+def boundary_check(model):
+    """How many settings changes give a different frame one slot early and one slot late."""
+    slots = [s for s in model.slots if s.settings is not None and s.raw is not None]
+
+    def beats(slot, settings):
+        result = evaluate_event(slot.raw, slot.lane_fail, settings, "boundary", False)
+        return frame_beats(result, slot.seq, slot.bcid, slot.lane_fail, False, False)
+
+    changes = late = early = pinned = 0
+    for before, after in zip(slots, slots[1:]):
+        if before.settings is after.settings:
+            continue
+        changes += 1
+        late_seen = beats(after, before.settings) != beats(after, after.settings)
+        early_seen = beats(before, after.settings) != beats(before, before.settings)
+        late += late_seen
+        early += early_seen
+        pinned += late_seen and early_seen
+    return (f"settings boundaries: {changes} changes, first new event differs under the old set "
+            f"in {late}, last old event differs under the new set in {early}, both in "
+            f"{pinned}"), pinned
 
 
 def main(argv=None):
@@ -120,7 +164,8 @@ def main(argv=None):
     out.mkdir(parents=True, exist_ok=True)
 
     build, scenario = build_case(spec)
-    model = BlockModel(build, scenario.records, workers=args.workers)
+    boundary = spec.get("options", {}).get("boundary_check", False)
+    model = BlockModel(build, scenario.records, workers=args.workers, keep_raw=boundary)
     try:
         frames = model.run()
     except AmbiguousStimulus as error:
@@ -129,6 +174,7 @@ def main(argv=None):
 
     write_stim(out / "stim.txt", build, scenario.records)
     write_expect(out / "expect.txt", build, frames)
+    write_spy(out / "spy.txt", model.spy.packets)
 
     problems = []
     read_build, read_records = read_stim(out / "stim.txt")
@@ -147,6 +193,11 @@ def main(argv=None):
         problems.append("convergence target not met")
     if args.strict and inaccurate:
         problems.append("centroid target not met")
+    if boundary:
+        line, pinned = boundary_check(model)
+        lines.append(line)
+        if not pinned:
+            problems.append("no settings change is pinned to its event boundary")
     lines.append("result: " + ("FAIL, " + "; ".join(problems) if problems else "pass"))
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))

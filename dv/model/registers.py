@@ -15,6 +15,7 @@ ADDR_LANE_SKEW = 0x0080
 ADDR_CAL = 0x1000
 ADDR_MASK = 0x2000
 ADDR_CNT_LANE_ERR = 0x0200
+ADDR_SPY = (0x0300, 0x0304, 0x0308, 0x030C)  # SPY_CTRL, SPY_STATUS, SPY_MATCH, SPY_EVENT
 
 CTRL_COMMIT = 1
 CTRL_RESYNC = 2
@@ -32,7 +33,7 @@ SETTINGS = {
 SETTING_ADDR = {name: addr for addr, (name, _, _) in SETTINGS.items()}
 
 COUNTERS = ["events", "dropped", "unconverged", "seed_overflow", "far_drop", "resync",
-            "clusters"]
+            "clusters", "jets"]
 COUNTER_ADDR = {name: 0x0100 + 8 * i for i, name in enumerate(COUNTERS)}
 
 
@@ -110,6 +111,8 @@ class RegisterFile:
             return "lane_enable"
         if addr in SETTINGS:
             return "shadow"
+        if addr in ADDR_SPY:
+            return "spy"
         if ADDR_LANE_SKEW <= addr < ADDR_LANE_SKEW + 4 * nl and addr % 4 == 0:
             return "ro"
         if 0x0100 <= addr < 0x0100 + 8 * len(COUNTERS) and addr % 4 == 0:

@@ -299,6 +299,43 @@ def test_reset_access():
     assert model.attempts[-1].h0 == 460 and not frames
 
 
+def test_quiet_after_discard():
+    # The discarded attempt at 100 does not restart the quiet count, so 133 opens a window
+    silent = [LaneMod(0, 0, 2, 1)] + [LaneMod(k, 0, 5, 0) for k in range(1, 10)]
+    records = [Reset(0, 10), Slot(100, 0x100, np.zeros((NUM_PHI, NE), dtype=np.uint16), silent)]
+    records += lane_frames([133 + 90 * i for i in range(4)], 0x100)
+    model, frames = run_block(records, 133 + 270 + 1 + 630 + 60)
+    assert [(a.h0, a.success) for a in model.attempts] == [(100, False), (133, True)]
+    assert [f.t0 for f in frames] == [224, 314, 404]
+
+
+def test_old_slot_at_verdict():
+    # New phase 17 cycles later: the verdict at 461 meets the old T0 461, which is still sent
+    upstream = [100, 190, 280, 387, 477, 567, 657]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x100)
+    records.append(Write(300, reg.ADDR_CTRL, reg.CTRL_RESYNC))
+    model, frames = run_block(records, 658 + 630 + 60)
+    assert model.attempts[-1].when == 461
+    assert [f.t0 for f in frames] == [191, 281, 371, 461, 568, 658]
+    assert [(f.beats[0] >> 42) & 1 for f in frames] == [0, 0, 1, 1, 0, 0]
+
+
+def test_spy_capture_and_refusals():
+    upstream = [100 + 90 * i for i in range(12)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x200)
+    records += [Write(200, 0x0300, 1), Write(370, 0x0300, 4), Write(372, 0x0300, 4),
+                Write(380, 0x0300, 5), Read(373, 0x0304)]
+    model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
+    writes = [w for w in records if isinstance(w, Write)]
+    assert [w.resp for w in writes] == [reg.OKAY, reg.SLVERR, reg.OKAY, reg.SLVERR]
+    packet = model.spy.packets[0]
+    assert packet.kind == "in" and packet.cycle == 372
+    assert packet.words[0] == 1 | (0x212 << 16) | (0x3FF << 38) | (0x5A << 56)
+    assert packet.headers == [280] * 10
+    # Armed, triggered, input captured and reading the input buffer
+    assert [r for r in records if isinstance(r, Read)][0].data == 0x27
+
+
 TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]
 
 

@@ -46,6 +46,8 @@ class Write:
     data: int
     strb: int = 0xF
     resp: int = None
+    lead: int = 0  # AW this many cycles before W, or W before AW when negative
+    stall: int = 0  # cycles BREADY stays low after BVALID
 
 
 @dataclass
@@ -54,12 +56,26 @@ class Read:
     addr: int
     data: object = None  # int or UNCHECKED
     resp: int = None
+    stall: int = 0  # cycles RREADY stays low after RVALID
 
 
 @dataclass
 class Backpressure:
     cycle: int
     length: int
+
+
+@dataclass
+class SpyBackpressure:
+    cycle: int
+    length: int
+
+
+@dataclass
+class Deposit:
+    cycle: int
+    name: str  # "event", a frame counter name, or "lane<k>"
+    value: int
 
 
 @dataclass
@@ -74,7 +90,8 @@ class ExpectedFrame:
     beats: list
 
 
-ORDER = {Reset: 0, Write: 1, Read: 2, Backpressure: 3, Slot: 4, End: 5}
+ORDER = {Reset: 0, Deposit: 1, Write: 2, Read: 3, Backpressure: 4, SpyBackpressure: 5, Slot: 6,
+         End: 7}
 
 
 def sort_records(records):
@@ -96,14 +113,50 @@ def write_stim(path, build, records):
                 for m in r.mods:
                     f.write(f"K {m.lane} {m.skew} {m.mode} {_arg_text(m)}\n")
             elif isinstance(r, Write):
-                f.write(f"W {r.cycle} {r.addr:04x} {r.data:08x} {r.strb:x} {r.resp}\n")
+                timing = f" {r.lead} {r.stall}" if r.lead or r.stall else ""
+                f.write(f"W {r.cycle} {r.addr:04x} {r.data:08x} {r.strb:x} {r.resp}{timing}\n")
             elif isinstance(r, Read):
-                data = UNCHECKED if r.data == UNCHECKED else f"{r.data:08x}"
-                f.write(f"R {r.cycle} {r.addr:04x} {data} {r.resp}\n")
+                data = _data_text(r.data)
+                timing = f" {r.stall}" if r.stall else ""
+                f.write(f"R {r.cycle} {r.addr:04x} {data} {r.resp}{timing}\n")
             elif isinstance(r, Backpressure):
                 f.write(f"B {r.cycle} {r.length}\n")
+            elif isinstance(r, SpyBackpressure):
+                f.write(f"Y {r.cycle} {r.length}\n")
+            elif isinstance(r, Deposit):
+                f.write(f"D {r.cycle} {r.name} {r.value:x}\n")
             elif isinstance(r, End):
                 f.write(f"E {r.cycle}\n")
+
+
+def _data_text(data):
+    if data == UNCHECKED:
+        return UNCHECKED
+    if isinstance(data, tuple):
+        return f"{data[0]:08x}/{data[1]:08x}"
+    return f"{data:08x}"
+
+
+def _data_value(text):
+    if text == UNCHECKED:
+        return UNCHECKED
+    if "/" in text:
+        value, mask = text.split("/")
+        return int(value, 16), int(mask, 16)
+    return int(text, 16)
+
+
+def write_spy(path, packets):
+    lines = [f"Q {len(packets)}"]
+    for p in packets:
+        lines.append(f"P {p.cycle} {p.kind} {int(p.cut)}")
+        lines.append(f"{p.words[0]:016x}")
+        if p.kind == "in":
+            lines.append("H " + " ".join(str(h) for h in p.headers))
+        else:
+            lines.extend(f"{w:016x}" for w in p.words[1:])
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
 
 
 def write_expect(path, build, frames):
@@ -170,13 +223,19 @@ def _stim_line(fields, records, slot, build):
                     np.zeros((NUM_PHI, build.num_eta), dtype=np.uint16))
         records.append(slot)
     elif kind == "W":
+        timing = [int(v) for v in fields[6:8]] or [0, 0]
         records.append(Write(int(fields[1]), int(fields[2], 16), int(fields[3], 16),
-                             int(fields[4], 16), int(fields[5])))
+                             int(fields[4], 16), int(fields[5]), *timing))
     elif kind == "R":
-        data = UNCHECKED if fields[3] == UNCHECKED else int(fields[3], 16)
-        records.append(Read(int(fields[1]), int(fields[2], 16), data, int(fields[4])))
+        data = _data_value(fields[3])
+        stall = int(fields[5]) if len(fields) > 5 else 0
+        records.append(Read(int(fields[1]), int(fields[2], 16), data, int(fields[4]), stall))
     elif kind == "B":
         records.append(Backpressure(int(fields[1]), int(fields[2])))
+    elif kind == "Y":
+        records.append(SpyBackpressure(int(fields[1]), int(fields[2])))
+    elif kind == "D":
+        records.append(Deposit(int(fields[1]), fields[2], int(fields[3], 16)))
     elif kind == "E":
         records.append(End(int(fields[1])))
     else:
