@@ -15,6 +15,7 @@ for arg in "$@"; do
 done
 
 case_dir=dv/tests/cases
+workers=${TB_JOBS:-$(nproc)}
 logs=build/tb/logs/$target
 mkdir -p "$logs"
 
@@ -46,21 +47,23 @@ for name in "${cases[@]}"; do
   start=$(date +%s)
   result=FAIL
   reason=""
-  rm -f "$log" "$out/stim.txt" "$out/expect.txt"
+  rm -f "$log" "$out/stim.txt" "$out/expect.txt" "$out/spy.txt"
 
   build=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["build"])' "$json" 2>/dev/null)
   if [ ! -f "$json" ]; then
     reason="no case file $json"
   elif [ "$build" != large ] && [ "$build" != small ]; then
     reason="case file has no valid \"build\" field"
-  elif ! python3 -m dv.model.make_case "$json" "$out" >"$logs/$name.expand.log" 2>&1; then
+  elif ! python3 -m dv.model.make_case "$json" "$out" --workers "$workers" \
+    >"$logs/$name.expand.log" 2>&1; then
     reason="expansion failed, see $logs/$name.expand.log"
-  elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ]; then
-    reason="expansion left no stim.txt or expect.txt in $out"
+  elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ] || [ ! -f "$out/spy.txt" ]; then
+    reason="expansion left no stim.txt, expect.txt or spy.txt in $out"
   elif [ ! -x "build/tb/$build/Vtb_top" ]; then
     reason="build/tb/$build/Vtb_top not built"
   else
     timeout "${TB_TIMEOUT:-4h}" "build/tb/$build/Vtb_top" +stim="$out/stim.txt" +expect="$out/expect.txt" \
+      +spy="$out/spy.txt" \
       +target="$target" +case="$name" +verilator+rand+reset+2 +verilator+seed+"${TB_SEED:-1}" \
       "${plusargs[@]}" >"$log" 2>&1
     rc=$?

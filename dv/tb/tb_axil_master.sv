@@ -25,12 +25,15 @@ module tb_axil_master
 );
 
   typedef struct packed {
-    longint      at;
+    longint      at;          // cycle in which the access takes effect
+    longint      aw_at;       // first cycle of AWVALID (ARVALID for a read)
+    longint      w_at;        // first cycle of WVALID
+    longint      stall;       // cycles the response waits for its READY
     bit          is_write;
     logic [15:0] addr;
     logic [31:0] data;
     logic [3:0]  strb;
-    bit          check_data;
+    logic [31:0] check_mask;  // RDATA bits that are compared
     logic [1:0]  resp;
     int          line;
   } access_t;
@@ -41,28 +44,41 @@ module tb_axil_master
   access_t read_waiting[$];
   access_t write_shown;
   access_t read_shown;
+  bit write_active = 1'b0;  // write_shown still has a channel to present
+  bit aw_taken;
+  bit w_taken;
+  bit read_active = 1'b0;
   longint writes_done = 0;
   longint reads_done = 0;
+  longint split_writes = 0;
+  longint stalled_responses = 0;
 
   // LOADING
-  function automatic void add_write(input longint at, input logic [15:0] addr,
-                                    input logic [31:0] data, input logic [3:0] strb,
-                                    input logic [1:0] resp, input int line);
-    if (writes.size() > 0 && writes[$].at == at) begin
-      fail($sformatf("stim line %0d: second write presented at cycle %0d", line, at));
+  // A positive lead presents AW that many cycles before W, a negative one W before AW.
+  function automatic void add_write(
+      input longint at, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+      input logic [1:0] resp, input longint lead, input longint stall, input int line);
+    longint aw_at, w_at;
+    aw_at = (lead > 0) ? at - lead : at;
+    w_at  = (lead < 0) ? at + lead : at;
+    if (stall < 0) fail($sformatf("stim line %0d: negative BREADY stall", line));
+    if (writes.size() > 0 && writes[$].at + 1 + writes[$].stall >= (aw_at < w_at ? aw_at : w_at)) begin
+      fail($sformatf("stim line %0d: write presented before the previous one is answered", line));
     end
-    writes.push_back('{at: at, is_write: 1'b1, addr: addr, data: data, strb: strb,
-                     check_data: 1'b1, resp: resp, line: line});
+    writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, stall: stall, is_write: 1'b1,
+                     addr: addr, data: data, strb: strb, check_mask: 32'h0, resp: resp,
+                     line: line});
   endfunction
 
   function automatic void add_read(input longint at, input logic [15:0] addr,
-                                   input logic [31:0] data, input bit check_data,
-                                   input logic [1:0] resp, input int line);
-    if (reads.size() > 0 && reads[$].at == at) begin
-      fail($sformatf("stim line %0d: second read presented at cycle %0d", line, at));
+                                   input logic [31:0] data, input logic [31:0] check_mask,
+                                   input logic [1:0] resp, input longint stall, input int line);
+    if (stall < 0) fail($sformatf("stim line %0d: negative RREADY stall", line));
+    if (reads.size() > 0 && reads[$].at + 1 + reads[$].stall >= at) begin
+      fail($sformatf("stim line %0d: read presented before the previous one is answered", line));
     end
-    reads.push_back('{at: at, is_write: 1'b0, addr: addr, data: data, strb: 4'h0,
-                    check_data: check_data, resp: resp, line: line});
+    reads.push_back('{at: at, aw_at: at, w_at: at, stall: stall, is_write: 1'b0, addr: addr,
+                    data: data, strb: 4'h0, check_mask: check_mask, resp: resp, line: line});
   endfunction
 
   // REPORTING
@@ -105,83 +121,135 @@ module tb_axil_master
     if (resp != access.resp) begin
       fail({text, " answered ", response_name(resp), ", expected ", response_name(access.resp)});
     end
-    if (!access.is_write && access.check_data && data != access.data) begin
-      fail({text, $sformatf(" returned 0x%08h, expected 0x%08h", data, access.data)});
+    if (!access.is_write && ((data ^ access.data) & access.check_mask) != 0) begin
+      fail({
+           text,
+           $sformatf(
+               " returned 0x%08h, expected 0x%08h (bits 0x%08h compared)",
+               data,
+               access.data,
+               access.check_mask
+           )
+           });
     end
   endfunction
 
   // DRIVER
-  // Address and data lines carry noise while their valid is low.
+  // Address and data lines carry noise while their valid is low. Each channel of a write is
+  // presented from its own first cycle until it is taken.
   task automatic drive(input longint at);
-    if (writes.size() > 0 && writes[0].at < at) fail({describe(writes[0]), " presented too late"});
-    if (reads.size() > 0 && reads[0].at < at) fail({describe(reads[0]), " presented too late"});
-
-    if (writes.size() > 0 && writes[0].at == at) begin
-      write_shown = writes.pop_front();
-      awvalid <= 1'b1;
-      wvalid  <= 1'b1;
-      awaddr  <= write_shown.addr;
-      wdata   <= write_shown.data;
-      wstrb   <= write_shown.strb;
-    end else begin
-      awvalid <= 1'b0;
-      wvalid  <= 1'b0;
-      awaddr  <= 16'($urandom());
-      wdata   <= $urandom();
-      wstrb   <= 4'($urandom());
+    bit show_aw, show_w;
+    if (!write_active && writes.size() > 0) begin
+      if (writes[0].aw_at < at || writes[0].w_at < at) begin
+        fail({describe(writes[0]), " presented too late"});
+      end
+      if (writes[0].aw_at == at || writes[0].w_at == at) begin
+        write_shown  = writes.pop_front();
+        write_active = 1'b1;
+        aw_taken     = 1'b0;
+        w_taken      = 1'b0;
+        if (write_shown.aw_at != write_shown.w_at) split_writes++;
+      end
+    end
+    if (!read_active && reads.size() > 0) begin
+      if (reads[0].at < at) fail({describe(reads[0]), " presented too late"});
+      if (reads[0].at == at) begin
+        read_shown  = reads.pop_front();
+        read_active = 1'b1;
+      end
     end
 
-    if (reads.size() > 0 && reads[0].at == at) begin
-      read_shown = reads.pop_front();
-      arvalid <= 1'b1;
-      araddr  <= read_shown.addr;
-    end else begin
-      arvalid <= 1'b0;
-      araddr  <= 16'($urandom());
-    end
+    show_aw = write_active && !aw_taken && at >= write_shown.aw_at;
+    show_w  = write_active && !w_taken && at >= write_shown.w_at;
+    awvalid <= show_aw;
+    awaddr  <= show_aw ? write_shown.addr : 16'($urandom());
+    wvalid  <= show_w;
+    wdata   <= show_w ? write_shown.data : $urandom();
+    wstrb   <= show_w ? write_shown.strb : 4'($urandom());
+    arvalid <= read_active;
+    araddr  <= read_active ? read_shown.addr : 16'($urandom());
 
-    bready <= 1'b1;
-    rready <= 1'b1;
+    // READY is low over the stall that follows each expected response
+    bready  <= !(write_waiting.size() > 0 && at < write_waiting[0].at + 1 + write_waiting[0].stall);
+    rready  <= !(read_waiting.size() > 0 && at < read_waiting[0].at + 1 + read_waiting[0].stall);
   endtask
 
   // CHECKS
-  // Every access must be taken in the cycle it is presented and answered in the next one.
+  // Every channel must be taken in the cycle it is presented, and the response must appear in
+  // the cycle after the access takes effect and stay unchanged until it is taken.
+  logic [ 1:0] held_bresp;
+  logic [ 1:0] held_rresp;
+  logic [31:0] held_rdata;
+
+  task automatic check_write_response();
+    access_t access;
+    if (write_waiting.size() == 0 || cycle <= write_waiting[0].at) begin
+      if (bvalid) fail($sformatf("AXI BVALID at cycle %0d without an outstanding write", cycle));
+      return;
+    end
+    access = write_waiting[0];
+    if (!bvalid) fail({describe(access), $sformatf(" got no response at cycle %0d", cycle)});
+    if (cycle > access.at + 1 && bresp != held_bresp) begin
+      fail({describe(access), $sformatf(" BRESP changed at cycle %0d while BREADY was low", cycle)
+           });
+    end
+    held_bresp = bresp;
+    if (bready) begin
+      check_response(write_waiting.pop_front(), bresp, 32'h0);
+      writes_done++;
+      if (access.stall > 0) stalled_responses++;
+    end
+  endtask
+
+  task automatic check_read_response();
+    access_t access;
+    if (read_waiting.size() == 0 || cycle <= read_waiting[0].at) begin
+      if (rvalid) fail($sformatf("AXI RVALID at cycle %0d without an outstanding read", cycle));
+      return;
+    end
+    access = read_waiting[0];
+    if (!rvalid) fail({describe(access), $sformatf(" got no response at cycle %0d", cycle)});
+    if (cycle > access.at + 1 && (rresp != held_rresp || rdata != held_rdata)) begin
+      fail({
+           describe(access),
+           $sformatf(" RDATA or RRESP changed at cycle %0d while RREADY was low", cycle)
+           });
+    end
+    held_rresp = rresp;
+    held_rdata = rdata;
+    if (rready) begin
+      check_response(read_waiting.pop_front(), rresp, rdata);
+      reads_done++;
+      if (access.stall > 0) stalled_responses++;
+    end
+  endtask
+
   task automatic check();
     if (check_enable) begin
-      if (bvalid) begin
-        if (write_waiting.size() == 0 || write_waiting[0].at + 1 != cycle) begin
-          fail($sformatf("AXI BVALID at cycle %0d without an outstanding write", cycle));
-        end
-        check_response(write_waiting.pop_front(), bresp, 32'h0);
-        writes_done++;
-      end else if (write_waiting.size() > 0) begin
-        fail({describe(write_waiting[0]), $sformatf(" got no response at cycle %0d", cycle)});
-      end
-
-      if (rvalid) begin
-        if (read_waiting.size() == 0 || read_waiting[0].at + 1 != cycle) begin
-          fail($sformatf("AXI RVALID at cycle %0d without an outstanding read", cycle));
-        end
-        check_response(read_waiting.pop_front(), rresp, rdata);
-        reads_done++;
-      end else if (read_waiting.size() > 0) begin
-        fail({describe(read_waiting[0]), $sformatf(" got no response at cycle %0d", cycle)});
-      end
+      check_write_response();
+      check_read_response();
     end
 
     if (awvalid) begin
-      if (!(awready && wready)) begin
-        fail({
-             describe(write_shown),
-             " not accepted",
-             $sformatf(" (awready %0d wready %0d)", awready, wready)
-             });
+      if (!awready)
+        fail({describe(write_shown), $sformatf(" AW not accepted at cycle %0d", cycle)});
+      aw_taken = 1'b1;
+    end
+    if (wvalid) begin
+      if (!wready) fail({describe(write_shown), $sformatf(" W not accepted at cycle %0d", cycle)});
+      w_taken = 1'b1;
+    end
+    if (write_active && aw_taken && w_taken) begin
+      if (cycle != write_shown.at) begin
+        fail({describe(write_shown), $sformatf(" completed at cycle %0d", cycle)});
       end
       write_waiting.push_back(write_shown);
+      write_active = 1'b0;
     end
     if (arvalid) begin
       if (!arready) fail({describe(read_shown), " not accepted (arready 0)"});
       read_waiting.push_back(read_shown);
+      read_active = 1'b0;
     end
   endtask
 
@@ -199,14 +267,16 @@ module tb_axil_master
   function automatic void finish();
     int unsent;
     int unanswered;
-    unsent = writes.size() + reads.size();
+    unsent = writes.size() + reads.size() + int'(write_active) + int'(read_active);
     unanswered = write_waiting.size() + read_waiting.size();
     if (unsent + unanswered != 0) begin
       fail($sformatf(
            "AXI accesses left at the end: %0d not presented, %0d not answered", unsent, unanswered
            ));
     end
-    $display("AXI4-Lite: %0d writes and %0d reads checked", writes_done, reads_done);
+    $display("AXI4-Lite: %0d writes (%0d with AW and W apart) and %0d reads checked, %0d %s",
+             writes_done, split_writes, reads_done, stalled_responses,
+             "responses held by READY low");
   endfunction
 
 endmodule

@@ -110,6 +110,11 @@ package tb_pkg;
       16'h0120, 16'h0124: return addr[2] ? "CNT_FAR_DROP high" : "CNT_FAR_DROP";
       16'h0128, 16'h012c: return addr[2] ? "CNT_RESYNC high" : "CNT_RESYNC";
       16'h0130, 16'h0134: return addr[2] ? "CNT_CLUSTERS high" : "CNT_CLUSTERS";
+      16'h0138, 16'h013c: return addr[2] ? "CNT_JETS high" : "CNT_JETS";
+      16'h0300: return "SPY_CTRL";
+      16'h0304: return "SPY_STATUS";
+      16'h0308: return "SPY_MATCH";
+      16'h030c: return "SPY_EVENT";
       default: return "unmapped";
     endcase
   endfunction

@@ -31,6 +31,8 @@ module tb_scoreboard
   bit have_previous = 1'b0;
   logic [15:0] previous_event;
   logic [11:0] previous_bcid;
+  longint repeated_frames = 0;
+  longint sequence_breaks = 0;
 
   // MEASUREMENTS
   longint exact_frames = 0;
@@ -159,8 +161,10 @@ module tb_scoreboard
     if (have_previous) begin
       step = event_number - previous_event;
       if (step == 0 && header[11:0] == previous_bcid) begin
+        repeated_frames++;
         fail($sformatf("%s repeats event %0d", where, event_number));
       end
+      if ((!header[43] && step != 1) || (header[43] && step < 2)) sequence_breaks++;
       if (!header[43] && step != 1) begin
         fail($sformatf(
              "%s: event %0d follows %0d without the dropped-frame flag",
@@ -326,6 +330,8 @@ module tb_scoreboard
     tag = $sformatf("MEASURE target=%s build=%s case=%s", target, BuildName, case_name);
     $display("%s frames=%0d exact_frames=%0d order_only_frames=%0d slots=%0d", tag, frame,
              exact_frames, other_frames, slots);
+    $display("%s expected_frames=%0d frames_missing=%0d frames_repeated=%0d sequence_breaks=%0d",
+             tag, expect_t0.size(), expect_t0.size() - frame, repeated_frames, sequence_breaks);
     if (exact_frames > 0) begin
       $display("%s latency_min=%0d latency_max=%0d latency_variation=%0d latency_spec=%0d", tag,
                exact_latency_min, exact_latency_max, exact_latency_max - exact_latency_min,

@@ -19,6 +19,7 @@ module tb_top
   localparam longint SlotCycles = longint'(Cfg.slot_cycles);
   localparam longint Lookahead = 128;  // cycles of stimulus loaded ahead of the drivers
   localparam longint EndMargin = 1000;
+  localparam longint MaxLead = 64;  // AW to W distance, kept inside the lookahead
 
   // CLOCK AND CYCLE COUNT
   logic   clk = 1'b0;
@@ -148,14 +149,20 @@ module tb_top
       .tlast       (out_tlast)
   );
 
-  tb_spy_sink u_spy (
+  tb_spy_sink #(
+      .NumLanes(NumLanes)
+  ) u_spy (
       .clk         (clk),
       .cycle       (cycle),
       .check_enable(check_enable),
+      .in_reset    (in_reset),
+      .stim_ready  (stim_ready),
       .tdata       (spy_tdata),
       .tvalid      (spy_tvalid),
       .tready      (spy_tready),
-      .tlast       (spy_tlast)
+      .tlast       (spy_tlast),
+      .lane_data   (lane_data),
+      .lane_valid  (lane_valid)
   );
 
   tb_scoreboard #(
@@ -243,7 +250,7 @@ module tb_top
       fail($sformatf("%s: %s line outside a slot", where(), tokens[0]));
     end
     if (!(tokens[0] == "S" || tokens[0] == "W" || tokens[0] == "R" || tokens[0] == "B" ||
-          tokens[0] == "X" || tokens[0] == "E")) begin
+          tokens[0] == "Y" || tokens[0] == "X" || tokens[0] == "E")) begin
       bad_line();
     end
     if (tokens.size() < 2 || !parse_dec(tokens[1], key) || key < 0) bad_line();
@@ -258,6 +265,12 @@ module tb_top
   function automatic logic [127:0] hex_field(input int index, input int width);
     logic [127:0] value;
     if (!parse_hex(tokens[index], width, value)) bad_line();
+    return value;
+  endfunction
+
+  function automatic logic [127:0] hex_value(input string text, input int width);
+    logic [127:0] value;
+    if (!parse_hex(text, width, value)) bad_line();
     return value;
   endfunction
 
@@ -303,6 +316,9 @@ module tb_top
 
   function automatic void load(input longint limit);
     longint value;
+    longint lead;
+    longint stall;
+    logic [31:0] mask;
     logic [15:0] address;
     logic [31:0] data;
     logic [3:0] strobe;
@@ -315,27 +331,46 @@ module tb_top
           accept(read_line());
         end
         "W": begin
-          if (tokens.size() != 6) bad_line();
+          if (tokens.size() != 6 && tokens.size() != 8) bad_line();
           value = dec_field(5);
           if (value < 0 || value > 3) bad_line();
           address = 16'(hex_field(2, 16));
           data = 32'(hex_field(3, 32));
           strobe = 4'(hex_field(4, 4));
-          u_axil.add_write(record_key, address, data, strobe, 2'(value), stim_line);
+          lead = (tokens.size() == 8) ? dec_field(6) : 0;
+          stall = (tokens.size() == 8) ? dec_field(7) : 0;
+          if (lead < -MaxLead || lead > MaxLead || stall < 0) bad_line();
+          u_axil.add_write(record_key, address, data, strobe, 2'(value), lead, stall, stim_line);
           accept(read_line());
         end
         "R": begin
-          if (tokens.size() != 5) bad_line();
+          if (tokens.size() != 5 && tokens.size() != 6) bad_line();
           value = dec_field(4);
           if (value < 0 || value > 3) bad_line();
           address = 16'(hex_field(2, 16));
-          data = (tokens[3] == "x") ? 32'h0 : 32'(hex_field(3, 32));
-          u_axil.add_read(record_key, address, data, tokens[3] != "x", 2'(value), stim_line);
+          mask = 32'hFFFFFFFF;
+          if (tokens[3] == "x") begin
+            data = 32'h0;
+            mask = 32'h0;
+          end else if (tokens[3].len() == 17 && tokens[3][8] == "/") begin
+            data = 32'(hex_value(tokens[3].substr(0, 7), 32));
+            mask = 32'(hex_value(tokens[3].substr(9, 16), 32));
+          end else begin
+            data = 32'(hex_field(3, 32));
+          end
+          stall = (tokens.size() == 6) ? dec_field(5) : 0;
+          if (stall < 0) bad_line();
+          u_axil.add_read(record_key, address, data, mask, 2'(value), stall, stim_line);
           accept(read_line());
         end
         "B": begin
           if (tokens.size() != 3) bad_line();
           u_sink.add_block(record_key, dec_field(2), stim_line);
+          accept(read_line());
+        end
+        "Y": begin
+          if (tokens.size() != 3) bad_line();
+          u_spy.add_block(record_key, dec_field(2), stim_line);
           accept(read_line());
         end
         "E": begin
