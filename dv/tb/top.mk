@@ -3,8 +3,9 @@
 SEED ?= 1
 JOBS ?= 2
 TB_TIMEOUT ?= 4h
-TOP_LATENCY_CASE ?= showers_20k
+TOP_LATENCY_CASE ?= latency_20k
 TOP_LATENCY_FRAMES := 20000
+TOP_SHOWERS_CASE ?= showers_20k
 TOP_CONVERGENCE_CASE ?= occupancy_10k
 
 TB_DIR := build/tb
@@ -13,9 +14,9 @@ TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_lane_bfm.sv dv/tb/tb_axil_master.sv \
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal --top-module tb_top
 TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk
-TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) dv/tb/run_top.sh
+TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) dv/tb/run_top.sh
 
-.PHONY: tb-build test-top test-latency test-convergence
+.PHONY: tb-build test-top test-latency test-showers test-convergence
 
 $(TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
 	rm -f $@
@@ -36,6 +37,9 @@ test-top: tb-build
 
 test-latency: tb-build
 	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE)
+
+test-showers: tb-build
+	$(TB_RUN) test-showers +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_SHOWERS_CASE)
 
 test-convergence: tb-build
 	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE)
