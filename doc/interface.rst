@@ -717,7 +717,8 @@ Arming
   ``SPY_MATCH.ENABLE`` is set, it is the first such slot whose predicted crossing ID (the one its
   frame header carries) equals ``SPY_MATCH.BCID``. ``SPY_MATCH`` is sampled when ARM is accepted,
   and a later write to it acts only at the next ARM. At the spy event's T0, TRIGGERED is set and
-  ``SPY_EVENT`` takes the event number and crossing ID. Both read so from ``T0+2``. ARMED
+  ``SPY_EVENT`` takes the event number and crossing ID. Both read so from ``T0+2``, and
+  ``SPY_EVENT`` keeps its value until the next spy event or reset. ARMED
   clears when IN_CAPTURED is set and OUT_CAPTURED or OUT_DROPPED is set, and TRIGGERED clears
   with it.
 
