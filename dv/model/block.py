@@ -159,11 +159,19 @@ class BlockModel:
         for kind in (Read, Write):
             table = self.reads if kind is Read else self.writes
             done = -1
+            accepted = -1
             for r in sorted((r for r in records if isinstance(r, kind)), key=lambda r: r.cycle):
-                first = r.cycle - (abs(r.lead) if kind is Write else 0)
-                if first <= done:
+                lead = abs(r.lead) if kind is Write else 0
+                first = r.cycle - lead - r.early
+                # A channel presented while the response waits is taken with the response
+                waits = lead == 0 and r.cycle == done and first > accepted
+                if first <= done and not waits:
                     raise AmbiguousStimulus(f"access at cycle {first} while the one before is"
                                             f" still open until {done}")
+                if r.early and r.cycle != done:
+                    raise AmbiguousStimulus(f"access at {r.cycle} held off with no response"
+                                            " waiting")
+                accepted = r.cycle
                 done = r.cycle + 1 + r.stall
                 table[r.cycle] = r
                 self.presented.update(range(first, r.cycle + 1))

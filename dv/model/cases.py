@@ -34,15 +34,16 @@ class Scenario:
 
     # ACCESSES
 
-    def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0):
+    def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0, early=0):
         cycle = self.write_free + abs(lead) if at is None else at
-        self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall))
+        self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall,
+                                  early=early))
         self.write_free = max(self.write_free, cycle + 2 + stall)
         return cycle
 
-    def read(self, addr, at=None, stall=0):
+    def read(self, addr, at=None, stall=0, early=0):
         cycle = self.read_free if at is None else at
-        self.records.append(Read(cycle, addr, stall=stall))
+        self.records.append(Read(cycle, addr, stall=stall, early=early))
         self.read_free = max(self.read_free, cycle + 2 + stall)
         return cycle
 
@@ -558,6 +559,19 @@ def axi_case(sc, count):
     sc.read(addr["jet_thr"], stall=3)
     sc.write(addr["pu_cut"], 15)
     sc.write(addr["ht_thr"], 0x1234, strb=0x1, lead=1, stall=1)
+
+    # Accesses presented while the previous response waits are taken with that response, and
+    # with READY high a write or a read is taken in every cycle
+    c = sc.write(addr["seed_thr"], 42, stall=6)
+    c = sc.write(addr["seed_thr"], 43, at=c + 7, early=4)
+    sc.read(addr["seed_thr"], at=c - 1)
+    c = sc.read(addr["seed_thr"], at=c + 1, stall=5)
+    sc.read(addr["seed_thr"], at=c + 6, early=3)
+    c = sc.write(addr["nbr_thr"], 10, at=max(sc.write_free, sc.read_free))
+    for i in range(4):
+        c = sc.write(addr["nbr_thr"], 11 + i, at=c + 1)
+        sc.read(addr["nbr_thr"], at=c)
+    sc.write_free = c + 2
 
     # Back-to-back accesses with every channel order
     leads = [0, 1, -1, 2, -2, 5, -5, 0]

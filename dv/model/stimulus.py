@@ -48,6 +48,7 @@ class Write:
     resp: int = None
     lead: int = 0  # AW this many cycles before W, or W before AW when negative
     stall: int = 0  # cycles BREADY stays low after BVALID
+    early: int = 0  # cycles presented before acceptance while the last response waits
 
 
 @dataclass
@@ -57,6 +58,7 @@ class Read:
     data: object = None  # int or UNCHECKED
     resp: int = None
     stall: int = 0  # cycles RREADY stays low after RVALID
+    early: int = 0
 
 
 @dataclass
@@ -113,11 +115,13 @@ def write_stim(path, build, records):
                 for m in r.mods:
                     f.write(f"K {m.lane} {m.skew} {m.mode} {_arg_text(m)}\n")
             elif isinstance(r, Write):
-                timing = f" {r.lead} {r.stall}" if r.lead or r.stall else ""
+                timing = f" {r.lead} {r.stall}" if r.lead or r.stall or r.early else ""
+                timing += f" {r.early}" if r.early else ""
                 f.write(f"W {r.cycle} {r.addr:04x} {r.data:08x} {r.strb:x} {r.resp}{timing}\n")
             elif isinstance(r, Read):
                 data = _data_text(r.data)
-                timing = f" {r.stall}" if r.stall else ""
+                timing = f" {r.stall}" if r.stall or r.early else ""
+                timing += f" {r.early}" if r.early else ""
                 f.write(f"R {r.cycle} {r.addr:04x} {data} {r.resp}{timing}\n")
             elif isinstance(r, Backpressure):
                 f.write(f"B {r.cycle} {r.length}\n")
@@ -223,13 +227,13 @@ def _stim_line(fields, records, slot, build):
                     np.zeros((NUM_PHI, build.num_eta), dtype=np.uint16))
         records.append(slot)
     elif kind == "W":
-        timing = [int(v) for v in fields[6:8]] or [0, 0]
+        timing = [int(v) for v in fields[6:9]] or [0, 0]
         records.append(Write(int(fields[1]), int(fields[2], 16), int(fields[3], 16),
                              int(fields[4], 16), int(fields[5]), *timing))
     elif kind == "R":
         data = _data_value(fields[3])
-        stall = int(fields[5]) if len(fields) > 5 else 0
-        records.append(Read(int(fields[1]), int(fields[2], 16), data, int(fields[4]), stall))
+        timing = [int(v) for v in fields[5:7]]
+        records.append(Read(int(fields[1]), int(fields[2], 16), data, int(fields[4]), *timing))
     elif kind == "B":
         records.append(Backpressure(int(fields[1]), int(fields[2])))
     elif kind == "Y":

@@ -26,9 +26,10 @@ module tb_axil_master
 
   typedef struct packed {
     longint      at;          // cycle in which the access takes effect
-    longint      aw_at;       // first cycle of AWVALID (ARVALID for a read)
-    longint      w_at;        // first cycle of WVALID
+    longint      aw_at;       // cycle AW is accepted (AR for a read)
+    longint      w_at;        // cycle W is accepted
     longint      stall;       // cycles the response waits for its READY
+    longint      early;       // cycles presented before acceptance, while a response waits
     bit          is_write;
     logic [15:0] addr;
     logic [31:0] data;
@@ -55,30 +56,41 @@ module tb_axil_master
 
   // LOADING
   // A positive lead presents AW that many cycles before W, a negative one W before AW.
-  function automatic void add_write(
-      input longint at, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
-      input logic [1:0] resp, input longint lead, input longint stall, input int line);
-    longint aw_at, w_at;
+  function automatic void add_write(input longint at, input logic [15:0] addr,
+                                    input logic [31:0] data, input logic [3:0] strb,
+                                    input logic [1:0] resp, input longint lead, input longint stall,
+                                    input longint early, input int line);
+    longint aw_at, w_at, first, done;
     aw_at = (lead > 0) ? at - lead : at;
     w_at  = (lead < 0) ? at + lead : at;
-    if (stall < 0) fail($sformatf("stim line %0d: negative BREADY stall", line));
-    if (writes.size() > 0 && writes[$].at + 1 + writes[$].stall >= (aw_at < w_at ? aw_at : w_at)) begin
-      fail($sformatf("stim line %0d: write presented before the previous one is answered", line));
+    first = (aw_at < w_at ? aw_at : w_at) - early;
+    if (stall < 0 || early < 0) fail($sformatf("stim line %0d: negative stall or wait", line));
+    if (writes.size() > 0) begin
+      done = writes[$].at + 1 + writes[$].stall;
+      if (!(first > done || (lead == 0 && at == done && first > writes[$].at))) begin
+        fail($sformatf("stim line %0d: write overlaps the previous one", line));
+      end
     end
-    writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, stall: stall, is_write: 1'b1,
-                     addr: addr, data: data, strb: strb, check_mask: 32'h0, resp: resp,
-                     line: line});
+    writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, stall: stall, early: early,
+                     is_write: 1'b1, addr: addr, data: data, strb: strb, check_mask: 32'h0,
+                     resp: resp, line: line});
   endfunction
 
   function automatic void add_read(input longint at, input logic [15:0] addr,
                                    input logic [31:0] data, input logic [31:0] check_mask,
-                                   input logic [1:0] resp, input longint stall, input int line);
-    if (stall < 0) fail($sformatf("stim line %0d: negative RREADY stall", line));
-    if (reads.size() > 0 && reads[$].at + 1 + reads[$].stall >= at) begin
-      fail($sformatf("stim line %0d: read presented before the previous one is answered", line));
+                                   input logic [1:0] resp, input longint stall, input longint early,
+                                   input int line);
+    longint done;
+    if (stall < 0 || early < 0) fail($sformatf("stim line %0d: negative stall or wait", line));
+    if (reads.size() > 0) begin
+      done = reads[$].at + 1 + reads[$].stall;
+      if (!(at - early > done || (at == done && at - early > reads[$].at))) begin
+        fail($sformatf("stim line %0d: read overlaps the previous one", line));
+      end
     end
-    reads.push_back('{at: at, aw_at: at, w_at: at, stall: stall, is_write: 1'b0, addr: addr,
-                    data: data, strb: 4'h0, check_mask: check_mask, resp: resp, line: line});
+    reads.push_back('{at: at, aw_at: at, w_at: at, stall: stall, early: early, is_write: 1'b0,
+                    addr: addr, data: data, strb: 4'h0, check_mask: check_mask, resp: resp,
+                    line: line});
   endfunction
 
   // REPORTING
@@ -140,10 +152,10 @@ module tb_axil_master
   task automatic drive(input longint at);
     bit show_aw, show_w;
     if (!write_active && writes.size() > 0) begin
-      if (writes[0].aw_at < at || writes[0].w_at < at) begin
+      if (writes[0].aw_at - writes[0].early < at || writes[0].w_at - writes[0].early < at) begin
         fail({describe(writes[0]), " presented too late"});
       end
-      if (writes[0].aw_at == at || writes[0].w_at == at) begin
+      if (writes[0].aw_at - writes[0].early == at || writes[0].w_at - writes[0].early == at) begin
         write_shown  = writes.pop_front();
         write_active = 1'b1;
         aw_taken     = 1'b0;
@@ -152,15 +164,15 @@ module tb_axil_master
       end
     end
     if (!read_active && reads.size() > 0) begin
-      if (reads[0].at < at) fail({describe(reads[0]), " presented too late"});
-      if (reads[0].at == at) begin
+      if (reads[0].at - reads[0].early < at) fail({describe(reads[0]), " presented too late"});
+      if (reads[0].at - reads[0].early == at) begin
         read_shown  = reads.pop_front();
         read_active = 1'b1;
       end
     end
 
-    show_aw = write_active && !aw_taken && at >= write_shown.aw_at;
-    show_w  = write_active && !w_taken && at >= write_shown.w_at;
+    show_aw = write_active && !aw_taken && at >= write_shown.aw_at - write_shown.early;
+    show_w  = write_active && !w_taken && at >= write_shown.w_at - write_shown.early;
     awvalid <= show_aw;
     awaddr  <= show_aw ? write_shown.addr : 16'($urandom());
     wvalid  <= show_w;
@@ -230,12 +242,18 @@ module tb_axil_master
       check_read_response();
     end
 
-    if (awvalid) begin
+    // A channel presented while a response waits is held off until the response is taken
+    if (awvalid && cycle < write_shown.aw_at) begin
+      if (awready)
+        fail({describe(write_shown), $sformatf(" AW accepted early at cycle %0d", cycle)});
+    end else if (awvalid) begin
       if (!awready)
         fail({describe(write_shown), $sformatf(" AW not accepted at cycle %0d", cycle)});
       aw_taken = 1'b1;
     end
-    if (wvalid) begin
+    if (wvalid && cycle < write_shown.w_at) begin
+      if (wready) fail({describe(write_shown), $sformatf(" W accepted early at cycle %0d", cycle)});
+    end else if (wvalid) begin
       if (!wready) fail({describe(write_shown), $sformatf(" W not accepted at cycle %0d", cycle)});
       w_taken = 1'b1;
     end
@@ -246,7 +264,9 @@ module tb_axil_master
       write_waiting.push_back(write_shown);
       write_active = 1'b0;
     end
-    if (arvalid) begin
+    if (arvalid && cycle < read_shown.at) begin
+      if (arready) fail({describe(read_shown), $sformatf(" accepted early at cycle %0d", cycle)});
+    end else if (arvalid) begin
       if (!arready) fail({describe(read_shown), " not accepted (arready 0)"});
       read_waiting.push_back(read_shown);
       read_active = 1'b0;

@@ -250,7 +250,7 @@ module tb_top
       fail($sformatf("%s: %s line outside a slot", where(), tokens[0]));
     end
     if (!(tokens[0] == "S" || tokens[0] == "W" || tokens[0] == "R" || tokens[0] == "B" ||
-          tokens[0] == "Y" || tokens[0] == "X" || tokens[0] == "E")) begin
+          tokens[0] == "Y" || tokens[0] == "D" || tokens[0] == "X" || tokens[0] == "E")) begin
       bad_line();
     end
     if (tokens.size() < 2 || !parse_dec(tokens[1], key) || key < 0) bad_line();
@@ -318,6 +318,7 @@ module tb_top
     longint value;
     longint lead;
     longint stall;
+    longint early;
     logic [31:0] mask;
     logic [15:0] address;
     logic [31:0] data;
@@ -331,20 +332,24 @@ module tb_top
           accept(read_line());
         end
         "W": begin
-          if (tokens.size() != 6 && tokens.size() != 8) bad_line();
+          if (!(tokens.size() inside {6, 8, 9})) bad_line();
           value = dec_field(5);
           if (value < 0 || value > 3) bad_line();
           address = 16'(hex_field(2, 16));
           data = 32'(hex_field(3, 32));
           strobe = 4'(hex_field(4, 4));
-          lead = (tokens.size() == 8) ? dec_field(6) : 0;
-          stall = (tokens.size() == 8) ? dec_field(7) : 0;
-          if (lead < -MaxLead || lead > MaxLead || stall < 0) bad_line();
-          u_axil.add_write(record_key, address, data, strobe, 2'(value), lead, stall, stim_line);
+          lead = (tokens.size() >= 8) ? dec_field(6) : 0;
+          stall = (tokens.size() >= 8) ? dec_field(7) : 0;
+          early = (tokens.size() == 9) ? dec_field(8) : 0;
+          if (lead < -MaxLead || lead > MaxLead || stall < 0 || early < 0 || early > MaxLead) begin
+            bad_line();
+          end
+          u_axil.add_write(record_key, address, data, strobe, 2'(value), lead, stall, early,
+                           stim_line);
           accept(read_line());
         end
         "R": begin
-          if (tokens.size() != 5 && tokens.size() != 6) bad_line();
+          if (!(tokens.size() inside {5, 6, 7})) bad_line();
           value = dec_field(4);
           if (value < 0 || value > 3) bad_line();
           address = 16'(hex_field(2, 16));
@@ -358,14 +363,21 @@ module tb_top
           end else begin
             data = 32'(hex_field(3, 32));
           end
-          stall = (tokens.size() == 6) ? dec_field(5) : 0;
-          if (stall < 0) bad_line();
-          u_axil.add_read(record_key, address, data, mask, 2'(value), stall, stim_line);
+          stall = (tokens.size() >= 6) ? dec_field(5) : 0;
+          early = (tokens.size() == 7) ? dec_field(6) : 0;
+          if (stall < 0 || early < 0 || early > MaxLead) bad_line();
+          u_axil.add_read(record_key, address, data, mask, 2'(value), stall, early, stim_line);
           accept(read_line());
         end
         "B": begin
           if (tokens.size() != 3) bad_line();
           u_sink.add_block(record_key, dec_field(2), stim_line);
+          accept(read_line());
+        end
+        "D": begin
+          if (tokens.size() != 4) bad_line();
+          deposits.push_back('{at: record_key, name: tokens[2], value: 64'(hex_field(3, 64)),
+                             line: stim_line});
           accept(read_line());
         end
         "Y": begin
@@ -433,6 +445,51 @@ module tb_top
     end
   end
 
+  // COUNTER START VALUES
+  // A D record writes a live counter of the DUT in the second half of the cycle before its edge,
+  // so the counter counts on from that value. Only the testbench does this.
+  typedef struct {
+    longint at;
+    string name;
+    logic [63:0] value;
+    int line;
+  } deposit_t;
+
+  deposit_t deposits[$];
+  longint deposits_done = 0;
+
+  function automatic void deposit(input deposit_t d);
+    int lane;
+    if (d.name == "event") begin
+      tb_top.u_dut.u_top.u_ingest.seq_q = d.value[15:0];
+    end else if (d.name.len() > 4 && d.name.substr(0, 3) == "lane") begin
+      lane = d.name.substr(4, d.name.len() - 1).atoi();
+      if (lane < 0 || lane >= NumLanes) fail($sformatf("stim line %0d: no lane %0d", d.line, lane));
+      tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[8+lane] = d.value;
+    end else begin
+      case (d.name)
+        "events": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[0] = d.value;
+        "dropped": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[1] = d.value;
+        "unconverged": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[2] = d.value;
+        "seed_overflow": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[3] = d.value;
+        "far_drop": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[4] = d.value;
+        "resync": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[5] = d.value;
+        "clusters": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[6] = d.value;
+        "jets": tb_top.u_dut.u_top.u_csr_spy.u_regs.count_q[7] = d.value;
+        default: fail($sformatf("stim line %0d: unknown counter %s", d.line, d.name));
+      endcase
+    end
+    deposits_done++;
+  endfunction
+
+  always @(negedge clk) begin
+    while (deposits.size() > 0 && deposits[0].at <= cycle + 1) begin
+      if (deposits[0].at < cycle + 1)
+        fail($sformatf("deposit at cycle %0d missed", deposits[0].at));
+      deposit(deposits.pop_front());
+    end
+  end
+
   // RESET CHECKS
   always @(posedge clk) begin
     if (check_enable && in_reset && (awready || wready || arready || out_tvalid || spy_tvalid)) begin
@@ -457,6 +514,7 @@ module tb_top
       u_scoreboard.finish(target, case_name, slots, min_frames, min_exact);
       $display("stimulus: %0d slots, %0d lane frame sets built, TREADY low in %0d cycles", slots,
                u_lanes.frames_built, u_sink.blocked_cycles);
+      if (deposits_done > 0) $display("counter start values deposited: %0d", deposits_done);
       $display("TEST PASSED");
       $finish;
     end
