@@ -16,7 +16,8 @@ done
 
 case_dir=dv/tests/cases
 workers=${TB_JOBS:-$(nproc)}
-logs=build/tb/logs/$target
+tb_dir=${TB_DIR:-build/tb}
+logs=$tb_dir/logs/$target
 mkdir -p "$logs"
 
 # CASE LIST
@@ -42,7 +43,7 @@ summary=()
 : >"$logs/measure.txt"
 for name in "${cases[@]}"; do
   json=$case_dir/$name.json
-  out=build/cases/$name
+  out=${TB_CASES:-build/cases}/$name
   log=$logs/$name.log
   start=$(date +%s)
   result=FAIL
@@ -59,10 +60,10 @@ for name in "${cases[@]}"; do
     reason="expansion failed, see $logs/$name.expand.log"
   elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ] || [ ! -f "$out/spy.txt" ]; then
     reason="expansion left no stim.txt, expect.txt or spy.txt in $out"
-  elif [ ! -x "build/tb/$build/Vtb_top" ]; then
-    reason="build/tb/$build/Vtb_top not built"
+  elif [ ! -x "$tb_dir/$build/Vtb_top" ]; then
+    reason="$tb_dir/$build/Vtb_top not built"
   else
-    timeout "${TB_TIMEOUT:-4h}" "build/tb/$build/Vtb_top" +stim="$out/stim.txt" +expect="$out/expect.txt" \
+    timeout "${TB_TIMEOUT:-4h}" "$tb_dir/$build/Vtb_top" +stim="$out/stim.txt" +expect="$out/expect.txt" \
       +spy="$out/spy.txt" \
       +target="$target" +case="$name" +verilator+rand+reset+2 +verilator+seed+"${TB_SEED:-1}" \
       "${plusargs[@]}" >"$log" 2>&1

@@ -8,13 +8,16 @@ TOP_LATENCY_FRAMES := 20000
 TOP_SHOWERS_CASE ?= showers_20k
 TOP_CONVERGENCE_CASE ?= occupancy_10k
 
-TB_DIR := build/tb
+# Separate TB_DIR and TB_CASES let two runs share a checkout without sharing binaries
+TB_DIR ?= build/tb
+TB_CASES ?= build/cases
 TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_lane_bfm.sv dv/tb/tb_axil_master.sv \
 	dv/tb/tb_stream_sink.sv dv/tb/tb_spy_sink.sv dv/tb/tb_scoreboard.sv dv/tb/tb_top.sv
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal --top-module tb_top
 TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk
-TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) dv/tb/run_top.sh
+TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) TB_DIR=$(TB_DIR) \
+	TB_CASES=$(TB_CASES) dv/tb/run_top.sh
 
 .PHONY: tb-build test-top test-latency test-showers test-convergence
 
