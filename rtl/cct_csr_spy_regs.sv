@@ -557,6 +557,20 @@ module cct_csr_spy_regs
   ))
   else $error("read response changed before it was taken");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {spy_arm_o, spy_disarm_o, spy_read_in_o, spy_read_out_o}
+  ))
+  else $error("two spy commands in one write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (spy_arm_o || spy_read_in_o || spy_read_out_o) |-> !spy_status_i.reading)
+  else $error("spy command passed during a readout");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spy_read_in_o |-> spy_status_i.in_captured)
+  else $error("input spy buffer read before its capture ended");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spy_read_out_o |-> spy_status_i.out_captured)
+  else $error("output spy buffer read before its capture ended");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_now_o |-> ##[1:3] !pending_q)
   else $error("immediate commit still pending four cycles after acceptance");
 `endif
