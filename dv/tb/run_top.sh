@@ -39,6 +39,7 @@ fi
 
 # RUNS
 failed=0
+known=0
 summary=()
 : >"$logs/measure.txt"
 for name in "${cases[@]}"; do
@@ -51,6 +52,8 @@ for name in "${cases[@]}"; do
   rm -f "$log" "$out/stim.txt" "$out/expect.txt" "$out/spy.txt"
 
   build=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["build"])' "$json" 2>/dev/null)
+  issue=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("known_issue", ""))' \
+    "$json" 2>/dev/null)
   if [ ! -f "$json" ]; then
     reason="no case file $json"
   elif [ "$build" != large ] && [ "$build" != small ]; then
@@ -77,10 +80,23 @@ for name in "${cases[@]}"; do
     fi
   fi
 
+  # A case listed as a known issue may fail in simulation without failing the target. Any
+  # other failure of it (expansion, missing model) still counts.
+  if [ $result = FAIL ] && [ -n "$issue" ] && [[ $reason == "simulation failed"* ]]; then
+    result=KNOWN
+    reason="$reason; known issue: $issue"
+  elif [ $result = PASS ] && [ -n "$issue" ]; then
+    reason="passes, so its known_issue entry can go"
+  fi
+
   seconds=$(($(date +%s) - start))
   summary+=("$(printf '%-6s %-32s %-6s %6ss  %s' "$result" "$name" "${build:-?}" "$seconds" "$reason")")
   if [ $result = PASS ]; then
     grep '^MEASURE ' "$log" | tee -a "$logs/measure.txt"
+  elif [ $result = KNOWN ]; then
+    known=$((known + 1))
+    echo "$target: $name failed as a known issue: $issue"
+    [ -f "$log" ] && grep -v '^- ' "$log" | tail -n 25
   else
     failed=$((failed + 1))
     echo "$target: $name FAILED: $reason"
@@ -91,5 +107,5 @@ done
 # SUMMARY
 echo "$target summary (seed ${TB_SEED:-1}):"
 printf '  %s\n' "${summary[@]}"
-echo "$target: ${#cases[@]} cases, $failed failed"
+echo "$target: ${#cases[@]} cases, $failed failed, $known failed as known issues"
 [ $failed -eq 0 ]
