@@ -29,6 +29,9 @@ frames are released and whether they are dropped, and what every register access
    * - ``block.py``
      - lock search and verdict, slot timer, lane checks, crossing-ID prediction, resync and
        takeover, commits, counters and snapshots, ``LANE_SKEW``, ``STATUS``, output FIFO and reset
+   * - ``spy.py``
+     - spy arming, capture of the spy event's lane words and frame, status bits, refused
+       commands and the readout packets
    * - ``registers.py``
      - address map, shadow and active sets, byte strobes and reserved bits
    * - ``stimulus.py``
@@ -48,16 +51,23 @@ the build and the generator's options. It is expanded from the repository root b
 
     python3 -m dv.model.make_case dv/tests/cases/<case>.json <outdir>
 
-which writes ``stim.txt``, ``expect.txt`` and ``summary.txt`` into ``<outdir>`` (we use
-``build/model/<case>``). The stimulus is written, read back and compared with the records in
+which writes ``stim.txt``, ``expect.txt``, ``spy.txt`` and ``summary.txt`` into ``<outdir>``
+(we use ``build/model/<case>``). The stimulus is written, read back and compared with the records in
 memory before the command ends. Every case begins with a reset, writes and commits the registers
 it needs before the lock event, and then drives one slot every 90 cycles. The stimulus ends 60
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every
 lane, release no frame before the end.
 
-Every case except ``showers_20k`` and ``occupancy_10k`` carries ``"ci": true`` and runs in CI.
-Together the CI cases hold about 3,300 events and 323,000 simulated cycles, of which
-``showers_ci`` takes 182,000.
+Every case except ``showers_20k``, ``latency_20k`` and ``occupancy_10k`` carries ``"ci": true``
+and runs in CI. Together the 26 CI cases hold about 3,600 frames and 361,000 simulated cycles, of
+which ``showers_ci`` takes 182,000. The six cases of the control path and the spy (``axi``,
+``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
+take about 20 seconds together, expansion included.
+
+A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
+the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
+a known-issue case that passes is reported so that the entry can be removed. Every such case is
+also listed in the known issues of the README.
 
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus
 written by hand and reports every ``W`` or ``R`` line whose response or data disagrees with the
@@ -78,6 +88,12 @@ model.
      - large
      - 20,000
      - the same at acceptance size, outside CI
+   * - ``latency_20k``
+     - large
+     - 20,000
+     - mixed traffic outside CI: 20 % empty events, 20 % high-occupancy events, showers, lane
+       errors in 6 % of the slots (CRC, a drop inside the frame, skew 16), a shadow write and a
+       commit every 40 slots, snapshots and register reads
    * - ``occupancy_ci``, ``occupancy_10k``
      - large
      - 200, 10,000
@@ -113,7 +129,8 @@ model.
    * - ``commits``
      - large
      - 130
-     - a commit at every cycle of the slot period with shadow writes, ``SLVERR`` probes
+     - a commit at every cycle of the slot period with shadow writes, ``SLVERR`` probes. The
+       expansion counts the commits whose frames pin the boundary (below)
    * - ``reset``
      - large
      - 60
@@ -134,6 +151,34 @@ model.
      - large
      - 16
      - six failed lock attempts, then a lock with skewed lanes and a disabled lane
+   * - ``lock_corners``
+     - large
+     - 18
+     - a window opened 33 cycles after a discarded attempt, a resync whose verdict falls on an
+       old T0, ``LANE_ENABLE`` written in the cycle a window opens and inside the window
+   * - ``resync_corners``
+     - large
+     - 18
+     - a resync written in the verdict cycle of a lock, a reset during a resync attempt, a lane
+       header and AXI accesses in the first cycle after the internal reset
+   * - ``axi``
+     - large
+     - 20
+     - AW and W apart by up to five cycles in either order, ``BREADY`` and ``RREADY`` low for up
+       to 40 cycles, accesses held off while a response waits, a write and a read in every cycle,
+       commits and a ``LANE_ENABLE`` write completed on a T0
+   * - ``wraps``
+     - large
+     - 12
+     - the event number from ``0xFFFD`` and the 64-bit counters from just below ``2^64`` and
+       ``2^32`` (testbench deposits), so the frame header, the snapshots and the lane error
+       counters wrap or carry
+   * - ``spy``, ``small_spy``
+     - large, small
+     - 110, 100
+     - spy capture of the next event and of a crossing ID, every kind of lane fault in the spy
+       slot, readouts under random ``TREADY``, a second read, ``ARM`` and ``READ`` refused during
+       a readout, a spy frame dropped at the output FIFO, a reset during a readout
    * - ``small_showers``, ``small_links``, ``small_registers``
      - small
      - 150, 40, 8
@@ -145,9 +190,25 @@ Open behaviour
 Where the specification leaves a detail open, the cases stay clear of it. The timing layer refuses
 a stimulus whose result would depend on such a detail and names the cycle. Examples are a snapshot
 or a read that races a lane-error count, a shadow write while the pending bit may be clearing, a
-lock window whose opening depends on when the quiet count restarts, and a release that finds 39
-beats free while a beat leaves. ``STATUS`` is read unchecked (``x``) before the first lock and
-during a resync, because ``PHASE`` is not defined there.
+lock window that may open before a failed attempt with a bad frame is discarded, a release that
+finds 39 beats free while a beat leaves, and a spy command or a reset that may meet the end of a
+readout. ``STATUS`` is read unchecked (``x``) before the first lock and during a resync, because
+``PHASE`` is not defined there.
+
+A register bit that is defined only after a window is read with that bit masked. The stimulus
+then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
+This applies to ``SPY_STATUS.TRIGGERED`` and ``SPY_EVENT`` before ``T0+2``, to ``OUT_DROPPED``
+up to ``T0+L+4`` and to ``READ_SEL`` outside a readout. The first spy word may come one to four
+cycles after its command, so the end of a readout is known only within three cycles.
+
+The model follows the specification at these corners, and the cases drive them:
+
+* the quiet count runs on through a discarded attempt, so a header 32 quiet cycles after the
+  last one opens a window even one cycle after the discard;
+* an old slot whose T0 falls in the verdict cycle is still sent, as a resync frame;
+* ``LANE_ENABLE`` completed in a T0 or in the cycle a window opens is seen from the next one;
+* ``CTRL.RESYNC`` written between a verdict and the takeover acts at the takeover, whose slot
+  is then a resync frame, and the search starts there.
 
 Independent check
 ~~~~~~~~~~~~~~~~~
@@ -172,7 +233,8 @@ for that comparison is 1/16 tower.
 These cover CRC, calibration, the reciprocal density, the asymmetric seed rule across the seam,
 the 65th seed, pass-by-pass labels and pop cycles of a serpentine, the side buffer, two-way
 splits, far records and drops, frame packing, lock timing, commit boundaries, a resync shift of
-45, a dropped frame and an access right after reset. It also checks that a corrupted label makes
+45, a dropped frame, an access right after reset, a window opened right after a discarded
+attempt, an old slot in the verdict cycle, and a spy capture with refused reads. It also checks that a corrupted label makes
 the independent check fail.
 
 Results
@@ -197,7 +259,7 @@ per event, so the 64-seed limit is never reached.
      - 97.34 %
      - 99.9 %, not met
      - 98 of 289,562, largest 0.131 tower
-   * - ``showers_20k`` (``make test-latency``)
+   * - ``showers_20k`` (``make test-showers``)
      - 20,000
      - 100 %
      - 99.9 %, met
@@ -212,6 +274,12 @@ the seam from row 0 into rows 71 and 70 has about 13 cycles of issue left.
 The centroid outliers listed in the summaries are low-energy clusters (E of 100 to 356 counts)
 with shared towers, where the floored shares move the centroid by up to 2.1/16 tower against the
 exact split. The scipy check found no disagreement in either case.
+
+For a table swap under traffic, the expansion of ``commits`` re-evaluates the events on both sides
+of every settings change. Of its 90 changes, 82 give a different frame for the first new event
+under the old set, 82 for the last old event under the new set, and 75 both. A swap applied one
+slot early would therefore change a compared frame at 82 of the 90 commits, one slot late at 82,
+and ``make test-top`` compares every frame bit-exactly.
 
 Top-level testbench
 -------------------
@@ -234,14 +302,16 @@ the make variable ``SEED`` (default 1). The testbench computes no expected value
    * - ``tb_lane_bfm.sv``
      - lane frames from the ``S``, ``T`` and ``K`` records, CRC-32 and the lane schedule
    * - ``tb_axil_master.sv``
-     - ``W`` and ``R`` accesses, acceptance and response checks
+     - ``W`` and ``R`` accesses with their channel order and ``READY`` stalls, acceptance and
+       response checks
    * - ``tb_stream_sink.sv``
      - ``TREADY`` from the ``B`` records, stream protocol and ``TLAST``
    * - ``tb_scoreboard.sv``
      - expected frames, beat comparison, exact timing, event sequence, stall watchdog and
        measurements
    * - ``tb_spy_sink.sv``
-     - random spy ``TREADY`` and the check that the spy stays quiet
+     - spy ``TREADY`` from the ``Y`` records, the lane words of every spy slot, packet
+       comparison and the spy stream protocol
    * - ``tb_pkg.sv``
      - line parsing, CRC step, register names and the decoding of headers and clusters
    * - ``top.mk``, ``run_top.sh``
@@ -264,9 +334,21 @@ Stimulus
   the others as decimal.
 * A word dropped by mode 2 keeps its data and start strobe but not its valid, and it gives way to
   the frame of another slot. Two frame words or strobes on one lane in one cycle stop the test.
-* Writes present ``AWVALID`` and ``WVALID`` together. ``BREADY`` and ``RREADY`` are always high.
-  Address and data lines carry random values while their valid is low.
-* ``out_tready_i`` is low over the ``B`` ranges and high otherwise. ``spy_tready_i`` is random.
+* A ``W`` line may carry a lead and a stall. A positive lead presents ``AWVALID`` that many
+  cycles before ``WVALID``, a negative one ``WVALID`` first. The line's cycle is the cycle of the
+  later channel, in which the write takes effect. ``BREADY`` is low for the stall's number of
+  cycles after ``BVALID`` rises, and an ``R`` line's stall does the same for ``RREADY``. A third
+  number presents the access that many cycles early, while the previous response waits, and the
+  access must then be taken in the cycle in which that response is taken. Otherwise the next
+  access on a channel is presented after the response. Address and data lines carry random
+  values while their valid is low.
+* A ``D`` line writes a start value into a live counter of the DUT (the event number, a frame
+  counter or a lane error counter) in the cycle before its edge. The hierarchical names are the
+  register unit's and the ingest's, and the cases deposit only before the first lock. This is a
+  testbench deposit for the wrap tests and no mode of the design.
+* ``out_tready_i`` is low over the ``B`` ranges and ``spy_tready_i`` over the ``Y`` ranges, and
+  both are high otherwise. The spy cases draw the ``Y`` ranges at random, low about a fifth of the
+  time.
 * ``rst_n`` is low over the ``X`` ranges. It falls at time 0, so the asynchronous reset acts
   before the first edge as it does in silicon.
 
@@ -282,11 +364,12 @@ Any failed check prints one message, then ``TEST FAILED``, and ends the simulati
    * - check
      - fails when
    * - AXI acceptance
-     - ``AWREADY`` and ``WREADY`` (``ARREADY`` for a read) are not both high in the presented cycle
+     - ``AWREADY``, ``WREADY`` or ``ARREADY`` is low in the cycle its channel is due to be taken,
+       or high earlier while a response waits
    * - AXI response
-     - ``BVALID`` or ``RVALID`` is not high exactly one cycle after acceptance, ``BRESP``,
-       ``RRESP`` or ``RDATA`` differs (``RDATA`` is skipped for ``x``), or a response comes
-       without an access
+     - ``BVALID`` or ``RVALID`` does not rise exactly one cycle after the access takes effect or
+       falls before its ``READY``, the response changes while ``READY`` is low, ``BRESP``,
+       ``RRESP`` or the compared ``RDATA`` bits differ, or a response comes without an access
    * - reset
      - ``awready``, ``wready``, ``arready``, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
        that samples ``rst_n`` low, or at one of the two edges after it
@@ -303,14 +386,26 @@ Any failed check prints one message, then ``TEST FAILED``, and ends the simulati
    * - end of test
      - an expected frame has not arrived by ``E``, a frame is incomplete, or an access is
        unanswered
-   * - spy
-     - ``spy_tvalid_o`` or ``spy_tlast_o`` is high or ``spy_tdata_o`` is not zero
+   * - spy packet
+     - a word differs from ``spy.txt``, the first word comes later than four cycles after the
+       command, a packet has a gap, a word offered without ``TREADY`` changes, ``TLAST`` is not
+       on the last word only, a word arrives without an expected packet, or a packet is cut by a
+       reset that the model does not expect to cut it
+   * - spy reset
+     - ``spy_tvalid_o`` is high during the internal reset or in the first cycle after it
    * - watchdogs
      - no beat for 900 cycles with ``TREADY`` high while a frame is due, or the simulation runs
        1,000 cycles past ``E``
    * - files
      - a line cannot be read, records are out of order, ``E`` is missing, a lane schedule
-       overlaps, or ``N`` or ``L`` disagrees with the build
+       overlaps, ``N`` or ``L`` disagrees with the build, or ``spy.txt`` is missing or short
+
+The spy sink compares each packet with what was driven. For an input packet, ``spy.txt`` gives
+the descriptor and, per lane, the cycle of the header that the model accepts for the spy slot
+(or none). The sink records every lane from that cycle for 74 cycles as the lane BFM drives it,
+zero where ``lane_valid_i`` is low, so the packet is checked against the traffic including the
+random header and trailer bits. For an output packet, ``spy.txt`` gives the 81 words from the
+model's frame, which the scoreboard also compares with the frame taken from the output stream.
 
 A ``TREADY`` low during an exact frame is reported as a stimulus error. A reset while a frame is
 being sent also fails the test, so cases must keep resets clear of the output.
@@ -329,7 +424,8 @@ Measurements
 ~~~~~~~~~~~~
 
 At the end of a passing run the scoreboard prints ``MEASURE`` lines that carry the target, build
-and case and then these fields.
+and case and then these fields. A frame lost or repeated fails the run, so the counts of missing
+and repeated frames are printed for the record.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +434,9 @@ and case and then these fields.
      - meaning
    * - ``frames``, ``exact_frames``, ``order_only_frames``, ``slots``
      - frames received, split by kind, and ``S`` records driven
+   * - ``expected_frames``, ``frames_missing``, ``frames_repeated``, ``sequence_breaks``
+     - frames in ``expect.txt``, those not received, headers that repeat the previous one, and
+       event numbers that do not follow the previous frame
    * - ``latency_min``, ``latency_max``, ``latency_variation``, ``latency_spec``
      - first beat minus T0 over the exact frames, and L of the build
    * - ``order_only_latency_min``, ``order_only_latency_max``
@@ -355,7 +454,8 @@ its cases with the model into ``build/cases/<case>`` and runs each case on the b
 JSON file. A case passes only if the simulation exits with 0 and prints ``TEST PASSED``. A failed
 expansion, a missing file or model, or a run longer than ``TB_TIMEOUT`` (default 4 h) counts as a
 failure. Logs go to ``build/tb/logs/<target>/<case>.log`` and the ``MEASURE`` lines of the passing
-cases to ``build/tb/logs/<target>/measure.txt``.
+cases to ``build/tb/logs/<target>/measure.txt``. The make variables ``TB_DIR`` and ``TB_CASES``
+move the binaries and logs, and the expanded cases, so that two runs can share a checkout.
 
 .. list-table::
    :header-rows: 1
@@ -367,9 +467,12 @@ cases to ``build/tb/logs/<target>/measure.txt``.
      - every case with ``"ci": true``
      - at least one such case
    * - ``make test-latency``
-     - ``showers_20k``
+     - ``latency_20k``
      - at least 20,000 exact frames, each at exactly L, and first beats of consecutive events
        exactly 90 cycles apart
+   * - ``make test-showers``
+     - ``showers_20k``
+     - as for ``test-latency``
    * - ``make test-convergence``
      - ``occupancy_10k``
      - at least one frame
@@ -493,5 +596,3 @@ These cases wait for the units that they test.
 * Two saturated towers eight rows apart (phi 20 and 28 at eta 20). Both jets must be found at the
   towers' own positions, with their sat bits set.
 * Missing-ET magnitude within 2 LSB and angle within one table step of a NumPy float computation.
-* Spy capture of the next event and of a given crossing ID, readout under random backpressure,
-  and an arm refused while a readout is in progress.

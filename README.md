@@ -121,7 +121,8 @@ Each line is an open item of this release, with its reason.
   waived as equivalent, each with its reason in the table.
 - CI took 25 minutes on a clean checkout here (`make -j2` on a loaded machine), against an aim
   of ten minutes.
-- Not exercised: a lane-enable change inside a lock window, a resync in a verdict cycle, a reset
-  during a resync, AW and W presented in different cycles, BREADY or RREADY held low, and the
-  event-number and 64-bit counter wraps at the top level. Staging and FIFO overflow are reached
-  only in the queue unit test.
+- The top-level case `resync_corners` fails and is marked as a known issue: with a second
+  `CTRL.RESYNC` accepted in the verdict cycle of a resync lock, the takeover slot is a resync
+  frame as specified, but the next slot of that timer (before the following lock) comes out
+  empty without the resync flag.
+- Staging and FIFO overflow of the queue are reached only in the queue unit test.
