@@ -155,7 +155,8 @@ model.
      - large
      - 18
      - a window opened 33 cycles after a discarded attempt, a resync whose verdict falls on an
-       old T0, ``LANE_ENABLE`` written in the cycle a window opens and inside the window
+       old T0, ``LANE_ENABLE`` written in the cycle a window opens and inside the window, and a
+       spy armed during a resync, which passes over the resync slots
    * - ``resync_corners``
      - large
      - 18

@@ -656,6 +656,14 @@ def lock_corners_case(sc, count):
     if (verdict - (h + 1)) % SLOT_CYCLES:
         raise ValueError("verdict does not meet an old T0")
     resync_frames = [t for t in range(h + 1 + SLOT_CYCLES, verdict + 1, SLOT_CYCLES)]
+
+    # The spy armed after the command skips the resync slots and takes the takeover slot
+    takeover = h_new + 1 + 2 * SLOT_CYCLES
+    sc.write(ADDR_SPY_CTRL, ARM, at=h + 45)
+    sc.read(ADDR_SPY_EVENT, at=takeover + 2)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=takeover + 92)
+    words = 1 + FRAME_WORDS * nl
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=takeover + 92 + FIRST_WORD_LATEST + words + 1)
     h, bcid = run(h_new, bcid, per_run)
 
     # Lane 5 disabled and silent, then enabled in the cycle the next window opens. A lane
