@@ -11,7 +11,7 @@ from .event import (EventSettings, calibrate, find_seeds, frame_beats, mask_runs
                     run_queue, subtract, sweep)
 from .events import side_fan, snake
 from .link import crc32_words, frame_words
-from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
+from .stimulus import Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
 
 NE = 40
 LARGE = BUILDS["large"]
@@ -334,6 +334,26 @@ def test_spy_capture_and_refusals():
     assert packet.headers == [280] * 10
     # Armed, triggered, input captured and reading the input buffer
     assert [r for r in records if isinstance(r, Read)][0].data == 0x27
+
+
+def test_counter_wrap():
+    upstream = [100 + 90 * i for i in range(4)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
+    records += [Deposit(20, "event", 0xFFFF), Deposit(21, "events", 2 ** 64 - 2),
+                Write(1000, reg.ADDR_CTRL, reg.CTRL_SNAPSHOT), Read(1002, 0x0100),
+                Read(1004, 0x0104)]
+    model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
+    assert [(f.beats[0] >> 12) & 0xFFFF for f in frames] == [0xFFFF, 0, 1]
+    reads = [r for r in records if isinstance(r, Read)]
+    assert [r.data for r in reads] == [0, 0]  # two frames released by 1000
+
+
+def test_write_held_by_response():
+    records = [Reset(0, 10), Write(20, reg.SETTING_ADDR["seed_thr"], 50, stall=3),
+               Write(24, reg.SETTING_ADDR["seed_thr"], 51, early=2),
+               Read(24, reg.SETTING_ADDR["seed_thr"]), Read(25, reg.SETTING_ADDR["seed_thr"])]
+    run_block(records, 100)
+    assert [r.data for r in records if isinstance(r, Read)] == [50, 51]
 
 
 TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]
