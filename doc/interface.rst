@@ -159,7 +159,9 @@ Resync
   the new lock, and the new timer takes over as given under Phase, so two slots are never closer
   than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect, and one written between
   a verdict and the takeover acts at the takeover, so that slot is already a resync frame. A
-  write accepted in the verdict cycle itself counts as written after the verdict.
+  write accepted in the verdict cycle itself counts as written after the verdict. A command that
+  acts at a takeover starts the new search in the cycle before the takeover slot's T0, so a
+  header in that cycle can already open the new window.
   Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. Frames are never produced
   before the first lock after reset. A resync frame carries zero towers, a zero lane-failure mask
   and the resync flag.
