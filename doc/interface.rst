@@ -720,9 +720,9 @@ Arming
   frame header carries) equals ``SPY_MATCH.BCID``. ``SPY_MATCH`` is sampled when ARM is accepted,
   and a later write to it acts only at the next ARM. At the spy event's T0, TRIGGERED is set and
   ``SPY_EVENT`` takes the event number and crossing ID. Both read so from ``T0+2``, and
-  ``SPY_EVENT`` keeps its value until the next spy event or reset. ARMED
-  clears when IN_CAPTURED is set and OUT_CAPTURED or OUT_DROPPED is set, and TRIGGERED clears
-  with it.
+  ``SPY_EVENT`` keeps its value until the next spy event or reset. ARMED clears when IN_CAPTURED
+  is set and OUT_CAPTURED or OUT_DROPPED is set, and TRIGGERED clears with it. An ARM while the
+  spy is armed starts over, and any capture under way is abandoned.
 
 Input capture
   For every lane k from 0 to NL-1 the input buffer records 74 words, starting in the cycle of the
