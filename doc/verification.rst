@@ -160,8 +160,9 @@ model.
    * - ``resync_corners``
      - large
      - 18
-     - a resync written in the verdict cycle of a lock, a reset during a resync attempt, a lane
-       header and AXI accesses in the first cycle after the internal reset
+     - a resync written in the verdict cycle of a lock and locking again on the header just
+       before the takeover, a reset during a resync attempt, a lane header and AXI accesses in
+       the first cycle after the internal reset
    * - ``axi``
      - large
      - 20
@@ -208,8 +209,9 @@ The model follows the specification at these corners, and the cases drive them:
   last one opens a window even one cycle after the discard;
 * an old slot whose T0 falls in the verdict cycle is still sent, as a resync frame;
 * ``LANE_ENABLE`` completed in a T0 or in the cycle a window opens is seen from the next one;
-* ``CTRL.RESYNC`` written between a verdict and the takeover acts at the takeover, whose slot
-  is then a resync frame, and the search starts there.
+* ``CTRL.RESYNC`` written between a verdict and the takeover, the verdict cycle included, acts at
+  the takeover, whose slot is then a resync frame, and its search starts in the cycle before that
+  T0, so the header in that cycle opens the next window.
 
 Independent check
 ~~~~~~~~~~~~~~~~~
@@ -481,7 +483,7 @@ move the binaries and logs, and the expanded cases, so that two runs can share a
 Results
 ~~~~~~~
 
-Both long targets were run on the release RTL with seed 1 and passed.
+The targets below were run with seed 1 on the RTL of this branch, spy included.
 
 .. list-table::
    :header-rows: 1
@@ -491,17 +493,21 @@ Both long targets were run on the release RTL with seed 1 and passed.
      - latency
      - spacing
    * - ``make test-latency``
-     - 20,000, every one bit-exact
+     - 20,000 of 20,000 expected, every one bit-exact and exact in time, none missing or
+       repeated. The traffic held 3,944 empty, 3,973 high-occupancy and 12,083 shower events,
+       383 CRC errors, 387 drops inside a frame, 397 lanes at skew 16 and 500 commits
      - 630 on every frame, variation 0
-     - 90 cycles between every pair
-   * - ``make test-convergence``
-     - 10,000, every one bit-exact, unconverged flags included
-     - 630 on every frame, variation 0
-     - 90 cycles between every pair
+     - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 3,370 in 20 cases, every one bit-exact
+     - 3,613 in 25 passing cases (3,595 exact), every one bit-exact. ``resync_corners`` failed
+       in that run against a model that started the held search at the takeover, and passes
+       since the specification settled the cycle (below)
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
+
+``make test-convergence`` and ``make test-showers`` were last run on the RTL before the spy
+(release figures: 10,000 and 20,000 frames, every one bit-exact, L = 630 with variation 0 and 90
+cycles between every pair; the shower run was then named ``make test-latency``).
 
 Build flow
 ----------

@@ -275,9 +275,6 @@ class BlockModel:
 
     def start_slot(self, n):
         timer = self.timer
-        if self.deferred_resync and n == self.takeover_t0:
-            self.deferred_resync = False
-            self.start_resync(n - 1)
         c = self.commit
         if c and not c.immediate and c.apply_t0 is None and c.accept < n:
             self.regs.active = c.captured
@@ -541,6 +538,8 @@ class BlockModel:
             if immediate:
                 regs.active = self.commit.captured
         if command & reg.CTRL_RESYNC and self.state == LOCKED:
+            if n == self.takeover_t0 - 1:
+                raise AmbiguousStimulus(f"resync at {n} in the cycle its held search would start")
             if n < self.takeover_t0:
                 self.deferred_resync = True
             else:
@@ -653,6 +652,10 @@ class BlockModel:
             enable = self.regs.lane_enable
             if n in self.reads or n in self.writes:
                 self.accesses(n)
+            # A resync held for the takeover starts its search in the cycle before that T0
+            if self.deferred_resync and n == self.takeover_t0 - 1:
+                self.deferred_resync = False
+                self.start_resync(n)
             headers = self.header_lanes.get(n, 0) & enable
             self.search(n, headers, enable)
             if headers:

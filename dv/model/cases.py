@@ -710,14 +710,14 @@ def resync_corners_case(sc, count):
     extra = {}
 
     # Resync written in the verdict cycle of a lock. It acts at the takeover, whose slot is
-    # already a resync frame, and the search that follows locks on the next header.
+    # already a resync frame. Its search starts in the cycle before that T0, so the header in
+    # that cycle opens the next window.
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=hcycles[k] + 30)
     locks.append(hcycles[k + 1])
     verdict = hcycles[k + 1] + 74
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=verdict)
-    # Old slots up to the verdict, then the takeover slot and one more before the next lock
-    resync_frames += [hcycles[k + 1] + 1, hcycles[k + 2] + 1, hcycles[k + 3] + 1]
-    locks.append(hcycles[k + 3])
+    resync_frames += [hcycles[k + 1] + 1, hcycles[k + 2] + 1]
+    locks.append(hcycles[k + 2])
 
     # Reset during a resync attempt, ending 33 cycles before a header. A header strobe on lane 0
     # in the first cycle after the internal reset restarts the quiet count, so the frame set

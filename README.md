@@ -121,8 +121,4 @@ Each line is an open item of this release, with its reason.
   waived as equivalent, each with its reason in the table.
 - CI took 25 minutes on a clean checkout here (`make -j2` on a loaded machine), against an aim
   of ten minutes.
-- The top-level case `resync_corners` fails and is marked as a known issue: with a second
-  `CTRL.RESYNC` accepted in the verdict cycle of a resync lock, the takeover slot is a resync
-  frame as specified, but the next slot of that timer (before the following lock) comes out
-  empty without the resync flag.
 - Staging and FIFO overflow of the queue are reached only in the queue unit test.
