@@ -193,8 +193,8 @@ Where the specification leaves a detail open, the cases stay clear of it. The ti
 a stimulus whose result would depend on such a detail and names the cycle. Examples are a snapshot
 or a read that races a lane-error count, a shadow write while the pending bit may be clearing, a
 lock window that may open before a failed attempt with a bad frame is discarded, a release that
-finds 39 beats free while a beat leaves, and a spy command or a reset that may meet the end of a
-readout. ``STATUS`` is read unchecked (``x``) before the first lock and during a resync, because
+finds 39 beats free while a beat leaves, a resync written in the cycle in which a held resync
+search would start, and a spy command or a reset that may meet the end of a readout. ``STATUS`` is read unchecked (``x``) before the first lock and during a resync, because
 ``PHASE`` is not defined there.
 
 A register bit that is defined only after a window is read with that bit masked. The stimulus

@@ -146,7 +146,7 @@ class BlockModel:
             if isinstance(r, SpyBackpressure):
                 for n in range(r.cycle, min(self.end + 1, r.cycle + r.length)):
                     spy_tready[n] = 0
-        self.spy = SpyModel(build, self.timelines, spy_tready, self.end)
+        self.spy = SpyModel(build, self.timelines, spy_tready)
 
         self.deposits = {}
         for r in records:
@@ -210,7 +210,6 @@ class BlockModel:
     def leave_reset(self, n):
         self.search_from = n
         self.last_header = n - 1
-        self.spy.leave_reset(n)
 
     # COUNTERS
 

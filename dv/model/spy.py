@@ -35,7 +35,6 @@ class SpyPacket:
     words: list  # descriptor and, for the output buffer, the 80 frame words
     headers: list = field(default_factory=list)  # per lane, header cycle or -1
     cut: bool = False
-    first: int = 0
     end_early: int = 0
     end_late: int = 0
 
@@ -67,11 +66,10 @@ class Capture:
 
 
 class SpyModel:
-    def __init__(self, build, timelines, tready, end):
+    def __init__(self, build, timelines, tready):
         self.build = build
         self.timelines = timelines
         self.tready = tready
-        self.end = end
         self.packets = []
         self.reset()
 
@@ -99,10 +97,6 @@ class SpyModel:
         self.event_old = 0
         self.event_at = None
         self.reading = None
-        self.reset_end = None
-
-    def leave_reset(self, n):
-        self.reset_end = n
 
     # SLOTS AND FRAMES
 
