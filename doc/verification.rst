@@ -301,7 +301,8 @@ the make variable ``SEED`` (default 1). The testbench computes no expected value
    * - file
      - contents
    * - ``tb_top.sv``
-     - clock, DUT, stimulus reader, reset driver, reset checks, end of test and watchdog
+     - clock, DUT, stimulus reader, reset driver, counter deposits, reset checks, end of test
+       and watchdog
    * - ``tb_lane_bfm.sv``
      - lane frames from the ``S``, ``T`` and ``K`` records, CRC-32 and the lane schedule
    * - ``tb_axil_master.sv``
