@@ -506,9 +506,10 @@ The targets below were run with seed 1 on the RTL of this branch, spy included.
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
 
-``make test-convergence`` and ``make test-showers`` were last run on the RTL before the spy
-(release figures: 10,000 and 20,000 frames, every one bit-exact, L = 630 with variation 0 and 90
-cycles between every pair; the shower run was then named ``make test-latency``).
+``make test-showers`` (``showers_20k``) also passed with the spy RTL: 20,000 of 20,000 frames,
+every one bit-exact and exact in time, none missing or repeated, L = 630 with variation 0 and 90
+cycles between all 19,999 pairs. ``make test-convergence`` was last run on the RTL before the spy
+(10,000 frames, every one bit-exact, L = 630 with variation 0, 90 cycles between every pair).
 
 Build flow
 ----------

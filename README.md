@@ -60,7 +60,8 @@ Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and 
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | every unit testbench and the top-level CI cases against the reference model |
-| `make test-latency` | the 20,000-event shower run, latency and throughput |
+| `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits), latency and throughput |
+| `make test-showers` | the 20,000-event shower run of use case 1 |
 | `make test-convergence` | the 10,000-event high-occupancy run |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` |
@@ -73,12 +74,13 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
 | latency | at most 640, no variation | L = 630 on every frame of the 20 CI cases (3,370 frames), variation 0 | `make test-top` |
-| latency, long run | 20,000 events | L = 630 on all 20,000 shower frames, variation 0, clusters bit-exact | `make test-latency` |
+| latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
+| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0 | `make test-showers` |
 | cluster ET | bit-exact against the model | every cluster of every CI case bit-exact, both builds | `make test-top` |
 | convergence | at least 99.9% on the high-occupancy set | 97.34% (9,734 of 10,000), not met | `make test-convergence` |
 | centroids | within 1/16 tower of a float model | 98 of 289,562 clusters beyond 1/16 tower (largest 0.131) against a float split of the shares, not met | `make test-convergence` |
-| independent clustering check | SciPy labels and iterated `grey_dilation` agree | 0 failures on 9,734 converged high-occupancy events and 20,000 shower events | `make test-convergence`, `make test-latency` |
+| independent clustering check | SciPy labels and iterated `grey_dilation` agree | 0 failures on 9,734 converged high-occupancy events and 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | not built | |
 
 | unit | worst setup slack at 2.5 ns | make target |
