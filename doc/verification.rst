@@ -194,8 +194,9 @@ a stimulus whose result would depend on such a detail and names the cycle. Examp
 or a read that races a lane-error count, a shadow write while the pending bit may be clearing, a
 lock window that may open before a failed attempt with a bad frame is discarded, a release that
 finds 39 beats free while a beat leaves, a resync written in the cycle in which a held resync
-search would start, and a spy command or a reset that may meet the end of a readout. ``STATUS`` is read unchecked (``x``) before the first lock and during a resync, because
-``PHASE`` is not defined there.
+search would start, and a spy command or a reset that may meet the end of a readout. ``STATUS``
+is read unchecked (``x``) before the first lock and during a resync, because ``PHASE`` is not
+defined there.
 
 A register bit that is defined only after a window is read with that bit masked. The stimulus
 then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
@@ -237,7 +238,8 @@ These cover CRC, calibration, the reciprocal density, the asymmetric seed rule a
 the 65th seed, pass-by-pass labels and pop cycles of a serpentine, the side buffer, two-way
 splits, far records and drops, frame packing, lock timing, commit boundaries, a resync shift of
 45, a dropped frame, an access right after reset, a window opened right after a discarded
-attempt, an old slot in the verdict cycle, and a spy capture with refused reads. It also checks that a corrupted label makes
+attempt, an old slot in the verdict cycle, a spy capture with refused reads, counter deposits
+that wrap and a write held by a waiting response. It also checks that a corrupted label makes
 the independent check fail.
 
 Results
