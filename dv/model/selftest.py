@@ -12,7 +12,7 @@ from .event import (EventSettings, calibrate, find_seeds, frame_beats, mask_runs
 from .events import side_fan, snake
 from .link import crc32_words, frame_words
 from .sums import COSINES, SINES, polar
-from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
+from .stimulus import Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
 
 NE = 40
 LARGE = BUILDS["large"]
@@ -484,6 +484,63 @@ def test_reset_access():
     assert reads[1].data == 41
     # Next header at 460 is 90 cycles after the reset ends, so it locks and 551 is first
     assert model.attempts[-1].h0 == 460 and not frames
+
+
+def test_quiet_after_discard():
+    # The discarded attempt at 100 does not restart the quiet count, so 133 opens a window
+    silent = [LaneMod(0, 0, 2, 1)] + [LaneMod(k, 0, 5, 0) for k in range(1, 10)]
+    records = [Reset(0, 10), Slot(100, 0x100, np.zeros((NUM_PHI, NE), dtype=np.uint16), silent)]
+    records += lane_frames([133 + 90 * i for i in range(4)], 0x100)
+    model, frames = run_block(records, 133 + 270 + 1 + 630 + 60)
+    assert [(a.h0, a.success) for a in model.attempts] == [(100, False), (133, True)]
+    assert [f.t0 for f in frames] == [224, 314, 404]
+
+
+def test_old_slot_at_verdict():
+    # New phase 17 cycles later: the verdict at 461 meets the old T0 461, which is still sent
+    upstream = [100, 190, 280, 387, 477, 567, 657]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x100)
+    records.append(Write(300, reg.ADDR_CTRL, reg.CTRL_RESYNC))
+    model, frames = run_block(records, 658 + 630 + 60)
+    assert model.attempts[-1].when == 461
+    assert [f.t0 for f in frames] == [191, 281, 371, 461, 568, 658]
+    assert [(f.beats[0] >> 42) & 1 for f in frames] == [0, 0, 1, 1, 0, 0]
+
+
+def test_spy_capture_and_refusals():
+    upstream = [100 + 90 * i for i in range(12)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x200)
+    records += [Write(200, 0x0300, 1), Write(370, 0x0300, 4), Write(372, 0x0300, 4),
+                Write(380, 0x0300, 5), Read(373, 0x0304)]
+    model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
+    writes = [w for w in records if isinstance(w, Write)]
+    assert [w.resp for w in writes] == [reg.OKAY, reg.SLVERR, reg.OKAY, reg.SLVERR]
+    packet = model.spy.packets[0]
+    assert packet.kind == "in" and packet.cycle == 372
+    assert packet.words[0] == 1 | (0x212 << 16) | (0x3FF << 38) | (0x5A << 56)
+    assert packet.headers == [280] * 10
+    # Armed, triggered, input captured and reading the input buffer
+    assert [r for r in records if isinstance(r, Read)][0].data == 0x27
+
+
+def test_counter_wrap():
+    upstream = [100 + 90 * i for i in range(4)]
+    records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
+    records += [Deposit(20, "event", 0xFFFF), Deposit(21, "events", 2 ** 64 - 2),
+                Write(1000, reg.ADDR_CTRL, reg.CTRL_SNAPSHOT), Read(1002, 0x0100),
+                Read(1004, 0x0104)]
+    model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
+    assert [(f.beats[0] >> 12) & 0xFFFF for f in frames] == [0xFFFF, 0, 1]
+    reads = [r for r in records if isinstance(r, Read)]
+    assert [r.data for r in reads] == [0, 0]  # two frames released by 1000
+
+
+def test_write_held_by_response():
+    records = [Reset(0, 10), Write(20, reg.SETTING_ADDR["seed_thr"], 50, stall=3),
+               Write(24, reg.SETTING_ADDR["seed_thr"], 51, early=2),
+               Read(24, reg.SETTING_ADDR["seed_thr"]), Read(25, reg.SETTING_ADDR["seed_thr"])]
+    run_block(records, 100)
+    assert [r.data for r in records if isinstance(r, Read)] == [50, 51]
 
 
 TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]

@@ -15,7 +15,9 @@ for arg in "$@"; do
 done
 
 case_dir=dv/tests/cases
-logs=build/tb/logs/$target
+workers=${TB_JOBS:-$(nproc)}
+tb_dir=${TB_DIR:-build/tb}
+logs=$tb_dir/logs/$target
 mkdir -p "$logs"
 
 # CASE LIST
@@ -37,30 +39,35 @@ fi
 
 # RUNS
 failed=0
+known=0
 summary=()
 : >"$logs/measure.txt"
 for name in "${cases[@]}"; do
   json=$case_dir/$name.json
-  out=build/cases/$name
+  out=${TB_CASES:-build/cases}/$name
   log=$logs/$name.log
   start=$(date +%s)
   result=FAIL
   reason=""
-  rm -f "$log" "$out/stim.txt" "$out/expect.txt"
+  rm -f "$log" "$out/stim.txt" "$out/expect.txt" "$out/spy.txt"
 
   build=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["build"])' "$json" 2>/dev/null)
+  issue=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("known_issue", ""))' \
+    "$json" 2>/dev/null)
   if [ ! -f "$json" ]; then
     reason="no case file $json"
   elif [ "$build" != large ] && [ "$build" != small ]; then
     reason="case file has no valid \"build\" field"
-  elif ! python3 -m dv.model.make_case "$json" "$out" >"$logs/$name.expand.log" 2>&1; then
+  elif ! python3 -m dv.model.make_case "$json" "$out" --workers "$workers" \
+    >"$logs/$name.expand.log" 2>&1; then
     reason="expansion failed, see $logs/$name.expand.log"
-  elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ]; then
-    reason="expansion left no stim.txt or expect.txt in $out"
-  elif [ ! -x "build/tb/$build/Vtb_top" ]; then
-    reason="build/tb/$build/Vtb_top not built"
+  elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ] || [ ! -f "$out/spy.txt" ]; then
+    reason="expansion left no stim.txt, expect.txt or spy.txt in $out"
+  elif [ ! -x "$tb_dir/$build/Vtb_top" ]; then
+    reason="$tb_dir/$build/Vtb_top not built"
   else
-    timeout "${TB_TIMEOUT:-4h}" "build/tb/$build/Vtb_top" +stim="$out/stim.txt" +expect="$out/expect.txt" \
+    timeout "${TB_TIMEOUT:-4h}" "$tb_dir/$build/Vtb_top" +stim="$out/stim.txt" +expect="$out/expect.txt" \
+      +spy="$out/spy.txt" \
       +target="$target" +case="$name" +verilator+rand+reset+2 +verilator+seed+"${TB_SEED:-1}" \
       "${plusargs[@]}" >"$log" 2>&1
     rc=$?
@@ -73,10 +80,23 @@ for name in "${cases[@]}"; do
     fi
   fi
 
+  # A case listed as a known issue may fail in simulation without failing the target. Any
+  # other failure of it (expansion, missing model) still counts.
+  if [ $result = FAIL ] && [ -n "$issue" ] && [[ $reason == "simulation failed"* ]]; then
+    result=KNOWN
+    reason="$reason; known issue: $issue"
+  elif [ $result = PASS ] && [ -n "$issue" ]; then
+    reason="passes, so its known_issue entry can go"
+  fi
+
   seconds=$(($(date +%s) - start))
   summary+=("$(printf '%-6s %-32s %-6s %6ss  %s' "$result" "$name" "${build:-?}" "$seconds" "$reason")")
   if [ $result = PASS ]; then
     grep '^MEASURE ' "$log" | tee -a "$logs/measure.txt"
+  elif [ $result = KNOWN ]; then
+    known=$((known + 1))
+    echo "$target: $name failed as a known issue: $issue"
+    [ -f "$log" ] && grep -v '^- ' "$log" | tail -n 25
   else
     failed=$((failed + 1))
     echo "$target: $name FAILED: $reason"
@@ -87,5 +107,5 @@ done
 # SUMMARY
 echo "$target summary (seed ${TB_SEED:-1}):"
 printf '  %s\n' "${summary[@]}"
-echo "$target: ${#cases[@]} cases, $failed failed"
+echo "$target: ${#cases[@]} cases, $failed failed, $known failed as known issues"
 [ $failed -eq 0 ]
