@@ -10,6 +10,5 @@ lint_off -rule SYNCASYNCNET -file "*/cct_rst_sync.sv" -match "*chain_q*"
 lint_off -rule UNUSEDPARAM -file "*/cct_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cct_pkg.sv" -match "*'cfg'*"
 
-// The spy readout and the seam row after the last pass feed parts of a later release.
-lint_off -rule UNUSEDSIGNAL -file "*/cct_top.sv" -match "*'spy_tready_i'*"
+// The last pass streams into the queue, which needs no seam row from it.
 lint_off -rule UNUSEDSIGNAL -file "*/cct_top.sv" -match "*'pass_seam'*"
