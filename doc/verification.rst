@@ -180,7 +180,8 @@ model.
      - 110, 100
      - spy capture of the next event and of a crossing ID, every kind of lane fault in the spy
        slot, readouts under random ``TREADY``, a second read, ``ARM`` and ``READ`` refused during
-       a readout, a spy frame dropped at the output FIFO, a reset during a readout
+       a readout, a second ``ARM`` during a capture, a spy frame dropped at the output FIFO, a
+       reset during a readout
    * - ``small_showers``, ``small_links``, ``small_registers``
      - small
      - 150, 40, 8

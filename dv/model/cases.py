@@ -865,8 +865,14 @@ def spy_case(sc, count):
     spy.status(t0[m + 1] + 95)
     spy.command(READ_IN, t0[m + 1] + 97)
 
+    # A second ARM during a capture starts over with the next slot
+    spy.command(ARM, t0[m + 3] - 20)
+    spy.command(ARM, t0[m + 3] + 30)
+    sc.read(ADDR_SPY_EVENT, at=t0[m + 4] + 2)
+    spy.status(t0[m + 4] + 91)
+
     # Round 4: reset in the middle of an input readout, with accesses in the first cycle after
-    q = m + 3
+    q = m + 6
     spy.command(ARM, t0[q] - 20)
     start = t0[q] + 92
     spy.read_out("in", start)
