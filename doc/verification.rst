@@ -503,7 +503,7 @@ The targets below were run with seed 1 on the RTL of this branch, spy included.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 3,630 in 26 cases (3,612 exact), every one bit-exact, and 20 spy packets (6,566 words)
+     - 3,630 in 26 cases (3,612 exact), every one bit-exact, and 20 spy packets (6,564 words)
        in ``spy``, ``small_spy`` and ``lock_corners``
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
