@@ -314,6 +314,40 @@ The centroid outliers listed in the summaries are low-energy clusters (E of 100 
 with shared towers, where the floored shares move the centroid by up to 2.1/16 tower against the
 exact split. The scipy check found no disagreement in either case.
 
+Missing ET was compared with the float computation on every event of both long sets. The
+brute-force jet finder agreed with the model on every event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case (make target)
+     - events
+     - ``met``, worst error
+     - beyond 2 counts
+     - ``met_angle``, worst error
+     - beyond 1024/72 units
+     - jets compared
+   * - ``showers_20k`` (``make test-latency``)
+     - 20,000
+     - 0.501 counts
+     - 0, met
+     - 0.585 units
+     - 0, met
+     - 56,701
+   * - ``occupancy_10k`` (``make test-convergence``)
+     - 10,000
+     - 0.501 counts
+     - 0, met
+     - 0.582 units
+     - 0, met
+     - 103,463
+
+No event of either set fell below one count, so every angle was compared. The CI case
+``met_edges`` holds the events where the vector is small against large row sums (saturated rows
+120 degrees apart or all round the circle). In the ``make test-top`` run its worst errors were
+0.466 counts and 0.659 units, with 22 of its 40 events below one count and their angle not
+compared.
+
 Top-level testbench
 -------------------
 
@@ -482,7 +516,8 @@ lines are missing or the summary is older than the stimulus of the same run.
 Results
 ~~~~~~~
 
-Both long targets were run on the release RTL with seed 1 and passed.
+Both long targets were run on the release RTL with seed 1 and passed. Every frame compared
+carries the jets, HT and missing ET, so "bit-exact" below includes them.
 
 .. list-table::
    :header-rows: 1
@@ -500,7 +535,7 @@ Both long targets were run on the release RTL with seed 1 and passed.
      - 630 on every frame, variation 0
      - 90 cycles between every pair
    * - ``make test-top``
-     - 3,370 in 20 cases, every one bit-exact
+     - 4,061 in 31 cases, every one bit-exact
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
 

@@ -75,7 +75,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 on every frame of the 20 CI cases (3,370 frames), variation 0 | `make test-top` |
+| latency | at most 640, no variation | L = 630 on every frame of the 31 CI cases (4,061 frames), variation 0 | `make test-top` |
 | latency, long run | 20,000 events | L = 630 on all 20,000 shower frames, variation 0, clusters bit-exact | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | cluster ET | bit-exact against the model | every cluster of every CI case bit-exact, both builds | `make test-top` |
@@ -84,7 +84,8 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree | 0 failures on 9,734 converged high-occupancy events and 20,000 shower events | `make test-convergence`, `make test-latency` |
 | jet ET | bit-exact against the model | every jet beat of the 31 CI cases (4,061 frames, eleven of them jet and missing-ET cases) bit-exact, both builds | `make test-top` |
 | jet ET, unit | bit-exact against the model | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds, bit-exact against a NumPy implementation of the jet rules | `make test-unit-jet` |
-| missing-ET accuracy | 2 LSB, one table step | not built | |
+| missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.585 angle units (one step is 14.2) over 20,000 shower events, 0.501 counts and 0.582 units over 10,000 high-occupancy events, none beyond either target, against NumPy float sums with exact cosines | `make test-latency`, `make test-convergence` |
+| jets and sums, long runs | bit-exact against the model | all 20,000 shower and 10,000 high-occupancy frames bit-exact with jets, HT and missing ET, and 160,164 jets of the model checked against a brute-force finder | `make test-latency`, `make test-convergence` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
