@@ -498,6 +498,9 @@ cases to ``build/tb/logs/<target>/measure.txt``.
    * - target
      - cases
      - further requirement
+   * - ``make test-model``
+     - the model's selftest (``python3 -m dv.model.selftest``), also run first by ``test-top``
+     - every hand-worked event and scenario gives its worked result
    * - ``make test-top``
      - every case with ``"ci": true``
      - at least one such case

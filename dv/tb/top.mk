@@ -22,7 +22,7 @@ MET_REPORT = test -f build/cases/$(1)/stim.txt \
 	&& grep -E '^missing ET (magnitude|angle):' build/cases/$(1)/summary.txt \
 	|| { echo "$(1): no missing-ET accuracy from this expansion in build/cases/$(1)"; false; }
 
-.PHONY: tb-build test-top test-latency test-convergence
+.PHONY: tb-build test-model test-top test-latency test-convergence
 
 $(TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
 	rm -f $@
@@ -38,7 +38,10 @@ $(TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f
 
 tb-build: $(TB_DIR)/large/Vtb_top $(TB_DIR)/small/Vtb_top
 
-test-top: tb-build
+test-model:
+	python3 -m dv.model.selftest
+
+test-top: tb-build test-model
 	$(TB_RUN) test-top
 
 test-latency: tb-build
