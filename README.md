@@ -110,9 +110,7 @@ Each line is an open item of this release, with its reason.
 - `CNT_JETS` (0x0138) answers `SLVERR` on this branch, because the register unit does not have it
   yet. The case `jets_counter` checks it and stays out of CI until the register unit counts jets,
   and the other cases skip that one counter.
-- `cct_jet`, `cct_sums` and the spy buffers are not built, so jets, HT and missing ET read zero
-  and the spy port is idle. The jet rules settled in review (full-width window sums for the
-  local-maximum test) are in the specification only.
+- The spy buffers are not built, so the spy port is idle.
 - Convergence is 97.34% on the high-occupancy set against 99.9%. Unfinished events are almost all
   components near the phi seam, where pass 4 ends and the queue has about 13 issue cycles left.
   Two changes were measured on 2,000 events in the model and neither reaches the target: a
