@@ -387,6 +387,40 @@ under the old set, 82 for the last old event under the new set, and 75 both. A s
 slot early would therefore change a compared frame at 82 of the 90 commits, one slot late at 82,
 and ``make test-top`` compares every frame bit-exactly.
 
+Missing ET was compared with the float computation on every event of both long sets. The
+brute-force jet finder agreed with the model on every event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case (make target)
+     - events
+     - ``met``, worst error
+     - beyond 2 counts
+     - ``met_angle``, worst error
+     - beyond 1024/72 units
+     - jets compared
+   * - ``showers_20k`` (``make test-showers``)
+     - 20,000
+     - 0.501 counts
+     - 0, met
+     - 0.585 units
+     - 0, met
+     - 56,701
+   * - ``occupancy_10k`` (``make test-convergence``)
+     - 10,000
+     - 0.501 counts
+     - 0, met
+     - 0.582 units
+     - 0, met
+     - 103,463
+
+No event of either set fell below one count, so every angle was compared. The CI case
+``met_edges`` holds the events where the vector is small against large row sums (saturated rows
+120 degrees apart or all round the circle). In the ``make test-top`` run its worst errors were
+0.466 counts and 0.659 units, with 22 of its 40 events below one count and their angle not
+compared.
+
 Top-level testbench
 -------------------
 
@@ -570,6 +604,9 @@ move the binaries and logs, and the expanded cases, so that two runs can share a
    * - target
      - cases
      - further requirement
+   * - ``make test-model``
+     - the model's selftest (``python3 -m dv.model.selftest``), also run first by ``test-top``
+     - every hand-worked event and scenario gives its worked result
    * - ``make test-top``
      - every case with ``"ci": true``
      - at least one such case
@@ -591,7 +628,8 @@ lines are missing or the summary is older than the stimulus of the same run.
 Results
 ~~~~~~~
 
-The targets below were run with seed 1 on the RTL of this branch, spy included.
+The targets below were run with seed 1 on the release RTL. Every frame compared carries the
+jets, HT and missing ET, so "bit-exact" includes them.
 
 .. list-table::
    :header-rows: 1
@@ -607,8 +645,8 @@ The targets below were run with seed 1 on the RTL of this branch, spy included.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 3,630 in 26 cases (3,612 exact), every one bit-exact, and 20 spy packets (6,564 words)
-       in ``spy``, ``small_spy`` and ``lock_corners``
+     - 4,321 in 37 cases (4,303 exact), every one bit-exact, and the spy packets of ``spy``,
+       ``small_spy`` and ``lock_corners``
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
 

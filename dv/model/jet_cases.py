@@ -39,7 +39,6 @@ def jet_counter_case(sc, count):
     sc.snapshot(at=release[8] + 40)
     sc.read(jets, at=release[8] + 42)
     sc.read(jets + 4, at=release[8] + 44)
-    sc.options["read_jet_counter"] = True
     sc.finish(t0s[-1])
 
 

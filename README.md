@@ -86,7 +86,8 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree | 0 failures on 9,734 converged high-occupancy events and 20,000 shower events | `make test-convergence`, `make test-showers` |
 | jet ET | bit-exact against the model | every jet beat of the 31 CI cases (4,061 frames, eleven of them jet and missing-ET cases) bit-exact, both builds | `make test-top` |
 | jet ET, unit | bit-exact against the model | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds, bit-exact against a NumPy implementation of the jet rules | `make test-unit-jet` |
-| missing-ET accuracy | 2 LSB, one table step | not built | |
+| missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.585 angle units (one step is 14.2) over 20,000 shower events, 0.501 counts and 0.582 units over 10,000 high-occupancy events, none beyond either target, against NumPy float sums with exact cosines | `make test-latency`, `make test-convergence` |
+| jets and sums, long runs | bit-exact against the model | all 20,000 shower and 10,000 high-occupancy frames bit-exact with jets, HT and missing ET, and 160,164 jets of the model checked against a brute-force finder | `make test-latency`, `make test-convergence` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -111,9 +112,7 @@ Each line is an open item of this release, with its reason.
 - `CNT_JETS` (0x0138) answers `SLVERR` on this branch, because the register unit does not have it
   yet. The case `jets_counter` checks it and stays out of CI until the register unit counts jets,
   and the other cases skip that one counter.
-- `cct_jet`, `cct_sums` and the spy buffers are not built, so jets, HT and missing ET read zero
-  and the spy port is idle. The jet rules settled in review (full-width window sums for the
-  local-maximum test) are in the specification only.
+- The spy buffers are not built, so the spy port is idle.
 - Convergence is 97.34% on the high-occupancy set against 99.9%. Unfinished events are almost all
   components near the phi seam, where pass 4 ends and the queue has about 13 issue cycles left.
   Two changes were measured on 2,000 events in the model and neither reaches the target: a
