@@ -71,6 +71,112 @@ Schedule
    * - first output beat
      - 630 (L)
 
+Sweep schedule and queue deadline
+---------------------------------
+
+The first release broke all four passes between rows 71 and 0 and gave the queue a 90-cycle
+window from the first pass-4 row. Pass 4 then delivers row 0 last, so work that has to cross the
+seam gets about 13 issue cycles, which is three steps of a pop chain. 2.66 % of the
+high-occupancy events ended unconverged although no event reached the pop budget. Moving the
+break alone does not help, because whatever row pass 4 delivers last has the same problem. We
+therefore give the queue a deadline of up to 180 cycles after the first pass-4 row and pay for
+it by starting every pass before its predecessor has finished.
+
+Overlapped passes
+~~~~~~~~~~~~~~~~~
+
+* Pass p starts at its break row ``b_p`` and runs once round the ring in its own direction. Its
+  seam lies between ``b_p`` and the row it reaches last. Pass 1 keeps ``b_1 = 0`` and streams
+  directly behind the seed unit as before.
+* A row that pass p writes in cycle t can be read by pass p+1 from cycle t+1. Pass p+1 starts
+  once its first row and its seam row are readable, and every later row must have been written
+  before the cycle in which it is read. The seam row is captured from pass p's write port as it
+  goes by, so the frame buffer keeps one read port.
+* Every stage keeps its one frame buffer. Event n+1's pass p writes its first row 90 cycles
+  after event n's, so event n's pass p+1 must have read each row before it is overwritten. The
+  write order may alternate from event to event where that is needed.
+* Both rules are checked at elaboration on the schedule constants, and the reference model
+  asserts that no row is read before it is written.
+* The candidate schedule breaks at rows 0, 35, 0 and 35 and starts passes 2, 3 and 4 at 37, 55
+  and 37 cycles after the first row of their predecessor, against 76 today. That saves 99
+  cycles. Breaks inside the detector can hurt events that converge today (a one-column mask
+  line at eta 20 over rows 0 to 53 with its seed at row 53 needs about 150 queue cycles with a
+  pass-4 break at row 36), so the break rows are fixed in the specification from the model's
+  figures at equal queue deadlines.
+
+Two queue engines
+~~~~~~~~~~~~~~~~~
+
+* Events alternate between two queue engines by the parity of the event number. Each engine
+  has its own FIFO, side buffer, candidate staging, pop pipeline and forwarding, so the labels
+  of one event never depend on the work of another.
+* The deadline D is at most 180 cycles after the first pass-4 row, because the engine's next
+  event starts 180 cycles later. Issue stops early enough that the pushes of the last pop land
+  by D. The pop budget stays 80 pops per event.
+* The side buffer follows pass 4's break. An entry whose 3x3 neighbourhood includes the row that
+  pass 4 writes last waits there until that row is written, and the FIFO head keeps moving.
+* The queue frame has three copies, used by event number modulo three. Each copy can be reached
+  by both engines and by the readout. Event n's copy is written from its first pass-4 row and
+  read out in the 80 cycles after D, so with D = 180 it is free 10 cycles before event n+3
+  writes it at 270. An elaboration check holds the margin.
+
+Exact unconverged flag
+~~~~~~~~~~~~~~~~~~~~~~
+
+An event is unconverged exactly when a mask tower of its final labels has a mask neighbour
+(8-connected, phi wrapping) with a higher label, or with a label where it has none. The
+final-label readout (rows 68 to 71, 0 to 71, 0 to 3) presents every pair of adjacent rows, so
+the flag is computed on it. An event whose queue still held entries but whose labels are final
+now counts as converged. The flag keeps its header bit and its counter.
+
+Pop chain
+~~~~~~~~~
+
+A pop's pushes land at the end of the third cycle after its issue. The model measures how often
+a chain of raises is what runs out of time, and a bypass from the raise to the issue stage is
+built only if the figures show that it counts.
+
+Centroids and far records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The centroid sums used floored integer shares, which moved low-energy shared clusters by up to
+0.131 tower. The centroid moments now weight each shared tower by its share with fraction bits,
+and the divider's denominator is the matching fractional weight sum, zero case included. Cluster
+ET, the shape and the ET balance keep the integer shares. Dividing fractional moments by the
+integer ET would be wrong by most of a tower in shared clusters. The number of far records per
+row is kept at two unless the model shows drops on the shower or high-occupancy sets.
+
+Budget
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - step (cycles from T0)
+     - first release
+     - overlapped schedule, D = 180
+   * - pass 1 first row out
+     - 113
+     - 113
+   * - pass 2, 3, 4 first row out
+     - 189, 265, 341
+     - 150, 205, 242
+   * - queue deadline
+     - 431 (window of 90)
+     - 422
+   * - final-label readout
+     - 432 to 511
+     - 423 to 502
+   * - clusters ready
+     - at most 606
+     - at most 597
+   * - jets and sums ready
+     - 
+     - well before 300
+   * - first output beat (L)
+     - 630
+     - 630
+
 Decisions
 ---------
 
