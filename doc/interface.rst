@@ -430,18 +430,38 @@ Sweeps
 
 Labels are ordered by their 6-bit number, and a tower without a label is below every label. The
 initial labelling ``in_1`` gives each labelled seed its own label and every other tower none.
-Four passes follow. Passes 1 and 3 run forward (rows 0, 1, ... 71) and passes 2 and 4 run in
-reverse (rows 71, 70, ... 0). Pass p reads ``in_p`` (for p above 1, the output of pass p-1) and
-produces ``out_p`` row by row in its own order.
+Four passes follow. Passes 1 and 3 run forward and passes 2 and 4 in reverse. Pass p starts at
+its break row ``b_p`` and goes once round the ring in its own direction, so a forward pass visits
+``b_p, b_p+1, ... 71, 0, ... b_p-1`` and a reverse pass ``b_p, b_p-1, ... 0, 71, ... b_p+1``.
+The last row of a pass is the break row's other neighbour, and the two rows meet at the pass's
+seam. Pass p reads ``in_p`` (for p above 1, the output of pass p-1) and produces ``out_p`` row by
+row in its own order.
+
+.. list-table:: Break rows
+   :header-rows: 1
+
+   * - pass
+     - direction
+     - ``b_p``
+   * - 1
+     - forward
+     - 0
+   * - 2
+     - reverse
+     - 35
+   * - 3
+     - forward
+     - 0
+   * - 4
+     - reverse
+     - 35
 
 * ``dil(x)`` of a row is, at every eta, the maximum of ``x`` at ``eta-1``, ``eta`` and
   ``eta+1`` (nothing beyond the edges).
-* For the first row of a pass (row 0 forward, row 71 in reverse) ``D`` is ``dil`` of the input's
-  row across the seam (``in_p`` of row 71 forward, of row 0 in reverse), except in pass 1, where
-  ``D`` is empty.
+* For the first row of a pass ``D`` is ``dil`` of the input's row across the seam, that is
+  ``in_p`` of the pass's last row, except in pass 1, where ``D`` is empty.
 * For every other row ``D`` is ``dil`` of the output of the previous row of the same pass. For the
-  last row of the pass (row 71 forward, row 0 in reverse) ``D`` also includes ``dil`` of the
-  output of the pass's first row.
+  last row of the pass ``D`` also includes ``dil`` of the output of the pass's first row.
 * At a mask tower ``v = max(in_p, D)``. ``out_p`` at a mask tower is the maximum of ``v`` over
   the tower's mask run, the largest set of consecutive mask towers of the row that contains it.
   Towers outside the mask never carry a label.
@@ -449,25 +469,28 @@ produces ``out_p`` row by row in its own order.
 Queue
 -----
 
-Pass 4 is followed by the queue, a bounded breadth-first propagation over a 90-cycle window. Its
-behaviour is fixed cycle by cycle, because the labels of an event that does not converge depend on
-it.
+Pass 4 is followed by the queue, a bounded breadth-first propagation with a deadline of
+``D = 180`` cycles from pass 4's first row. Its behaviour is fixed cycle by cycle, because the
+labels of an event that does not converge depend on it. Every event is processed on its own, and
+nothing of one event's queue work reaches another event.
 
-Window cycles are numbered c = 0 to 89. Pass 4 presents row ``71 - c`` in cycle c (c = 0 to 71),
-and a row presented in cycle c is written from cycle ``c + 1`` on. The queue holds a frame of
-labels, a FIFO of tower addresses (256 entries), a side buffer (16 entries) and a candidate
-staging buffer (8 rows).
+Window cycles are numbered c = 0 to ``D-1``. Pass 4 presents its rows in its own order, one per
+cycle in cycles 0 to 71, so row ``(b_4 - c) mod 72`` in cycle c, and a row presented in cycle c
+is written from cycle ``c + 1`` on. The first row presented is ``b_4`` and the last is
+``b_4 + 1``. The queue holds a frame of labels, a FIFO of tower addresses (256 entries), a side
+buffer (16 entries) and a candidate staging buffer (8 rows).
 
 Candidates
-  When row r is presented it is compared with the pass-4 output of the already presented rows:
-  row ``r + 1`` for r from 0 to 70, and also row 71 for r = 0. Row 71 itself has no candidates.
+  When row r is presented in a cycle c of 1 or more, it is compared with the pass-4 output of the
+  already presented rows: the row presented in cycle ``c - 1`` (row ``r + 1``), and for the last
+  row also the first row ``b_4``. The first row has no candidates.
   A tower of row r with a label is a candidate if at least one of its mask neighbours in the
   compared rows (eta within one) has no label or a lower one. The comparison uses pass-4 outputs,
   never labels raised by the queue. A row's candidates enter the staging buffer as one entry at
   the end of cycle ``c + 1``. Rows without candidates are not entered. A row that finds the
-  staging buffer full is dropped and sets the drop mark.
+  staging buffer full is dropped.
 
-Issue, in every cycle c from 0 to 84 while fewer than 80 pops have issued
+Issue, in every cycle c from 0 to ``D-6`` while fewer than 80 pops have issued
   If c is at least 72 and the side buffer is not empty, its head issues. Otherwise, if the FIFO
   is not empty and its head's three rows (``r-1``, r, ``r+1``, modulo 72) are written, the FIFO
   head issues. Otherwise nothing issues. A pop that issues leaves its buffer.
@@ -480,23 +503,26 @@ Pop
   ``(phi+1, eta)``, ``(phi+1, eta+1)``, with phi modulo 72 and eta neighbours beyond the edges
   absent.
 
-Pushes, at the end of every cycle c from 0 to 89
+Pushes, at the end of every cycle c from 0 to ``D-1``
   First the pushes of the pop issued in cycle ``c - 3``, in neighbour order. Then candidates from
   the staging buffer, oldest row first and eta ascending within a row, until eight pushes have
   been made in the cycle or the staging buffer is empty. A row whose candidates have all been
   pushed leaves the staging buffer, and the next row continues in the same cycle. A row that
   enters the staging buffer at the end of a cycle is drained from the next cycle on. A push of a
-  tower in row 71 made in a cycle c of 71 or less goes to the side buffer. Every other push goes to the FIFO. A push that finds its buffer full is
-  dropped and sets the drop mark. Pushes of the pop count towards the eight of the cycle, and so
-  does a push that is dropped.
+  tower in row ``b_4`` made in a cycle c of 71 or less goes to the side buffer, because its
+  neighbourhood includes row ``b_4 + 1``, which is written last. Every other push goes to the
+  FIFO. A push that finds its buffer full is dropped. Pushes of the pop count towards the eight of
+  the cycle, and so does a push that is dropped.
 
 Outcome
-  After cycle 89 the frame holds the event's final labels. The event is unconverged if the FIFO,
-  the side buffer or the staging buffer is not empty, or the drop mark is set. The FIFO, the side
-  buffer, the staging buffer and the mark start empty for every event.
+  After cycle ``D-1`` the frame holds the event's final labels. The FIFO, the side buffer and
+  the staging buffer start empty for every event, and whatever they still hold after cycle
+  ``D-1`` is discarded.
 
-A converged event is a fixed point. No two adjacent mask towers (8-neighbourhood, phi wrapping)
-carry different labels or one a label and the other none.
+An event is converged exactly when its final labels are a fixed point: no mask tower has a mask
+neighbour (8-neighbourhood, phi wrapping) with a higher label, or with a label where it has none.
+Otherwise it is unconverged, and the header flag and ``CNT_UNCONVERGED`` report it. Queue entries
+left at the deadline do not make an event unconverged by themselves.
 
 Split
 -----
@@ -687,7 +713,7 @@ Error cases
      - frame with no clusters and every lane bit set
    * - more than 64 seeds
      - first 64 in raster order kept, seed-overflow flag, counter
-   * - queue not finished, staging or push dropped
+   * - final labels not a fixed point (queue deadline or budget reached, push dropped)
      - labels as they stand, unconverged flag, counter
    * - far records beyond two in a row
      - record dropped into unclustered ET, far-drop flag, counter
