@@ -126,3 +126,73 @@ whose covering test does not exist yet says so.
      - medium
      - Box sums are taken from the 80-row readout, which holds rows r-4 to r+4 for every seed.
      - Cluster unit test, seeds in rows 0 to 2 and 69 to 71 with deposits across the seam.
+   * - 16
+     - A 150-cycle queue window with one queue engine: event n pops until cycle 144 while event n+1's candidates arrive from cycle 91, so they enter event n's FIFO or use event n's issue cycles, and event n+1's labels depend on event n's work. Two frame copies also fail past a 100-cycle window.
+     - high
+     - Two queue engines alternating by event parity, each with its own FIFO, side buffer, staging, pop pipeline and forwarding, three frame copies by event modulo three, and a deadline of at most 180 cycles.
+     - Queue unit test (``make test-unit-queue``), back-to-back events that both use the whole deadline, and the elaboration check on the frame lifetimes.
+   * - 17
+     - Moving the break alone only moves the problem, and breaks inside the detector can slow events that converge today (a one-column mask line with its only seed at one end).
+     - high
+     - The overlap pays for a longer deadline, and the break rows are chosen from the model's figures at equal deadlines with unconverged towers histogrammed by distance from each break.
+     - The one-column line as a directed top-level case, and the convergence run (``make test-convergence``).
+   * - 18
+     - Fractional shares in the centroid numerator divided by the integer cluster ET: seeds of ET 99 and 100 two towers apart with thirteen towers of ET 1 give 11.84 against 11.00 in float.
+     - high
+     - The fractional weight sum is accumulated beside the moments and is the divider's denominator, zero case included. Integer ET stays for ET, shape and the balance.
+     - The centroid comparison against the float split on the shower and high-occupancy sets.
+   * - 19
+     - The first overlapped schedule read each pass's start row and wrap row in or before the cycle in which they are written, so the break row read the previous event's data.
+     - medium
+     - A row is readable from the cycle after its write, the wrap row is captured from the predecessor's write port, and the reference model asserts that no row is read before it is written.
+     - The model's assertion on every case, and a component straddling each break row.
+   * - 20
+     - The pass offsets 37, 55 and 37 were compared with 76, which includes the pass's read-to-write delay. Taken as first-row-out offsets, passes 2 and 4 read rows 35 and 36 two cycles before they are written and use the previous event's rows.
+     - high
+     - Offsets are counted from read to read and include the sweep's own read-to-write delay, and an elaboration check on the sweep constants enforces read after write.
+     - Sweep unit test with back-to-back events that differ on the break rows, and the elaboration check.
+   * - 21
+     - With pass 3 starting 55 cycles after pass 2 and the write direction alternating per event, event n reads rows 35 and 71 of buffer 2 in the cycles in which event n+1 writes them.
+     - high
+     - Every pass keeps one write order, the offsets leave margin before the next event's write, and the elaboration check requires each read strictly before the overwrite.
+     - Sweep unit test with back-to-back events, and an assertion in the sweep that no row is overwritten before it is read.
+   * - 22
+     - The memory table still listed two queue-frame copies, which the new lifetime of about 260 cycles cannot support.
+     - low
+     - Three copies, as the plan states.
+     - Elaboration check of the copy lifetime in the queue.
+   * - 23
+     - Copies picked by event number modulo three fail at the 16-bit wrap of the event number (65535 and 0 both select copy 0), and crossing IDs step by 9.
+     - medium
+     - A dedicated modulo-3 counter advanced once per event picks the copy.
+     - Queue unit test, whose event number starts at 0xfffa and wraps, and an assertion that consecutive events take consecutive copies.
+   * - 24
+     - An engine's next event opens in the cycle after the deadline, so an entry left in the FIFO could be popped into the next event's frame.
+     - medium
+     - The FIFO, side buffer, staging and forwarding are cleared when the next event opens, and an assertion checks that the engine is idle then.
+     - Queue unit test, serpentine events that end with entries left followed by dense events on the same engine.
+   * - 25
+     - All margins assume events exactly 90 cycles apart. A resync that brought an event in after 81 cycles would break the frame buffers and the copy reuse.
+     - medium
+     - No change. The slot timer and the resync takeover never start two slots closer than 90 cycles (Event timing and lock in the specification). Larger gaps only add margin. An assertion at the queue input holds the rule.
+     - The ``resync`` top-level case with shifts of 1, 45 and 89 cycles, and the assertion.
+   * - 26
+     - Jets and sums are ready near T0+300 but leave at T0+L, so they must be held over four or five later events, and the memory table had no store for them.
+     - medium
+     - The sort and output unit keeps jets and sums per event number modulo 8, as it does for the flags.
+     - Every top-level case compares jets and sums per frame against the model.
+   * - 27
+     - A deadline held in a register and changed between events would make two readouts overlap.
+     - low
+     - No change. The deadline is a package constant.
+     - Not applicable.
+   * - 28
+     - The example of the one-column line was wrong for a pass-4 break at 35 or 36, which converge it in pass 4 without pops.
+     - low
+     - The example and the break rows are taken from the model's figures.
+     - The one-column line as a directed case at the chosen breaks.
+   * - 29
+     - A row loop with six registered prefix levels cannot keep one row per cycle, since each row needs the previous row's output.
+     - medium
+     - No change. The loop carries labels as thermometer codes and closes dilate, merge and the six-level segmented scan in one cycle (877 ps in unit synthesis).
+     - Sweep unit test at one row per cycle, and ``make synth-unit UNIT=cct_sweep``.
