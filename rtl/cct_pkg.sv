@@ -213,11 +213,52 @@ package cct_pkg;
   localparam int unsigned SpyWidth = 64;
   localparam logic [7:0] FrameMarker = 8'hC7;
 
+  // QUEUE ADDRESSES
+  // Rows of the queue frame are kept as phi / 3 and phi mod 3, the bank of the row.
+  localparam int unsigned BreakRow4 = 35;  // first row of pass 4
+  localparam int unsigned QueuePhi3Width = $clog2(NumPhi / 3);
+
+  typedef struct packed {
+    logic [QueuePhi3Width-1:0] phi3;
+    logic [1:0]                phim;
+  } cct_queue_row_t;
+
+  function automatic cct_queue_row_t queue_row(int unsigned phi);
+    cct_queue_row_t row;
+    row.phi3 = QueuePhi3Width'(phi / 3);
+    row.phim = 2'(phi % 3);
+    return row;
+  endfunction
+
+  function automatic cct_queue_row_t queue_row_next(cct_queue_row_t row);
+    cct_queue_row_t next;
+    next = row;
+    if (row.phim == 2'd2) begin
+      next.phim = 2'd0;
+      next.phi3 = (row.phi3 == QueuePhi3Width'(NumPhi / 3 - 1)) ? '0 : row.phi3 + 1'b1;
+    end else begin
+      next.phim = row.phim + 2'd1;
+    end
+    return next;
+  endfunction
+
+  function automatic cct_queue_row_t queue_row_prev(cct_queue_row_t row);
+    cct_queue_row_t prev;
+    prev = row;
+    if (row.phim == 2'd0) begin
+      prev.phim = 2'd2;
+      prev.phi3 = (row.phi3 == '0) ? QueuePhi3Width'(NumPhi / 3 - 1) : row.phi3 - 1'b1;
+    end else begin
+      prev.phim = row.phim - 2'd1;
+    end
+    return prev;
+  endfunction
+
   // SCHEDULE
   // Cycles counted from T0, the nominal first-row cycle of an event.
   localparam int unsigned IngestRowOut = SkewMax + 1;
   localparam int unsigned CalibLatency = 3;
-  localparam int unsigned QueueWindow = SlotCycles;
+  localparam int unsigned QueueDeadline = 180;  // queue window from the first pass-4 row
   localparam int unsigned ReadoutRows = NumPhi + 8;
   localparam int unsigned ReplayRows = NumPhi + 16;
 

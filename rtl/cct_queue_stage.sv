@@ -20,7 +20,6 @@ module cct_queue_stage #(
     input  logic [  TakeWidth-1:0]                   take_i,
     output logic [  TakeWidth-1:0]                   item_count_o,
     output logic [      Items-1:0][   ItemWidth-1:0] items_o,
-    output logic                                     drop_o,
     output logic                                     busy_o
 );
 
@@ -49,7 +48,6 @@ module cct_queue_stage #(
 
   assign full         = &live_q;
   assign accept       = row_valid_i && !full;
-  assign drop_o       = row_valid_i && full;
   assign avail        = avail_q + (accept ? AvailWidth'(row_length_i) : '0);
   assign take         = (AvailWidth'(take_i) < avail) ? take_i : TakeWidth'(avail);
 

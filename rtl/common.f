@@ -12,6 +12,8 @@ rtl/cct_sweep.sv
 rtl/cct_queue_fifo.sv
 rtl/cct_queue_frame.sv
 rtl/cct_queue_stage.sv
+rtl/cct_queue_engine.sv
+rtl/cct_queue_readout.sv
 rtl/cct_queue.sv
 rtl/cct_div.sv
 rtl/cct_split_delay.sv
