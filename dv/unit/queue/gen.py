@@ -5,8 +5,8 @@ import sys
 from collections import deque
 
 NUM_PHI = 72
-WINDOW = 90
-ISSUE_LAST = 84
+BREAKS = (0, 35, 0, 35)  # break rows of passes 1 to 4
+DEADLINE = 180
 BUDGET = 80
 FIFO_DEPTH = 256
 SIDE_DEPTH = 16
@@ -19,170 +19,152 @@ NONE = -1
 NEIGHBOUR_ORDER = [(-1, -1), (-1, 0), (-1, 1), (0, -1), (0, 1), (1, -1), (1, 0), (1, 1)]
 
 
-# QUEUE WINDOW
-def lower_in(row, eta, label, ne):
-    for d in (-1, 0, 1):
-        e = eta + d
-        if 0 <= e < ne:
-            mask, other = row[e]
-            if mask and other < label:
-                return True
-    return False
+def presented_row(cycle, brk=BREAKS[3]):
+    return (brk - cycle) % NUM_PHI
 
 
-def queue_window(rows, ne, side_last=NUM_PHI - 1, side_first=NUM_PHI, stage_rows=STAGE_ROWS,
-                 fifo_depth=FIFO_DEPTH, side_depth=SIDE_DEPTH, entry_first=False, budget=BUDGET,
-                 delay=3, order=NEIGHBOUR_ORDER):
-    # The keyword arguments exist only to search for cases that tell the rules from near misses.
-
-    frame = [None] * NUM_PHI
-    written = [False] * NUM_PHI
+# QUEUE
+# One event as the Queue section of the specification states it, one window cycle per turn of
+# the loop. The keyword arguments exist only to search for inputs that tell a rule from a near
+# miss of it.
+def run_queue(rows, ne, deadline=DEADLINE, budget=BUDGET, brk=BREAKS[3], side_shift=0,
+              side_last=NUM_PHI - 1, side_first=NUM_PHI, issue_last=None, seam_compare=True,
+              entry_first=False, delay=3, order=NEIGHBOUR_ORDER, stage_rows=STAGE_ROWS):
+    if issue_last is None:
+        issue_last = deadline - 6
+    side_row = (brk + side_shift) % NUM_PHI
+    labels = {}  # (phi, eta) -> label or NONE, rows as written so far
+    masked = set()
+    written = set()
     fifo = deque()
     side = deque()
-    staging = deque()
-    mark = False
-    pops = 0
-    pop_pushes = {}
-    entries = {}
-    stats = dict(pops=0, last_issue=-1, last_raise_issue=-1, fifo_drops=0, side_drops=0,
-                 stage_drops=0, side_pushes=0, fifo_max=0, side_max=0, seam_pops=0,
-                 candidates=0, raises=0)
+    staging = deque()  # [phi, list of eta]
+    landing = {}  # cycle -> towers pushed by a pop at the end of that cycle
+    entering = {}  # cycle -> candidate row entering staging at the end of that cycle
+    st = dict(pops=0, last_issue=-1, last_raise_issue=-1, fifo_drops=0, side_drops=0,
+              stage_drops=0, side_pushes=0, side_pops=0, break_pops=0, candidates=0, raises=0)
 
-    def push(addr, c):
-        nonlocal mark
-        if addr[0] == NUM_PHI - 1 and c <= side_last:
-            stats["side_pushes"] += 1
-            if len(side) >= side_depth:
-                mark = True
-                stats["side_drops"] += 1
+    def below(tower_label, other):
+        return other == NONE or other < tower_label
+
+    def has_lower_neighbour(row, eta, label):
+        for e in (eta - 1, eta, eta + 1):
+            if 0 <= e < ne and row[e][0] and below(label, row[e][1]):
+                return True
+        return False
+
+    def push(tower, cycle):
+        if tower[0] == side_row and cycle <= side_last:
+            st["side_pushes"] += 1
+            if len(side) < SIDE_DEPTH:
+                side.append(tower)
             else:
-                side.append(addr)
+                st["side_drops"] += 1
+        elif len(fifo) < FIFO_DEPTH:
+            fifo.append(tower)
         else:
-            if len(fifo) >= fifo_depth:
-                mark = True
-                stats["fifo_drops"] += 1
+            st["fifo_drops"] += 1
+
+    def enter(cycle):
+        if cycle in entering:
+            if len(staging) < stage_rows:
+                phi, etas = entering.pop(cycle)
+                staging.append([phi, list(etas)])
             else:
-                fifo.append(addr)
+                entering.pop(cycle)
+                st["stage_drops"] += 1
 
-    for c in range(WINDOW):
-        # Presentation and candidates
+    for c in range(deadline):
+        # Row presented in this cycle and its candidates
         if c < NUM_PHI:
-            r = NUM_PHI - 1 - c
-            if r != NUM_PHI - 1:
-                compared = [rows[r + 1]] + ([rows[NUM_PHI - 1]] if r == 0 else [])
-                cands = [e for e in range(ne) if rows[r][e][1] != NONE and
-                         any(lower_in(other, e, rows[r][e][1], ne) for other in compared)]
-                if cands:
-                    entries[c + 1] = (r, cands)
-                    stats["candidates"] += len(cands)
+            r = presented_row(c, brk)
+            if c >= 1:
+                compared = [rows[(r + 1) % NUM_PHI]]
+                if c == NUM_PHI - 1 and seam_compare:
+                    compared.append(rows[brk])
+                found = [e for e in range(ne) if rows[r][e][1] != NONE and
+                         any(has_lower_neighbour(other, e, rows[r][e][1]) for other in compared)]
+                if found:
+                    entering[c + 1] = (r, found)
+                    st["candidates"] += len(found)
 
-        # Issue
-        if c <= ISSUE_LAST and pops < budget:
-            popped = None
+        # Issue and pop
+        if c <= issue_last and st["pops"] < budget:
+            tower = None
             if c >= side_first and side:
-                popped = side.popleft()
-            elif fifo:
-                phi = fifo[0][0]
-                if all(written[(phi + d) % NUM_PHI] for d in (-1, 0, 1)):
-                    popped = fifo.popleft()
-            if popped is not None:
-                pops += 1
-                stats["last_issue"] = c
-                if popped[0] in (NUM_PHI - 2, NUM_PHI - 1, 0):
-                    stats["seam_pops"] += 1
-                phi, eta = popped
-                label = frame[phi][eta][1]
-                assert label != NONE, "popped tower without a label"
+                tower = side.popleft()
+                st["side_pops"] += 1
+            elif fifo and all((fifo[0][0] + d) % NUM_PHI in written for d in (-1, 0, 1)):
+                tower = fifo.popleft()
+            if tower is not None:
+                st["pops"] += 1
+                st["last_issue"] = c
+                if tower[0] in ((brk - 1) % NUM_PHI, brk, (brk + 1) % NUM_PHI):
+                    st["break_pops"] += 1
+                phi, eta = tower
+                top = labels[tower]
+                assert top != NONE, "popped tower without a label"
                 raised = []
                 for dp, de in order:
-                    p = (phi + dp) % NUM_PHI
-                    e = eta + de
-                    if not 0 <= e < ne:
+                    other = ((phi + dp) % NUM_PHI, eta + de)
+                    if not 0 <= other[1] < ne:
                         continue
-                    assert written[p]
-                    mask, other = frame[p][e]
-                    if mask and other < label:
-                        frame[p][e] = (mask, label)
-                        raised.append((p, e))
+                    assert other[0] in written
+                    if other in masked and below(top, labels[other]):
+                        labels[other] = top
+                        raised.append(other)
                 if raised:
-                    stats["last_raise_issue"] = c
-                    stats["raises"] += len(raised)
-                pop_pushes[c + delay] = raised
+                    st["last_raise_issue"] = c
+                    st["raises"] += len(raised)
+                landing[c + delay] = raised
 
         # The presented row is written from the next cycle on
         if c < NUM_PHI:
-            r = NUM_PHI - 1 - c
-            frame[r] = list(rows[r])
-            written[r] = True
+            r = presented_row(c, brk)
+            written.add(r)
+            for e in range(ne):
+                if rows[r][e][0]:
+                    masked.add((r, e))
+                labels[(r, e)] = rows[r][e][1]
 
-        if entry_first and c in entries:
-            if len(staging) >= stage_rows:
-                mark = True
-                stats["stage_drops"] += 1
-            else:
-                phi, etas = entries[c]
-                staging.append((phi, deque(etas)))
+        if entry_first:
+            enter(c)
 
-        # Pushes
+        # Pushes at the end of the cycle
         made = 0
-        for addr in pop_pushes.get(c, []):
-            push(addr, c)
+        for tower in landing.pop(c, []):
+            push(tower, c)
             made += 1
         while made < PUSHES and staging:
             phi, etas = staging[0]
-            push((phi, etas.popleft()), c)
+            push((phi, etas.pop(0)), c)
             made += 1
             if not etas:
                 staging.popleft()
 
-        # Staging entry, after this cycle's pushes
-        if not entry_first and c in entries:
-            if len(staging) >= stage_rows:
-                mark = True
-                stats["stage_drops"] += 1
-            else:
-                phi, etas = entries[c]
-                staging.append((phi, deque(etas)))
+        if not entry_first:
+            enter(c)
 
-        stats["fifo_max"] = max(stats["fifo_max"], len(fifo))
-        stats["side_max"] = max(stats["side_max"], len(side))
-
-    stats["pops"] = pops
-    stats["fifo_left"] = len(fifo)
-    stats["side_left"] = len(side)
-    stats["stage_left"] = len(staging)
-    unconverged = bool(fifo or side or staging or mark)
-    return frame, unconverged, stats
+    frame = [[(rows[p][e][0], labels[(p, e)]) for e in range(ne)] for p in range(NUM_PHI)]
+    st["fifo_left"] = len(fifo)
+    st["side_left"] = len(side)
+    st["stage_left"] = len(staging)
+    return frame, not settled(frame, ne), st
 
 
-def fixed_point(frame, ne):
+def settled(frame, ne):
+    # Converged exactly when no mask tower has a mask neighbour with a higher label, or with a
+    # label where it has none.
     for phi in range(NUM_PHI):
         for eta in range(ne):
             mask, label = frame[phi][eta]
             if not mask:
                 continue
-            others = [(phi, eta + 1)] + [((phi + 1) % NUM_PHI, eta + d) for d in (-1, 0, 1)]
-            for p, e in others:
-                if 0 <= e < ne and frame[p][e][0] and frame[p][e][1] != label:
-                    return False
-    return True
-
-
-def sweep_settled(rows, ne):
-    # Invariants of a reverse sweep output: uniform mask runs, and every mask tower at least its
-    # neighbours in the row presented before it (row 0 also against row 71).
-    for r in range(NUM_PHI):
-        row = rows[r]
-        for e in range(ne - 1):
-            if row[e][0] and row[e + 1][0] and row[e][1] != row[e + 1][1]:
-                return False
-        earlier = [rows[r + 1]] if r < NUM_PHI - 1 else []
-        if r == 0:
-            earlier.append(rows[NUM_PHI - 1])
-        for other in earlier:
-            for e in range(ne):
-                if row[e][0] and any(0 <= e + d < ne and other[e + d][1] > row[e][1] for d in (-1, 0, 1)):
-                    return False
+            for dp in (-1, 0, 1):
+                for de in (-1, 0, 1):
+                    p, e = (phi + dp) % NUM_PHI, eta + de
+                    if 0 <= e < ne and frame[p][e][0] and frame[p][e][1] > label:
+                        return False
     return True
 
 
@@ -228,16 +210,16 @@ def run_max(values, mask_row, ne):
     return out
 
 
-def sweep(inp, mask, ne, forward, first_pass):
-    order = list(range(NUM_PHI)) if forward else list(range(NUM_PHI - 1, -1, -1))
-    seam = NUM_PHI - 1 if forward else 0
+def sweep(inp, mask, ne, forward, brk, first_pass):
+    step = 1 if forward else -1
+    order = [(brk + step * k) % NUM_PHI for k in range(NUM_PHI)]
     out = [None] * NUM_PHI
-    for idx, r in enumerate(order):
-        if idx == 0:
-            d = [NONE] * ne if first_pass else dil(inp[seam], ne)
+    for k, r in enumerate(order):
+        if k == 0:
+            d = [NONE] * ne if first_pass else dil(inp[order[-1]], ne)
         else:
-            d = dil(out[order[idx - 1]], ne)
-            if idx == NUM_PHI - 1:
+            d = dil(out[order[k - 1]], ne)
+            if k == NUM_PHI - 1:
                 d = [max(a, b) for a, b in zip(d, dil(out[order[0]], ne))]
         v = [max(inp[r][e], d[e]) if mask[r][e] else NONE for e in range(ne)]
         out[r] = run_max(v, mask[r], ne)
@@ -247,25 +229,27 @@ def sweep(inp, mask, ne, forward, first_pass):
 def pass4_rows(mask, labels, ne):
     x = [[labels[p][e] if mask[p][e] else NONE for e in range(ne)] for p in range(NUM_PHI)]
     for k in range(4):
-        x = sweep(x, mask, ne, forward=(k % 2 == 0), first_pass=(k == 0))
+        x = sweep(x, mask, ne, forward=(k % 2 == 0), brk=BREAKS[k], first_pass=(k == 0))
     return [[(mask[p][e], x[p][e]) for e in range(ne)] for p in range(NUM_PHI)]
 
 
 # INPUT SHAPES
+# Shapes given directly as pass-4 rows are drawn in presentation order (index k is the row
+# presented in cycle k) and turned into phi rows by rotate().
+def rotate(by_cycle):
+    rows = [None] * NUM_PHI
+    for k in range(NUM_PHI):
+        rows[presented_row(k)] = by_cycle[k]
+    return rows
+
+
 def empty_rows(ne):
     return [[(False, NONE)] * ne for _ in range(NUM_PHI)]
 
 
 def raw_random(rng, ne, density, label_prob):
-    rows = []
-    for _ in range(NUM_PHI):
-        row = []
-        for _ in range(ne):
-            mask = rng.random() < density
-            label = rng.randrange(64) if mask and rng.random() < label_prob else NONE
-            row.append((mask, label))
-        rows.append(row)
-    return rows
+    return [[(m, rng.randrange(64) if m and rng.random() < label_prob else NONE)
+             for m in (rng.random() < density for _ in range(ne))] for _ in range(NUM_PHI)]
 
 
 def swept_random(rng, ne, density, seed_prob):
@@ -301,20 +285,22 @@ def showers(rng, ne, count, centres=None):
     return pass4_rows(mask, labels, ne)
 
 
-def plateau(rng, ne, count, seam):
+def plateau(rng, ne, count, centre=None):
     et = [[0] * ne for _ in range(NUM_PHI)]
     for k in range(count):
         height = rng.randrange(3, 12)
         width = rng.randrange(2, 10)
-        p0 = (NUM_PHI - height // 2 - rng.randrange(0, 2)) if (seam and k == 0) else rng.randrange(NUM_PHI)
+        if centre is not None and k == 0:
+            p0 = centre - height // 2 - rng.randrange(0, 2)
+        else:
+            p0 = rng.randrange(NUM_PHI)
         e0 = rng.randrange(0, max(1, ne - width))
         value = rng.choice([50, 50, 120, 300])
         for dp in range(height):
             for de in range(width):
-                e = e0 + de
-                if e < ne:
+                if e0 + de < ne:
                     p = (p0 + dp) % NUM_PHI
-                    et[p][e] = max(et[p][e], value)
+                    et[p][e0 + de] = max(et[p][e0 + de], value)
         # A lower rim keeps the plateau inside a wider mask
         for dp in range(-1, height + 1):
             for de in (-1, width):
@@ -349,60 +335,82 @@ def snakes(ne, snake_list):
 
 
 def walks(ne, count, amplitude, columns, tail):
-    # Each walk starts at a row-69 label above an unlabelled row-70 tower and winds up through
-    # unlabelled towers in the rows already written, one queue pop per tower.
-    rows = empty_rows(ne)
+    # Each walk starts at a label in the row presented in cycle 2, above an unlabelled tower of the
+    # row presented in cycle 1, and winds through unlabelled towers of rows already presented,
+    # one pop per tower.
+    by_cycle = [[(False, NONE)] * ne for _ in range(NUM_PHI)]
     pitch = 2 * columns + 2
     for k in range(count):
         s = pitch * k
         first = s + 2
         if first + 2 * (columns - 1) >= ne or amplitude > 60:
             return None
-        rows[NUM_PHI - 3][s] = (True, 40 + k)
-        rows[NUM_PHI - 2][s + 1] = (True, NONE)
+        by_cycle[2][s] = (True, 40 + k)
+        by_cycle[1][s + 1] = (True, NONE)
         for col in range(columns):
             e = first + 2 * col
             length = tail if (k == count - 1 and col == columns - 1) else amplitude
             for j in range(length):
-                r = NUM_PHI - 2 - j if col % 2 == 0 else NUM_PHI - 1 - amplitude + j
-                rows[r][e] = (True, NONE)
+                cycle = 1 + j if col % 2 == 0 else amplitude - j
+                by_cycle[cycle][e] = (True, NONE)
             if col < columns - 1:
-                r = NUM_PHI - 1 - amplitude if col % 2 == 0 else NUM_PHI - 2
-                rows[r][e + 1] = (True, NONE)
-    return rows
+                cycle = amplitude if col % 2 == 0 else 1
+                by_cycle[cycle][e + 1] = (True, NONE)
+    return rotate([list(row) for row in by_cycle])
 
 
-def staircase(ne, width, step, offset_step, last_row=NUM_PHI - 2):
-    # Labels fall with phi, each row a single run, so every row has candidates against the next.
-    rows = empty_rows(ne)
-    for r in range(last_row + 1):
-        start = (r * offset_step) % max(1, ne - width)
-        label = max(0, 63 - r // step)
+def staircase(ne, width, step, offset_step, last=NUM_PHI - 2):
+    # Labels rise with the presentation cycle, each row a single run, so every row presented
+    # after the first has candidates against the row before it.
+    by_cycle = [[(False, NONE)] * ne for _ in range(NUM_PHI)]
+    for k in range(NUM_PHI - 1 - last, NUM_PHI):
+        start = (k * offset_step) % max(1, ne - width)
+        label = max(0, 63 - (NUM_PHI - 1 - k) // step)
         for e in range(start, min(ne, start + width)):
-            rows[r][e] = (True, label)
-    return rows
+            by_cycle[k][e] = (True, label)
+    return rotate(by_cycle)
 
 
 def side_overflow(ne, label):
-    rows = empty_rows(ne)
-    for e in range(ne):
-        rows[NUM_PHI - 2][e] = (True, label)
-        rows[NUM_PHI - 1][e] = (True, NONE)
-    return rows
+    # The row presented second pushes every tower of the unlabelled break row aside.
+    by_cycle = [[(False, NONE)] * ne for _ in range(NUM_PHI)]
+    by_cycle[0] = [(True, NONE)] * ne
+    by_cycle[1] = [(True, label)] * ne
+    return rotate(by_cycle)
 
 
-def seam_row0(ne, label):
+def last_over_first(ne, label):
+    # The last row presented finds its candidates against the first row only.
+    by_cycle = [[(False, NONE)] * ne for _ in range(NUM_PHI)]
+    by_cycle[NUM_PHI - 1] = [(True, label)] * ne
+    by_cycle[0] = [(True, NONE)] * ne
+    by_cycle[1] = [(e % 4 == 1, NONE) for e in range(ne)]
+    return rotate(by_cycle)
+
+
+def idle_entries(ne, label):
+    # A labelled row between two unlabelled ones: its candidates raise both neighbour rows at
+    # once, and the pushes of those raises are still queued, with nothing left to raise, when the
+    # budget runs out.
+    by_cycle = [[(False, NONE)] * ne for _ in range(NUM_PHI)]
+    by_cycle[10] = [(True, NONE)] * ne
+    by_cycle[11] = [(True, label)] * ne
+    by_cycle[12] = [(True, NONE)] * ne
+    return rotate(by_cycle)
+
+
+def stuck_in_row(ne):
+    # Two labels side by side in one mask run and no mask above or below: no candidate, no pop.
     rows = empty_rows(ne)
-    for e in range(ne):
-        rows[0][e] = (True, label)
-        rows[NUM_PHI - 1][e] = (True, NONE)
-        rows[NUM_PHI - 2][e] = (e % 4 == 1, NONE)
+    rows[20] = [(False, NONE)] * ne
+    rows[20][3] = (True, 12)
+    rows[20][4] = (True, 30)
     return rows
 
 
 # CASE LIST
 class Case:
-    def __init__(self, name, rows, gap=WINDOW):
+    def __init__(self, name, rows, gap=90):
         self.name = name
         self.rows = rows
         self.gap = gap
@@ -416,56 +424,54 @@ def encode(row):
     return text
 
 
-def find_serpentines(ne, rng):
-    phases = {}
-    for last in (81, 82, 83, 84):
-        phases["serpentine_converged_last%d" % last] = (
-            lambda s, u, last=last: not u and s["pops"] < BUDGET and s["last_issue"] == last)
-        phases["serpentine_window_raise%d" % last] = (
-            lambda s, u, last=last: u and s["pops"] < BUDGET and s["last_raise_issue"] == last and no_drops(s))
-    budget = {
-        "walk_budget_converged": lambda s, u: not u and s["pops"] == BUDGET,
-        "walk_budget_unconverged": lambda s, u: u and s["pops"] == BUDGET and no_drops(s),
-    }
+def no_drops(st):
+    return st["fifo_drops"] == 0 and st["side_drops"] == 0 and st["stage_drops"] == 0
+
+
+def left(st):
+    return st["fifo_left"] + st["side_left"] + st["stage_left"]
+
+
+def find_deadline_cases(ne, rng):
+    # The last raising pop issues in each of the last four issue cycles, once where the raises
+    # complete the labels and once where they are cut off. Budget cases use exactly 80 pops.
+    wanted = {}
+    issue_last = DEADLINE - 6
+    for phase in range(issue_last - 3, issue_last + 1):
+        wanted["deadline_done_%d" % phase] = (
+            lambda s, u, phase=phase: not u and s["pops"] < BUDGET and s["last_raise_issue"] == phase)
+        wanted["deadline_cut_%d" % phase] = (
+            lambda s, u, phase=phase: u and s["pops"] < BUDGET and s["last_raise_issue"] == phase
+            and no_drops(s))
+    wanted["budget_done"] = lambda s, u: not u and s["pops"] == BUDGET
+    wanted["budget_cut"] = lambda s, u: u and s["pops"] == BUDGET and no_drops(s)
     found = {}
-    names = {}
 
-    singles = [(top, height, tail) for top in range(0, 60) for height in (8, 10, 12, 14)
-               for tail in range(1, height + 1)]
-    rng.shuffle(singles)
-    for top, height, tail in singles:
-        rows = snakes(ne, [(top, height, 6, tail, 0)])
-        _, unconverged, stats = queue_window(rows, ne)
-        for name, test in phases.items():
-            if name not in found and test(stats, unconverged):
+    def take(rows):
+        _, unconverged, st = run_queue(rows, ne)
+        for name, test in wanted.items():
+            if name not in found and test(st, unconverged):
                 found[name] = rows
-        if all(name in found for name in phases):
-            break
+        return len(found) == len(wanted)
 
-    # Serpentine walks first, hairpins and straight columns where the build is too narrow
+    shapes = []
     for columns in (3, 2, 1):
-        for count in range(2, 6):
-            for amplitude in range(3, 30):
-                for tail in range(1, amplitude + 1):
-                    rows = walks(ne, count, amplitude, columns, tail)
-                    if rows is None:
-                        continue
-                    _, unconverged, stats = queue_window(rows, ne)
-                    for name, test in budget.items():
-                        if name not in found and test(stats, unconverged):
-                            found[name] = rows
-                            names[name] = "%s_%dx%d" % (name, count, columns)
-            if all(name in found for name in budget):
-                break
-        if all(name in found for name in budget):
+        for count in (1, 2, 3, 4, 5):
+            for amplitude in range(3, 50):
+                for tail in range(1, amplitude + 1, 1 if amplitude < 20 else 3):
+                    shapes.append(("walk", count, amplitude, columns, tail))
+    for shape in shapes:
+        rows = walks(ne, *shape[1:])
+        if rows is not None and take(rows):
             break
-
-    missing = sorted((set(phases) | set(budget)) - set(found))
-    return {names.get(name, name): rows for name, rows in found.items()}, missing
-
-
-def no_drops(stats):
-    return stats["fifo_drops"] == 0 and stats["side_drops"] == 0 and stats["stage_drops"] == 0
+    if len(found) < len(wanted):
+        singles = [(top, height, columns, tail) for top in range(0, NUM_PHI, 3)
+                   for height in (8, 10, 12, 14) for columns in (6, 8) for tail in range(1, height + 1)]
+        rng.shuffle(singles)
+        for top, height, columns, tail in singles[:3000]:
+            if take(snakes(ne, [(top, height, columns, tail, 0)])):
+                break
+    return found, sorted(set(wanted) - set(found))
 
 
 def find_staircases(ne):
@@ -475,30 +481,53 @@ def find_staircases(ne):
         "stage_full_no_fifo_drop": lambda s: s["stage_drops"] > 0 and s["fifo_drops"] == 0,
     }
     found = {}
-    for last_row in (NUM_PHI - 2, 14, 10):
+    for last in (NUM_PHI - 2, 14, 10):
         for width in range(2, ne + 1):
             for step in (1, 2, 3):
                 for offset_step in (0, 1, 3):
-                    rows = staircase(ne, width, step, offset_step, last_row)
-                    _, _, stats = queue_window(rows, ne)
+                    rows = staircase(ne, width, step, offset_step, last)
+                    _, _, st = run_queue(rows, ne)
                     for name, test in wanted.items():
-                        if name not in found and test(stats):
+                        if name not in found and test(st):
                             found[name] = rows
                     if len(found) == len(wanted):
                         return found, []
     return found, sorted(set(wanted) - set(found))
 
 
-# Near misses of the rules that change labels, the flag or the pop count. The FIFO and side
-# buffer depths are left out because an entry that finds either full has more work ahead of it
-# than the remaining pops can reach. The testbench compares the occupancies at the window close.
-MUTANTS = {
+def find_break_snakes(ne, full):
+    # Snakes across the break rows, with pushes into the break row sent aside and pops next to it
+    found = []
+    for top in (26, 28, 30, 32, 24, 22, 33, 20):
+        for height in (8, 10, 12, 14, 16):
+            config = [(top, height, 6, height, 0)]
+            if ne >= 22:
+                config.append((top + 3, height, 6, height - 2, 11))
+            rows = snakes(ne, config)
+            _, _, st = run_queue(rows, ne)
+            if st["break_pops"] > 0 and st["side_pushes"] > 0 and st["side_pops"] > 0:
+                found.append(("break_snake_%d_%d" % (top, height), rows))
+    return found[:(6 if full else 2)]
+
+
+# Near misses of the rules that change labels, the flag, the pop count or the occupancies at the
+# window close, which the testbench compares. The FIFO and side buffer depths are left out
+# because an entry that finds either full has more work ahead of it than the remaining pops can
+# reach.
+OBSERVED = ("pops", "fifo_left", "side_left", "stage_left")
+
+NEAR_MISSES = {
     "side_last70": dict(side_last=NUM_PHI - 2),
     "side_last72": dict(side_last=NUM_PHI),
     "side_first73": dict(side_first=NUM_PHI + 1),
+    "side_row_below": dict(side_shift=-1),
+    "side_row_above": dict(side_shift=1),
+    "no_seam_compare": dict(seam_compare=False),
     "stage_entry_first": dict(entry_first=True),
     "budget79": dict(budget=BUDGET - 1),
     "budget81": dict(budget=BUDGET + 1),
+    "issue_last_early": dict(issue_last=DEADLINE - 7),
+    "issue_last_late": dict(issue_last=DEADLINE - 5),
     "push_delay2": dict(delay=2),
     "push_delay4": dict(delay=4),
     "order_sides_swapped": dict(order=[(-1, -1), (-1, 0), (-1, 1), (0, 1), (0, -1), (1, -1), (1, 0), (1, 1)]),
@@ -506,17 +535,18 @@ MUTANTS = {
     "order_eta_first": dict(order=[(-1, -1), (0, -1), (1, -1), (-1, 0), (1, 0), (-1, 1), (0, 1), (1, 1)]),
 }
 
-
 # Searched as well, but not required: no input is known where these change the result.
-OPTIONAL_MUTANTS = {
+OPTIONAL_NEAR_MISSES = {
     "stage_rows7": dict(stage_rows=STAGE_ROWS - 1),
     "stage_rows9": dict(stage_rows=STAGE_ROWS + 1),
 }
 
 
-def boundary_candidates(ne, rng):
-    for k in range(400):
-        kind = k % 5
+def boundary_candidates(ne, rng, extra):
+    for rows in extra:
+        yield rows
+    for k in range(600):
+        kind = k % 6
         if kind == 0:
             yield raw_random(rng, ne, rng.choice([0.15, 0.3, 0.5, 0.7]), rng.choice([0.2, 0.5, 0.9]))
         elif kind == 1:
@@ -526,42 +556,49 @@ def boundary_candidates(ne, rng):
             rows = side_overflow(ne, rng.randrange(1, 64))
             for e in range(ne):
                 if rng.random() < 0.4:
-                    rows[NUM_PHI - 2][e] = (False, NONE)
+                    rows[presented_row(1)][e] = (False, NONE)
             yield rows
         elif kind == 3:
-            rows = walks(ne, rng.randrange(1, 5), rng.randrange(3, 30), rng.choice([1, 2, 3]),
+            rows = walks(ne, rng.randrange(1, 5), rng.randrange(3, 45), rng.choice([1, 2, 3]),
                          rng.randrange(1, 4))
             if rows is not None:
-                # A row-70 shelf under row 71 makes the walks push into row 71 late
+                # A shelf in the row presented last makes the walks push into the break row late
                 for e in range(ne):
                     if rng.random() < 0.5:
-                        rows[NUM_PHI - 1][e] = (True, NONE)
+                        rows[presented_row(NUM_PHI - 1)][e] = (True, NONE)
                 yield rows
+        elif kind == 4:
+            rows = last_over_first(ne, rng.randrange(1, 64))
+            for e in range(ne):
+                if rng.random() < 0.3:
+                    rows[presented_row(NUM_PHI - 1)][e] = (False, NONE)
+            yield rows
         else:
             yield raw_random(rng, ne, 0.9, 0.05)
 
 
-def find_boundaries(ne, rng):
-    every = dict(MUTANTS, **OPTIONAL_MUTANTS)
+def find_boundaries(ne, rng, extra):
+    every = dict(NEAR_MISSES, **OPTIONAL_NEAR_MISSES)
     found = {}
     chosen = []
-    for rows in boundary_candidates(ne, rng):
-        reference = queue_window(rows, ne)
+    for rows in boundary_candidates(ne, rng, extra):
+        reference = run_queue(rows, ne)
         hits = []
         for name, change in every.items():
             if name in found:
                 continue
-            other = queue_window(rows, ne, **change)
-            if other[0] != reference[0] or other[1] != reference[1] or other[2]["pops"] != reference[2]["pops"]:
+            other = run_queue(rows, ne, **change)
+            if other[0] != reference[0] or other[1] != reference[1] or any(
+                    other[2][key] != reference[2][key] for key in OBSERVED):
                 found[name] = rows
                 hits.append(name)
         if hits:
             chosen.append(("boundary_" + "_".join(hits), rows))
         if len(found) == len(every):
             break
-    unseen = sorted(set(OPTIONAL_MUTANTS) - set(found))
-    missing = sorted("boundary_" + name for name in set(MUTANTS) - set(found))
-    return dict(chosen), missing, unseen
+    unseen = sorted(set(OPTIONAL_NEAR_MISSES) - set(found))
+    missing = sorted("boundary_" + name for name in set(NEAR_MISSES) - set(found))
+    return chosen, missing, unseen
 
 
 def build_cases(ne, rng, full):
@@ -573,54 +610,62 @@ def build_cases(ne, rng, full):
                           raw_random(rng, ne, rng.choice([0.2, 0.4, 0.6, 0.8]), rng.choice([0.3, 0.7, 1.0]))))
     for k in range(8 if full else 3):
         cases.append(Case("swept_random_%d" % k,
-                          swept_random(rng, ne, rng.choice([0.3, 0.45, 0.55, 0.65]), rng.choice([0.01, 0.03, 0.08]))))
-    for k in range(6 if full else 2):
-        seam = k % 2 == 0
-        cases.append(Case("showers_%d" % k,
-                          showers(rng, ne, rng.randrange(4, 14), [70, 71, 0, 1] if seam else None)))
+                          swept_random(rng, ne, rng.choice([0.3, 0.45, 0.55, 0.65]),
+                                       rng.choice([0.01, 0.03, 0.08]))))
+    centres = [[34, 35, 36, 37], [70, 71, 0, 1], None]
+    for k in range(6 if full else 3):
+        cases.append(Case("showers_%d" % k, showers(rng, ne, rng.randrange(4, 14), centres[k % 3])))
+    plateau_centres = [35, 0, None, 36]
     for k in range(4 if full else 2):
-        cases.append(Case("plateau_%d" % k, plateau(rng, ne, rng.randrange(2, 6), seam=(k % 2 == 0))))
+        cases.append(Case("plateau_%d" % k, plateau(rng, ne, rng.randrange(2, 6), plateau_centres[k])))
 
-    # Seam snakes cross rows 70, 71 and 0 while the queue runs
-    seam_count = 0
-    for top in (58, 60, 62, 64, 66, 68, 56, 54):
-        for height in (10, 12, 14, 16):
-            config = [(top, height, 6, height, 0)]
-            if ne >= 22:
-                config.append((top + 3, height, 6, height - 2, 11))
-            rows = snakes(ne, config)
-            _, _, stats = queue_window(rows, ne)
-            if stats["seam_pops"] > 0 and stats["side_pushes"] > 0 and seam_count < (6 if full else 2):
-                cases.append(Case("seam_snake_%d_%d" % (top, height), rows))
-                seam_count += 1
-    if seam_count == 0:
-        missing.append("seam_snake")
+    snakes_found = find_break_snakes(ne, full)
+    if not snakes_found:
+        missing.append("break_snake")
+    for name, rows in snakes_found:
+        cases.append(Case(name, rows))
 
-    found, lost = find_serpentines(ne, rng)
+    # Back to back, so both engines run to the deadline in turn
+    found, lost = find_deadline_cases(ne, rng)
     missing += lost
     for name in sorted(found):
         cases.append(Case(name, found[name]))
+    deadline_rows = [found[name] for name in sorted(found) if name.startswith("deadline_cut")]
 
     found, lost = find_staircases(ne)
     missing += lost
     for name in sorted(found):
         cases.append(Case(name, found[name]))
 
-    found, lost, unseen = find_boundaries(ne, rng)
+    chosen, lost, unseen = find_boundaries(ne, rng, deadline_rows)
     missing += lost
     if unseen:
         print("# %d towers: no input found for the near misses %s" % (ne, ", ".join(unseen)))
-    for name in sorted(found):
-        cases.append(Case(name, found[name]))
+    for name, rows in chosen:
+        cases.append(Case(name, rows))
 
     cases.append(Case("side_full", side_overflow(ne, 37)))
-    cases.append(Case("seam_row0_over_row71", seam_row0(ne, 50)))
+    cases.append(Case("last_over_first", last_over_first(ne, 50)))
+    cases.append(Case("idle_entries", idle_entries(ne, 44)))
+    cases.append(Case("stuck_in_row", stuck_in_row(ne)))
     cases.append(Case("empty", empty_rows(ne)))
 
-    # Spacing: most events back to back, a few later
+    # Flag classes the list must hold
+    classes = {
+        "converged with entries left": lambda u, s: not u and left(s) > 0,
+        "unconverged with entries left": lambda u, s: u and left(s) > 0,
+        "unconverged with nothing left": lambda u, s: u and left(s) == 0,
+    }
+    results = [run_queue(case.rows, ne)[1:] for case in cases]
+    for name, test in classes.items():
+        if not any(test(u, s) for u, s in results):
+            missing.append(name)
+
+    # Spacing: most events back to back, some later, one engine idle for a whole window
+    later = [91, 93, 97, 130, 181, 270, 451]
     for k, case in enumerate(cases):
-        if k % 9 == 4:
-            case.gap = rng.choice([91, 93, 97, 130])
+        if k % 7 == 4 and not case.name.startswith(("deadline", "budget")):
+            case.gap = later[(k // 7) % len(later)]
     return cases, missing
 
 
@@ -628,21 +673,18 @@ def write_cases(path, ne, cases, rng):
     lines = ["# pass-4 rows and final labels, one block per event, written by gen.py",
              "N %d %d" % (ne, len(cases))]
     summary = []
-    for k, case in enumerate(cases):
-        frame, unconverged, stats = queue_window(case.rows, ne)
-        settled = sweep_settled(case.rows, ne)
-        if settled and not unconverged and not fixed_point(frame, ne):
-            raise SystemExit("model error: converged settled event %s is not a fixed point" % case.name)
+    for case in cases:
+        frame, unconverged, st = run_queue(case.rows, ne)
         bcid = rng.randrange(4096)
-        lines.append("E %s %d %d %d %d %d %d %d %d" % (
-            case.name, case.gap, int(unconverged), stats["pops"], bcid, int(settled),
-            stats["fifo_left"], stats["side_left"], stats["stage_left"]))
+        lines.append("E %s %d %d %d %d %d %d %d" % (
+            case.name, case.gap, int(unconverged), st["pops"], bcid, st["fifo_left"],
+            st["side_left"], st["stage_left"]))
         for c in range(NUM_PHI):
-            phi = NUM_PHI - 1 - c
+            phi = presented_row(c)
             lines.append("I %d %s" % (phi, encode(case.rows[phi])))
         for phi in range(NUM_PHI):
             lines.append("O %d %s" % (phi, encode(frame[phi])))
-        summary.append((case.name, unconverged, settled, stats))
+        summary.append((case.name, case.gap, unconverged, st))
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")
     return summary
@@ -660,11 +702,11 @@ def main():
         cases, missing = build_cases(ne, rng, full)
         missing_all += ["%s:%s" % (build, m) for m in missing]
         summary = write_cases(os.path.join(outdir, "queue_%s.txt" % build), ne, cases, rng)
-        for name, unconverged, settled, s in summary:
-            report.append("%-6s %-32s unconv=%d settled=%d pops=%2d last=%2d raise=%2d cand=%4d "
-                          "fifo_max=%3d side_push=%2d drops(f/s/st)=%d/%d/%d left(f/s/st)=%d/%d/%d" % (
-                              build, name, unconverged, settled, s["pops"], s["last_issue"],
-                              s["last_raise_issue"], s["candidates"], s["fifo_max"], s["side_pushes"],
+        for name, gap, unconverged, s in summary:
+            report.append("%-6s %-44s gap=%3d unconv=%d pops=%2d last=%3d raise=%3d cand=%4d "
+                          "side_push=%2d drops(f/s/st)=%d/%d/%d left(f/s/st)=%d/%d/%d" % (
+                              build, name, gap, unconverged, s["pops"], s["last_issue"],
+                              s["last_raise_issue"], s["candidates"], s["side_pushes"],
                               s["fifo_drops"], s["side_drops"], s["stage_drops"], s["fifo_left"],
                               s["side_left"], s["stage_left"]))
     with open(os.path.join(outdir, "queue_cases.txt"), "w") as f:

@@ -2,7 +2,7 @@
 module tb_queue;
   import cct_pkg::*;
 
-  localparam int unsigned Watchdog = 12000;
+  localparam int unsigned Watchdog = 20000;
 
   logic        clk;
   // The queue's checks sample the reset as a disable condition beside its asynchronous use.

@@ -16,6 +16,13 @@ module tb_queue_run
   localparam int unsigned RowBits = NumEta * $bits(cct_label_t);
   localparam int unsigned MaxEvents = 128;
   localparam logic [15:0] SeqBase = 16'hfffa;  // the event number wraps during the run
+  localparam int unsigned ReadoutDelay = QueueDeadline + 1;  // first readout row after first input row
+  localparam int unsigned FlagDelay = ReadoutDelay + ReadoutRows + 1;
+  localparam int unsigned Engines = 2;
+
+  function automatic int presented_row(int cycle);
+    return (int'(BreakRow4) - cycle + int'(NumPhi)) % int'(NumPhi);
+  endfunction
 
   typedef struct packed {
     logic                    first;
@@ -38,7 +45,6 @@ module tb_queue_run
   int start[MaxEvents];
   bit unconverged[MaxEvents];
   int pops[MaxEvents];
-  bit settled[MaxEvents];
   int left[MaxEvents][3];  // FIFO, side and staging rows after the window
   cct_tag_t tag[MaxEvents];
   logic [RowBits-1:0] rows_in[MaxEvents][NumPhi];  // presentation order
@@ -56,7 +62,6 @@ module tb_queue_run
     int    flag;
     int    pop_count;
     bcid_t bcid;
-    int    settle;
     int    fifo_left;
     int    side_left;
     int    stage_left;
@@ -96,24 +101,22 @@ module tb_queue_run
           end
           if (count == MaxEvents || $sscanf(
                   line,
-                  "E %s %d %d %d %d %d %d %d %d",
+                  "E %s %d %d %d %d %d %d %d",
                   event_name,
                   gap,
                   flag,
                   pop_count,
                   bcid,
-                  settle,
                   fifo_left,
                   side_left,
                   stage_left
-              ) != 9) begin
+              ) != 8) begin
             $fatal(1, "%s: bad event line: %s", Build, line);
           end
           name[count]         = event_name;
           start[count]        = (count == 0) ? int'(FirstStart) : start[count-1] + gap;
           unconverged[count]  = flag != 0;
           pops[count]         = pop_count;
-          settled[count]      = settle != 0;
           left[count][0]      = fifo_left;
           left[count][1]      = side_left;
           left[count][2]      = stage_left;
@@ -127,7 +130,7 @@ module tb_queue_run
           count++;
         end
         "I": begin
-          if ($sscanf(line, "I %d %h", phi, row) != 2 || phi != int'(NumPhi) - 1 - in_rows) begin
+          if ($sscanf(line, "I %d %h", phi, row) != 2 || phi != presented_row(in_rows)) begin
             $fatal(1, "%s: bad input row: %s", Build, line);
           end
           rows_in[count-1][in_rows] = row;
@@ -196,7 +199,7 @@ module tb_queue_run
           in_valid     <= 1'b1;
           in_row.first <= k == 0;
           in_row.last  <= k == int'(NumPhi) - 1;
-          in_row.phi   <= phi_t'(int'(NumPhi) - 1 - k);
+          in_row.phi   <= phi_t'(presented_row(k));
           in_row.tower <= rows_in[drive_event][k];
           in_tag       <= tag[drive_event];
           if (k == int'(NumPhi) - 1) begin
@@ -219,6 +222,34 @@ module tb_queue_run
           in_tag <= cct_tag_t'({$urandom(), $urandom(), $urandom(), $urandom()});
         end
       end
+    end
+  end
+
+  // ENGINE PROBES
+  logic [Engines-1:0] close;
+  int                 close_engine;
+  int                 close_pops;
+  int                 close_left   [      3];
+  int                 engine_pops  [Engines];
+  int                 engine_left  [Engines] [3];
+
+  for (genvar en = 0; en < Engines; en++) begin : g_probe
+    assign close[en] = u_dut.g_engine[en].u_engine.close;
+    always_comb begin
+      engine_pops[en] = int'(u_dut.g_engine[en].u_engine.pops_q);
+      engine_left[en][0] = int'(u_dut.g_engine[en].u_engine.fifo_count) +
+          int'(u_dut.g_engine[en].u_engine.fifo_wr_count);
+      engine_left[en][1] = int'(u_dut.g_engine[en].u_engine.side_count) +
+          int'(u_dut.g_engine[en].u_engine.side_wr_count);
+      engine_left[en][2] = $countones(u_dut.g_engine[en].u_engine.u_stage.live_q);
+    end
+  end
+
+  always_comb begin
+    close_engine = close[1] ? 1 : 0;
+    close_pops   = engine_pops[close_engine];
+    for (int k = 0; k < 3; k++) begin
+      close_left[k] = engine_left[close_engine][k];
     end
   end
 
@@ -253,7 +284,7 @@ module tb_queue_run
         end
         delay = int'(cycle) - start[read_event];
         if (read_index == 0) begin
-          if (delay < 90 || delay > 92) begin
+          if (delay != int'(ReadoutDelay)) begin
             fail($sformatf("readout starts at window cycle %0d", delay));
           end
           read_first <= int'(cycle);
@@ -304,7 +335,7 @@ module tb_queue_run
           fail("flag report without an event");
         end
         delay = int'(cycle) - start[flag_event];
-        if (delay < 90 || delay > 92) begin
+        if (delay != int'(FlagDelay)) begin
           fail($sformatf("flag of %s at window cycle %0d", name[flag_event], delay));
         end
         if (flag.slot != tag[flag_event].seq[SlotIndexWidth-1:0] ||
@@ -320,42 +351,31 @@ module tb_queue_run
                unconverged[flag_event]
                ));
         end
-        if (u_dut.read_settled_q != settled[flag_event]) begin
-          fail($sformatf(
-               "sweep-output check of %s is %b, model %b",
-               name[flag_event],
-               u_dut.read_settled_q,
-               settled[flag_event]
-               ));
-        end
         flag_event <= flag_event + 1;
       end
 
-      // Pops and buffer occupancy at the window close, read inside the queue
-      if (u_dut.close) begin
-        int fifo_left;
-        int side_left;
-        int stage_left;
-        fifo_left  = int'(u_dut.fifo_count) + int'(u_dut.fifo_wr_count);
-        side_left  = int'(u_dut.side_count) + int'(u_dut.side_wr_count);
-        stage_left = $countones(u_dut.u_stage.live_q);
+      // Pops and buffer occupancy at the window close, read inside the engine
+      if (close != '0) begin
         if (close_event >= count) begin
           fail("window close without an event");
         end
-        if (int'(u_dut.pops_q) != pops[close_event] || fifo_left != left[close_event][0] ||
-            side_left != left[close_event][1] || stage_left != left[close_event][2]) begin
+        if (close_pops != pops[close_event] || close_left[0] != left[close_event][0] ||
+            close_left[1] != left[close_event][1] || close_left[2] != left[close_event][2]) begin
           fail($sformatf(
                "%s: %0d pops, %0d/%0d/%0d left in FIFO/side/staging, model %0d pops, %0d/%0d/%0d",
                name[close_event],
-               u_dut.pops_q,
-               fifo_left,
-               side_left,
-               stage_left,
+               close_pops,
+               close_left[0],
+               close_left[1],
+               close_left[2],
                pops[close_event],
                left[close_event][0],
                left[close_event][1],
                left[close_event][2]
                ));
+        end
+        if (close_engine != close_event % int'(Engines)) begin
+          fail($sformatf("%s closed on engine %0d", name[close_event], close_engine));
         end
         close_event <= close_event + 1;
       end
