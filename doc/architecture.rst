@@ -63,9 +63,9 @@ Schedule
    * - each sweep
      - at most 76 from first row in to first row out
    * - queue window
-     - 90 cycles from the first pass-4 row
+     - 180 cycles (D) from the first pass-4 row
    * - final-label readout
-     - 80 rows in window cycles 91 to 170
+     - 80 rows, 181 to 260 cycles after the first pass-4 row
    * - clusters ready
      - 562 to 587 in the unit test, at most 606
    * - first output beat
@@ -107,18 +107,43 @@ Overlapped passes
 Two queue engines
 ~~~~~~~~~~~~~~~~~
 
-* Events alternate between two queue engines by the parity of the event number. Each engine
-  has its own FIFO, side buffer, candidate staging, pop pipeline and forwarding, so the labels
-  of one event never depend on the work of another.
-* The deadline D is at most 180 cycles after the first pass-4 row, because the engine's next
-  event starts 180 cycles later. Issue stops early enough that the pushes of the last pop land
-  by D. The pop budget stays 80 pops per event.
+* Events alternate between two queue engines (``cct_queue_engine``). Each engine has its own
+  FIFO, side buffer, candidate staging, pop pipeline and forwarding, so the labels of one event
+  never depend on the work of another. Candidates are found once, on the pass-4 rows, and are
+  handed to the engine of the event that is being presented.
+* An engine opens on the first pass-4 row of its event and closes after window cycle D-1. Issue
+  stops at D-6, so the last frame write comes at D-4 and the last push at D-3. The close flushes
+  the FIFO, the side buffer and the staging, and the pop pipeline is empty by then. With
+  D = 180 the engine's next event opens in the cycle after the close, and an assertion checks
+  that the engine is idle in that cycle.
+* D and the pass-4 break row are package constants (``QueueDeadline`` and ``BreakRow4``) that
+  the queue takes as parameters. No register changes them, so the readout never moves.
+* The engine toggles and the frame copy steps through 0, 1 and 2 on every first pass-4 row,
+  from counters of their own. The event number is not used for the copy because 2\ :sup:`16`
+  is not a multiple of three. Assertions check that consecutive events take consecutive copies
+  and the other engine, that no event takes a copy or an engine that an earlier event still
+  holds, and that events reach the queue at least 90 cycles apart. Larger gaps only add margin.
 * The side buffer follows pass 4's break. An entry whose 3x3 neighbourhood includes the row that
   pass 4 writes last waits there until that row is written, and the FIFO head keeps moving.
-* The queue frame has three copies, used by event number modulo three. Each copy can be reached
-  by both engines and by the readout. Event n's copy is written from its first pass-4 row and
-  read out in the 80 cycles after D, so with D = 180 it is free 10 cycles before event n+3
-  writes it at 270. An elaboration check holds the margin.
+* The readout of an event starts in its last window cycle. Its 80 rows leave the queue 181 to
+  260 cycles after the first pass-4 row reached the queue input, and the flag report follows at
+  262. Reads of the copy run in window cycles 179 to 258, and event n+3 first writes the copy
+  in window cycle 270, which leaves 11 idle cycles. An elaboration check on the constants holds
+  this margin and the engine reuse (D at most two slots).
+
+Queue frame in flops
+~~~~~~~~~~~~~~~~~~~~
+
+Every cycle a pop reads the nine towers of a 3x3 neighbourhood, one per bank, compares them
+with its own label and writes the raised towers back two cycles after its issue, while the next
+pop reads an overlapping neighbourhood and takes the pending writes through the forwarding path.
+On top of that the pass-4 row writes a whole row and the readout reads one. This needs nine
+independent read and write ports per copy with a read in the same cycle as the address. The
+platform's SRAM macros have one or two ports and a registered read, and a bank holds only 24
+words, so the frame is kept in flops.
+
+Three copies hold 3 x 72 x 40 x 8 = 69,120 flops in the large build and 27,648 in the small
+build, against 46,080 and 18,432 for the two copies of the first release.
 
 Exact unconverged flag
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -126,8 +151,11 @@ Exact unconverged flag
 An event is unconverged exactly when a mask tower of its final labels has a mask neighbour
 (8-connected, phi wrapping) with a higher label, or with a label where it has none. The
 final-label readout (rows 68 to 71, 0 to 71, 0 to 3) presents every pair of adjacent rows, so
-the flag is computed on it. An event whose queue still held entries but whose labels are final
-now counts as converged. The flag keeps its header bit and its counter.
+the flag is computed on it. Each row is compared along eta and with the row read before it, and
+the report leaves for ``cct_sort_out`` two cycles after the last row, keyed by the event number
+modulo 8 as before, long ahead of the frame's release at T0+L. An event whose queue still held
+entries but whose labels are final now counts as converged. The flag keeps its header bit and
+its counter.
 
 Pop chain
 ~~~~~~~~~
@@ -161,12 +189,15 @@ Budget
    * - pass 2, 3, 4 first row out
      - 189, 265, 341
      - 150, 205, 242
-   * - queue deadline
+   * - queue deadline (first pass-4 row + D)
      - 431 (window of 90)
      - 422
-   * - final-label readout
+   * - final-label readout (first pass-4 row + 181 to + 260)
      - 432 to 511
      - 423 to 502
+   * - unconverged flag report (first pass-4 row + 262)
+     - 432
+     - 504
    * - clusters ready
      - at most 606
      - at most 597
@@ -216,7 +247,10 @@ Memories
      - one ``cct_ram_1r1w`` frame each, write direction alternating per event
    * - queue frame
      - 72 label rows
-     - nine flop banks by (eta mod 3, phi mod 3), two copies by event parity
+     - nine flop banks by (eta mod 3, phi mod 3), three copies by a modulo-3 event counter
+   * - queue FIFO, side buffer and staging
+     - 256 and 16 tower addresses and 8 candidate rows, per engine
+     - flops
    * - delay line
      - subtracted ET and own label per tower
      - circular ``cct_ram_1r1w`` over several events

@@ -487,13 +487,15 @@ Candidates
   A tower of row r with a label is a candidate if at least one of its mask neighbours in the
   compared rows (eta within one) has no label or a lower one. The comparison uses pass-4 outputs,
   never labels raised by the queue. A row's candidates enter the staging buffer as one entry at
-  the end of cycle ``c + 1``. Rows without candidates are not entered. A row that finds the
-  staging buffer full is dropped.
+  the end of cycle ``c + 1``, after the pushes of that cycle, so a row that leaves the staging
+  buffer in that cycle makes room for it. Rows without candidates are not entered. A row that
+  finds the staging buffer full is dropped.
 
 Issue, in every cycle c from 0 to ``D-6`` while fewer than 80 pops have issued
   If c is at least 72 and the side buffer is not empty, its head issues. Otherwise, if the FIFO
   is not empty and its head's three rows (``r-1``, r, ``r+1``, modulo 72) are written, the FIFO
-  head issues. Otherwise nothing issues. A pop that issues leaves its buffer.
+  head issues. Otherwise nothing issues. A pop that issues leaves its buffer before the pushes
+  at the end of the same cycle, so a push can take its place.
 
 Pop
   Pops act one after another in issue order, each seeing the results of all earlier pops. The pop
