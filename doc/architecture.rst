@@ -97,9 +97,13 @@ Overlapped passes
   write order may alternate from event to event where that is needed.
 * Both rules are checked at elaboration on the schedule constants, and the reference model
   asserts that no row is read before it is written.
-* The candidate schedule breaks at rows 0, 35, 0 and 35 and starts passes 2, 3 and 4 at 37, 55
-  and 37 cycles after the first row of their predecessor, against 76 today. That saves 99
-  cycles. Breaks inside the detector can hurt events that converge today (a one-column mask
+* A buffered pass starts its readback for the next pass ``ReadStart`` cycles after it writes its
+  first row. The sweep computes ``ReadStart`` at elaboration as the earliest start at which every
+  row is read at least one cycle after its write and the next pass's seam row is written before
+  the first read, and it fails elaboration if the next event would overwrite a row before it is
+  read. With breaks at rows 0, 35, 0 and 35, ``ReadStart`` is 37 for every pass and the first row
+  of each pass leaves 40 cycles after the first row of its predecessor, against 76 before. That
+  saves 108 cycles. Breaks inside the detector can hurt events that converge today (a one-column mask
   line at eta 20 over rows 0 to 53 with its seed at row 53 needs about 150 queue cycles with a
   pass-4 break at row 36), so the break rows are fixed in the specification from the model's
   figures at equal queue deadlines.
@@ -160,16 +164,16 @@ Budget
      - 113
    * - pass 2, 3, 4 first row out
      - 189, 265, 341
-     - 150, 205, 242
+     - 153, 193, 233
    * - queue deadline
      - 431 (window of 90)
-     - 422
+     - 413
    * - final-label readout
      - 432 to 511
-     - 423 to 502
+     - about 414 to 493
    * - clusters ready
      - at most 606
-     - at most 597
+     - about 590
    * - jets and sums ready
      - 
      - well before 300

@@ -221,6 +221,16 @@ package cct_pkg;
   localparam int unsigned ReadoutRows = NumPhi + 8;
   localparam int unsigned ReplayRows = NumPhi + 16;
 
+  // First row of each sweep pass, numbered from zero
+  function automatic int unsigned sweep_break(int unsigned pass);
+    case (pass)
+      1: return 35;
+      2: return 0;
+      3: return 35;
+      default: return 0;
+    endcase
+  endfunction
+
   // ELABORATION CHECKS
   function automatic bit cfg_ok(cct_cfg_t cfg);
     return cfg.num_phi == NumPhi && cfg.num_eta == cfg.num_lanes * TowersPerLane &&

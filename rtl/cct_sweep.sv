@@ -10,6 +10,8 @@ module cct_sweep
       cct_label_t [Cfg.num_eta-1:0] tower;
     },
     parameter bit Forward = 1'b1,
+    parameter int unsigned BreakRow = 0,  // first row of this pass
+    parameter int unsigned NextBreak = 0,  // first row of the pass that reads the buffer
     parameter bit UseSeam = 1'b1,
     parameter bit Buffered = 1'b1,
     localparam int unsigned NumEta = Cfg.num_eta
@@ -32,13 +34,56 @@ module cct_sweep
   localparam int unsigned PosWidth = $clog2(NumPhi);
   localparam int unsigned RowBits = NumEta * $bits(cct_label_t);
   localparam logic [PosWidth-1:0] LastPos = PosWidth'(NumPhi - 1);
-  localparam phi_t FirstPhi = Forward ? '0 : phi_t'(NumPhi - 1);
-  localparam phi_t LastPhi = Forward ? phi_t'(NumPhi - 1) : '0;
+  localparam phi_t FirstPhi = phi_t'(BreakRow);
+  localparam phi_t LastPhi = phi_t'(ring_step(BreakRow, !Forward));
 
   typedef logic [ThermWidth-1:0] therm_t;
   typedef therm_t [NumEta-1:0] therm_row_t;
   typedef cct_label_t [NumEta-1:0] label_row_t;
   typedef logic [PosWidth-1:0] pos_t;
+
+  // RING ORDER
+  function automatic int unsigned ring_step(int unsigned row, bit up);
+    return up ? (row + 1) % NumPhi : (row + NumPhi - 1) % NumPhi;
+  endfunction
+
+  // Position of a row in the order of a pass that starts at start and runs up or down
+  function automatic int unsigned ring_position(int unsigned row, int unsigned start, bit up);
+    return up ? (row + NumPhi - start) % NumPhi : (start + NumPhi - row) % NumPhi;
+  endfunction
+
+  // READ SCHEDULE OF THE NEXT PASS
+  localparam bit NextForward = !Forward;
+  localparam int unsigned NextSeam = ring_step(NextBreak, !NextForward);
+
+  // Cycles from a row's write in this pass to its read by the next pass
+  function automatic int read_lag(int unsigned row);
+    return int'(ring_position(row, NextBreak, NextForward)) -
+        int'(ring_position(row, BreakRow, Forward));
+  endfunction
+
+  function automatic int read_start();
+    int lead;
+    lead = int'(ring_position(NextSeam, BreakRow, Forward)) + 1;
+    for (int unsigned row = 0; row < NumPhi; row++) begin
+      if (1 - read_lag(row) > lead) begin
+        lead = 1 - read_lag(row);
+      end
+    end
+    return lead;
+  endfunction
+
+  // Cycles from a row's read to the next event's write of the same row, at least
+  function automatic int overwrite_margin();
+    int margin;
+    margin = int'(Cfg.slot_cycles);
+    for (int unsigned row = 0; row < NumPhi; row++) begin
+      if (int'(Cfg.slot_cycles) - read_start() - read_lag(row) < margin) begin
+        margin = int'(Cfg.slot_cycles) - read_start() - read_lag(row);
+      end
+    end
+    return margin;
+  endfunction
 
   // LABEL CODES
   // Inside the loop a label l is the thermometer code with bits l..0 set and no label is
@@ -225,42 +270,49 @@ module cct_sweep
   // OUTPUT
   if (Buffered) begin : g_buffered
     // FRAME BUFFER
-    // The readback visits addresses in the order the next event writes them, 18 cycles
-    // ahead at 90-cycle spacing. Flipping the write direction at every last row achieves
-    // that, so one frame of storage is enough.
-    pos_t       row_pos;
-    logic       wr_down;
-    pos_t       wr_addr;
-    logic       rd_active;
-    pos_t       rd_pos;
-    pos_t       rd_addr;
-    logic       out_valid_q;
-    logic       out_first_q;
-    logic       out_last_q;
-    phi_t       out_phi_q;
-    label_row_t rd_tower;
+    // Rows are stored at their phi. The next pass reads them in its own order from its break
+    // row, starting ReadStart cycles after this pass writes its first row, which is the
+    // earliest start at which every row is read at least one cycle after it is written.
+    localparam int unsigned ReadStart = read_start();
+    localparam int unsigned LeadWidth = $clog2(ReadStart + 1);
 
-    function automatic pos_t frame_addr(logic down, pos_t pos);
-      return down ? LastPos - pos : pos;
-    endfunction
+    logic                       lead_active;
+    logic       [LeadWidth-1:0] lead_count;
+    logic                       rd_active;
+    pos_t                       rd_pos;
+    phi_t                       rd_phi;
+    logic                       out_valid_q;
+    logic                       out_first_q;
+    logic                       out_last_q;
+    phi_t                       out_phi_q;
+    label_row_t                 rd_tower;
+    label_row_t                 seam_q;
 
-    assign row_pos = Forward ? pos_t'(loop_phi) : LastPos - pos_t'(loop_phi);
-    assign wr_addr = frame_addr(wr_down, row_pos);
-    assign rd_addr = frame_addr(wr_down, rd_pos);
-
+    // READ SCHEDULE
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wr_down   <= 1'b0;
-        rd_active <= 1'b0;
-        rd_pos    <= '0;
+        lead_active <= 1'b0;
+        lead_count  <= '0;
+        rd_active   <= 1'b0;
+        rd_pos      <= '0;
+        rd_phi      <= '0;
       end else begin
-        if (loop_valid && loop_last) begin
-          wr_down   <= !wr_down;
+        if (loop_valid && loop_first) begin
+          lead_active <= 1'b1;
+          lead_count  <= LeadWidth'(1);
+        end else if (lead_active) begin
+          lead_active <= lead_count != LeadWidth'(ReadStart - 1);
+          lead_count  <= lead_count + 1'b1;
+        end
+
+        if (lead_active && lead_count == LeadWidth'(ReadStart - 1)) begin
           rd_active <= 1'b1;
           rd_pos    <= '0;
+          rd_phi    <= phi_t'(NextBreak);
         end else if (rd_active) begin
           rd_active <= rd_pos != LastPos;
           rd_pos    <= rd_pos + 1'b1;
+          rd_phi    <= phi_t'(ring_step(int'(rd_phi), NextForward));
         end
       end
     end
@@ -272,12 +324,20 @@ module cct_sweep
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .wr_en_i  (loop_valid),
-        .wr_addr_i(wr_addr),
+        .wr_addr_i(pos_t'(loop_phi)),
         .wr_data_i(loop_out),
         .rd_en_i  (rd_active),
-        .rd_addr_i(rd_addr),
+        .rd_addr_i(pos_t'(rd_phi)),
         .rd_data_o(rd_tower)
     );
+
+    // SEAM ROW
+    // The next pass dilates its first row with its last input row, taken here as it is written.
+    always_ff @(posedge clk_i) begin
+      if (loop_valid && loop_phi == phi_t'(NextSeam)) begin
+        seam_q <= loop_out;
+      end
+    end
 
     // READBACK
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,7 +354,7 @@ module cct_sweep
 
     always_ff @(posedge clk_i) begin
       if (rd_active) begin
-        out_phi_q <= Forward ? phi_t'(LastPos - rd_pos) : phi_t'(rd_pos);
+        out_phi_q <= rd_phi;
       end
     end
 
@@ -305,14 +365,19 @@ module cct_sweep
       out_row_o.phi    = out_phi_q;
       out_row_o.tower  = rd_tower;
       out_seam_o       = '0;
-      out_seam_o.phi   = FirstPhi;
-      out_seam_o.tower = first_out;
+      out_seam_o.phi   = phi_t'(NextSeam);
+      out_seam_o.tower = seam_q;
     end
 
     assign out_valid_o = out_valid_q;
 
+    // SCHEDULE CHECK
+    if (overwrite_margin() < 1) begin : g_schedule_error
+      $error("next event overwrites the frame buffer before the readback");
+    end
+
 `ifndef SYNTHESIS
-    // Rows written and not yet read back, by address
+    // Rows written and not yet read back, by phi
     logic [NumPhi-1:0] unread;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,20 +385,22 @@ module cct_sweep
         unread <= '0;
       end else begin
         if (rd_active) begin
-          unread[rd_addr] <= 1'b0;
+          unread[rd_phi] <= 1'b0;
         end
         if (loop_valid) begin
-          unread[wr_addr] <= 1'b1;
+          unread[loop_phi] <= 1'b1;
         end
       end
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid |-> !unread[wr_addr])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid |-> !unread[loop_phi])
     else $error("frame write overtakes the pending readback");
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active |-> unread[rd_addr])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active |-> unread[rd_phi])
     else $error("readback of a row that was not written");
-    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid && loop_last |-> !rd_active)
-    else $error("next frame complete before the readback ends");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid && loop_first |-> !lead_active)
+    else $error("next event starts before the readback is scheduled");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid && loop_last |-> loop_phi == LastPhi)
+    else $error("pass ends on another row than its seam row");
 `endif
   end else begin : g_stream
     logic       out_valid_q;
@@ -406,7 +473,7 @@ module cct_sweep
   endfunction
 
   function automatic phi_t next_phi(phi_t phi);
-    return Forward ? phi + 1'b1 : phi - 1'b1;
+    return phi_t'(ring_step(int'(phi), Forward));
   endfunction
 
   logic       in_order;

@@ -333,11 +333,13 @@ module cct_top
 
   for (genvar pass = 0; pass < NumPasses; pass++) begin : g_pass
     cct_sweep #(
-        .Cfg     (Cfg),
-        .row_t   (label_row_t),
-        .Forward (pass % 2 == 0),
-        .UseSeam (pass != 0),
-        .Buffered(pass != NumPasses - 1)
+        .Cfg      (Cfg),
+        .row_t    (label_row_t),
+        .Forward  (pass % 2 == 0),
+        .BreakRow (sweep_break(pass)),
+        .NextBreak(sweep_break(pass + 1)),
+        .UseSeam  (pass != 0),
+        .Buffered (pass != NumPasses - 1)
     ) u_sweep (
         .clk_i      (clk),
         .rst_ni     (rst_sync_n),

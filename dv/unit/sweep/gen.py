@@ -9,6 +9,7 @@ MAX_SEEDS = 64
 NONE = -1
 ET_MAX = 8191
 SLOT = 90
+BREAKS = (0, 35, 0, 35)  # first row of each pass
 PASSES = ((True, False), (False, True), (True, True), (False, True))  # forward, seam
 
 
@@ -58,9 +59,14 @@ def run_max(value, mask_row):
     return out
 
 
-def sweep(inp, mask, forward, use_seam):
+def pass_order(start, forward):
+    step = 1 if forward else -1
+    return [(start + step * k) % NUM_PHI for k in range(NUM_PHI)]
+
+
+def sweep(inp, mask, forward, use_seam, start):
     ne = len(inp[0])
-    order = list(range(NUM_PHI)) if forward else list(range(NUM_PHI - 1, -1, -1))
+    order = pass_order(start, forward)
     out = [None] * NUM_PHI
     for k, r in enumerate(order):
         if k == 0:
@@ -257,8 +263,8 @@ def chain_events(rng, ne):
         mask, seeds, count = find_seeds(et, ne, seed_thr, nbr_thr)
         passes = []
         labels = seeds
-        for forward, use_seam in PASSES:
-            labels = sweep(labels, mask, forward, use_seam)
+        for (forward, use_seam), start in zip(PASSES, BREAKS):
+            labels = sweep(labels, mask, forward, use_seam, start)
             passes.append(labels)
         gap = SLOT if i == 0 or rng.random() < 0.75 else rng.randint(SLOT + 1, 2 * SLOT)
         tag = (gap, seq, rng.randrange(1 << 12), 0, rng.randrange(2), seed_thr, nbr_thr,
@@ -303,7 +309,7 @@ def random_labels(rng, ne, density, labelled, serpentine=False):
     return mask, labels
 
 
-def pass_events(rng, ne, forward, use_seam):
+def pass_events(rng, ne, forward, use_seam, start):
     events = []
     seq = rng.randrange(1 << 16)
     cases = [(d, q) for d in (0.2, 0.5, 0.8, 0.95, 1.0) for q in (0.02, 0.1, 0.5)]
@@ -314,10 +320,10 @@ def pass_events(rng, ne, forward, use_seam):
             mask, inp = random_labels(rng, ne, 0.0, labelled, serpentine=True)
         else:
             mask, inp = random_labels(rng, ne, density, labelled)
-        out = sweep(inp, mask, forward, use_seam)
+        out = sweep(inp, mask, forward, use_seam, start)
         if use_seam:
-            seam = label_row_hex(inp[NUM_PHI - 1 if forward else 0],
-                                 mask[NUM_PHI - 1 if forward else 0])
+            last = pass_order(start, forward)[-1]
+            seam = label_row_hex(inp[last], mask[last])
         else:
             junk_mask, junk = random_labels(rng, ne, 0.7, 0.5)
             seam = label_row_hex(junk[0], junk_mask[0])  # must be ignored
@@ -341,8 +347,9 @@ def write_pass(path, events):
                 f.write(label_row_hex(out[r], mask[r]) + "\n")
 
 
-VARIANTS = (("FNB", True, False), ("RSB", False, True), ("FSB", True, True),
-            ("RSU", False, True))
+# Name, direction, seam, first row, and the first row of the pass that reads the buffer
+VARIANTS = (("FNB", True, False, 0, 35), ("RSB", False, True, 35, 0), ("FSB", True, True, 0, 35),
+            ("RSU", False, True, 35, 0), ("FSB", True, True, 17, 53), ("RSB", False, True, 60, 20))
 
 
 def main():
@@ -356,10 +363,11 @@ def main():
         unsettled = sum(1 for e in events if not settled(e[7][3], e[5]))
         print("chain {}: {} events, {} with seed overflow, {} not settled after four passes"
               .format(ne, len(events), over, unsettled))
-        for name, forward, use_seam in VARIANTS:
-            events = pass_events(rng, ne, forward, use_seam)
-            write_pass(os.path.join(outdir, "pass_{}_{}.txt".format(ne, name)), events)
-            print("pass {} {}: {} events".format(ne, name, len(events)))
+        for name, forward, use_seam, start, following in VARIANTS:
+            events = pass_events(rng, ne, forward, use_seam, start)
+            variant = "{}_{}_{}".format(name, start, following)
+            write_pass(os.path.join(outdir, "pass_{}_{}.txt".format(ne, variant)), events)
+            print("pass {} {}: {} events".format(ne, variant, len(events)))
 
 
 if __name__ == "__main__":

@@ -1,7 +1,7 @@
 module tb_sweep;
   import cct_pkg::*;
 
-  localparam int NumHarnesses = 10;
+  localparam int NumHarnesses = 14;
   localparam int CycleLimit = 20000;
 
   logic clk;
@@ -56,51 +56,87 @@ module tb_sweep;
     localparam cct_cfg_t Cfg = build == 0 ? CfgLarge : CfgSmall;
 
     tb_sweep_pass #(
-        .Cfg     (Cfg),
-        .Forward (1'b1),
-        .UseSeam (1'b0),
-        .Buffered(1'b1)
+        .Cfg      (Cfg),
+        .Forward  (1'b1),
+        .BreakRow (0),
+        .NextBreak(35),
+        .UseSeam  (1'b0),
+        .Buffered (1'b1)
     ) u_forward_first (
         .clk  (clk),
         .rst_n(rst_n),
         .cycle(cycle),
-        .done (done[2+4*build])
+        .done (done[2+6*build])
     );
 
     tb_sweep_pass #(
-        .Cfg     (Cfg),
-        .Forward (1'b0),
-        .UseSeam (1'b1),
-        .Buffered(1'b1)
+        .Cfg      (Cfg),
+        .Forward  (1'b0),
+        .BreakRow (35),
+        .NextBreak(0),
+        .UseSeam  (1'b1),
+        .Buffered (1'b1)
     ) u_reverse (
         .clk  (clk),
         .rst_n(rst_n),
         .cycle(cycle),
-        .done (done[3+4*build])
+        .done (done[3+6*build])
     );
 
     tb_sweep_pass #(
-        .Cfg     (Cfg),
-        .Forward (1'b1),
-        .UseSeam (1'b1),
-        .Buffered(1'b1)
+        .Cfg      (Cfg),
+        .Forward  (1'b1),
+        .BreakRow (0),
+        .NextBreak(35),
+        .UseSeam  (1'b1),
+        .Buffered (1'b1)
     ) u_forward (
         .clk  (clk),
         .rst_n(rst_n),
         .cycle(cycle),
-        .done (done[4+4*build])
+        .done (done[4+6*build])
     );
 
     tb_sweep_pass #(
-        .Cfg     (Cfg),
-        .Forward (1'b0),
-        .UseSeam (1'b1),
-        .Buffered(1'b0)
+        .Cfg      (Cfg),
+        .Forward  (1'b0),
+        .BreakRow (35),
+        .NextBreak(0),
+        .UseSeam  (1'b1),
+        .Buffered (1'b0)
     ) u_reverse_stream (
         .clk  (clk),
         .rst_n(rst_n),
         .cycle(cycle),
-        .done (done[5+4*build])
+        .done (done[5+6*build])
+    );
+
+    tb_sweep_pass #(
+        .Cfg      (Cfg),
+        .Forward  (1'b1),
+        .BreakRow (17),
+        .NextBreak(53),
+        .UseSeam  (1'b1),
+        .Buffered (1'b1)
+    ) u_forward_moved (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .done (done[6+6*build])
+    );
+
+    tb_sweep_pass #(
+        .Cfg      (Cfg),
+        .Forward  (1'b0),
+        .BreakRow (60),
+        .NextBreak(20),
+        .UseSeam  (1'b1),
+        .Buffered (1'b1)
+    ) u_reverse_moved (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .done (done[7+6*build])
     );
   end
 

@@ -14,7 +14,8 @@ module tb_sweep_chain
   localparam int unsigned MaxEvents = 64;
   localparam int unsigned HaloRows = 8;
   localparam int SeedBudget = 12;  // replay index 0 to label row 0
-  localparam int SweepBudget = 76;  // first input row to first output row
+  localparam int SweepBudget = 40;  // first input row to first output row of a buffered pass
+  localparam int StreamBudget = 3;  // the same for the last pass, which streams
 
   // ROW TYPES
   typedef struct packed {
@@ -170,11 +171,13 @@ module tb_sweep_chain
 
   for (genvar pass = 0; pass < NumPasses; pass++) begin : g_pass
     cct_sweep #(
-        .Cfg     (Cfg),
-        .row_t   (label_row_t),
-        .Forward (pass % 2 == 0),
-        .UseSeam (pass != 0),
-        .Buffered(pass != NumPasses - 1)
+        .Cfg      (Cfg),
+        .row_t    (label_row_t),
+        .Forward  (pass % 2 == 0),
+        .BreakRow (sweep_break(pass)),
+        .NextBreak(sweep_break(pass + 1)),
+        .UseSeam  (pass != 0),
+        .Buffered (pass != NumPasses - 1)
     ) u_sweep (
         .clk_i      (clk),
         .rst_ni     (rst_n),
@@ -322,6 +325,10 @@ module tb_sweep_chain
     localparam bit Forward = pass % 2 == 1;
     localparam bit Buffered = pass != NumPasses;
     localparam bit Ascending = Forward ^ Buffered;
+    localparam int unsigned FirstRow = Buffered ? sweep_break(pass) : sweep_break(pass - 1);
+    localparam int unsigned SeamRow = Ascending ? (FirstRow + NumPhi - 1) % NumPhi :
+        (FirstRow + 1) % NumPhi;
+    localparam int Budget = Buffered ? SweepBudget : StreamBudget;
     int in_first[MaxEvents];
     int in_event = 0;
     int out_event = 0;
@@ -335,8 +342,9 @@ module tb_sweep_chain
       if (rst_n && pass_valid[pass]) begin
         int phi;
         int ev;
-        ev  = out_event;
-        phi = Ascending ? out_count : NumPhi - 1 - out_count;
+        ev = out_event;
+        phi = Ascending ? (FirstRow + out_count) % NumPhi :
+            (FirstRow + NumPhi - out_count) % NumPhi;
         if (ev >= num_events) $fatal(1, "pass %0d row beyond the last event", pass);
         if (pass_row[pass].phi !== phi_t'(phi) || pass_row[pass].first !== (out_count == 0) ||
             pass_row[pass].last !== (out_count == NumPhi - 1)) begin
@@ -349,14 +357,14 @@ module tb_sweep_chain
           if (cycle - in_first[ev] > pass_worst[pass-1]) begin
             pass_worst[pass-1] = cycle - in_first[ev];
           end
-          if (cycle - in_first[ev] > SweepBudget) begin
+          if (cycle - in_first[ev] > Budget) begin
             $fatal(1, "pass %0d first row of event %0d after %0d cycles", pass, ev,
                    cycle - in_first[ev]);
           end
           if (pass_tag[pass] !== tag[ev]) $fatal(1, "pass %0d tag of event %0d", pass, ev);
           if (Buffered) begin
-            compare_labels($sformatf("pass %0d seam", pass), ev, Forward ? 0 : NumPhi - 1,
-                           pass_seam[pass].tower, expected[ev][pass-1][Forward?0 : NumPhi-1]);
+            compare_labels($sformatf("pass %0d seam", pass), ev, SeamRow, pass_seam[pass].tower,
+                           expected[ev][pass-1][SeamRow]);
           end
         end
         compare_labels($sformatf("pass %0d", pass), ev, phi, pass_row[pass].tower,

@@ -3,6 +3,8 @@ module tb_sweep_pass
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter bit Forward = 1'b1,
+    parameter int unsigned BreakRow = 0,
+    parameter int unsigned NextBreak = 0,
     parameter bit UseSeam = 1'b1,
     parameter bit Buffered = 1'b1
 ) (
@@ -14,9 +16,37 @@ module tb_sweep_pass
 
   localparam int unsigned NumEta = Cfg.num_eta;
   localparam int unsigned MaxEvents = 32;
-  localparam int SweepBudget = 76;  // first input row to first output row
+  // Earliest readback start after the first write: every row read at least one cycle after its
+  // write, and the next pass's seam row written before its first row is read.
+  function automatic int earliest_read();
+    int lead;
+    int wrote;
+    int read;
+    lead = 0;
+    for (int row = 0; row < NumPhi; row++) begin
+      wrote = Forward ? (row - int'(BreakRow) + NumPhi) % NumPhi :
+          (int'(BreakRow) - row + NumPhi) % NumPhi;
+      read = Forward ? (int'(NextBreak) - row + NumPhi) % NumPhi :
+          (row - int'(NextBreak) + NumPhi) % NumPhi;
+      if (read == NumPhi - 1 && wrote + 1 > lead) lead = wrote + 1;
+      if (wrote - read + 1 > lead) lead = wrote - read + 1;
+    end
+    return lead;
+  endfunction
+
+  localparam int SweepBudget = Buffered ? earliest_read() + 3 : 3;  // first row in to first out
   localparam bit Ascending = Forward ^ Buffered;
-  localparam string Variant = {Forward ? "F" : "R", UseSeam ? "S" : "N", Buffered ? "B" : "U"};
+  localparam int unsigned FirstRow = Buffered ? NextBreak : BreakRow;
+  localparam int unsigned SeamRow = Ascending ? (FirstRow + NumPhi - 1) % NumPhi :
+      (FirstRow + 1) % NumPhi;
+  localparam string Variant = $sformatf(
+      "%s%s%s_%0d_%0d",
+      Forward ? "F" : "R",
+      UseSeam ? "S" : "N",
+      Buffered ? "B" : "U",
+      BreakRow,
+      NextBreak
+  );
 
   typedef struct packed {
     logic                    first;
@@ -88,11 +118,13 @@ module tb_sweep_pass
   label_row_t out_seam;
 
   cct_sweep #(
-      .Cfg     (Cfg),
-      .row_t   (label_row_t),
-      .Forward (Forward),
-      .UseSeam (UseSeam),
-      .Buffered(Buffered)
+      .Cfg      (Cfg),
+      .row_t    (label_row_t),
+      .Forward  (Forward),
+      .BreakRow (BreakRow),
+      .NextBreak(NextBreak),
+      .UseSeam  (UseSeam),
+      .Buffered (Buffered)
   ) u_sweep (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -127,7 +159,7 @@ module tb_sweep_pass
       start_cycle[ev] = cycle;
       for (int k = 0; k < NumPhi; k++) begin
         int phi;
-        phi           = Forward ? k : NumPhi - 1 - k;
+        phi           = Forward ? (BreakRow + k) % NumPhi : (BreakRow + NumPhi - k) % NumPhi;
         in_valid      = 1'b1;
         in_row.first  = k == 0;
         in_row.last   = k == NumPhi - 1;
@@ -154,7 +186,7 @@ module tb_sweep_pass
       int phi;
       int ev;
       ev  = out_event;
-      phi = Ascending ? out_count : NumPhi - 1 - out_count;
+      phi = Ascending ? (FirstRow + out_count) % NumPhi : (FirstRow + NumPhi - out_count) % NumPhi;
       if (ev >= num_events) $fatal(1, "%s row beyond the last event", Variant);
       if (out_row.phi !== phi_t'(phi) || out_row.first !== (out_count == 0) ||
           out_row.last !== (out_count == NumPhi - 1)) begin
@@ -169,8 +201,9 @@ module tb_sweep_pass
                  cycle - start_cycle[ev]);
         end
         if (out_tag !== tag[ev]) $fatal(1, "%s tag of event %0d", Variant, ev);
-        compare_labels("seam", ev, Forward ? 0 : NumPhi - 1, out_seam.tower,
-                       out_rows[ev][Forward?0 : NumPhi-1]);
+        if (Buffered) begin
+          compare_labels("seam", ev, SeamRow, out_seam.tower, out_rows[ev][SeamRow]);
+        end
       end
       compare_labels("row", ev, phi, out_row.tower, out_rows[ev][phi]);
       if (out_count == NumPhi - 1) begin
