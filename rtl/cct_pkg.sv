@@ -215,7 +215,6 @@ package cct_pkg;
 
   // QUEUE ADDRESSES
   // Rows of the queue frame are kept as phi / 3 and phi mod 3, the bank of the row.
-  localparam int unsigned BreakRow4 = 35;  // first row of pass 4
   localparam int unsigned QueuePhi3Width = $clog2(NumPhi / 3);
 
   typedef struct packed {
@@ -271,6 +270,8 @@ package cct_pkg;
       default: return 0;
     endcase
   endfunction
+
+  localparam int unsigned BreakRow4 = sweep_break(3);  // first row of pass 4, taken by the queue
 
   // ELABORATION CHECKS
   function automatic bit cfg_ok(cct_cfg_t cfg);

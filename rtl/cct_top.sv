@@ -357,6 +357,8 @@ module cct_top
   // QUEUE
   cct_queue #(
       .Cfg      (Cfg),
+      .BreakRow (sweep_break(NumPasses - 1)),
+      .Deadline (QueueDeadline),
       .in_row_t (label_row_t),
       .out_row_t(final_row_t)
   ) u_queue (
