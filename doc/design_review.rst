@@ -38,18 +38,20 @@ whose covering test does not exist yet says so.
      - A serpentine mask was reported converged with a raise still in the pop pipeline, and late
        pushes landed in the next event's FIFO.
      - high
-     - Issue stops at cycle 84 so every push lands by cycle 89. The event is unconverged if the
-       FIFO, side buffer or staging is not empty or a push was dropped. Queue state belongs to
-       one event.
-     - Queue unit test (``make test-unit-queue``) with serpentine masks ending at every pipeline
-       phase, and the fixed-point assertion on every converged event.
+     - Issue stops six cycles before the deadline so every push lands inside the window, and
+       queue state belongs to one event on one engine. The flag is the fixed-point test on the
+       final labels (row 16).
+     - Queue unit test (``make test-unit-queue``) with walks whose last raising pop issues in
+       each of the last four issue cycles, converged and not, and the assertion that compares
+       every flag with a fixed-point check of the whole frame copy.
    * - 4
      - A candidate in row 70 raised a row-71 tower whose neighbourhood needs row 0, written
        last, and the head waited about 65 cycles.
      - high
-     - Row-71 pushes made before row 0 is written go to a side buffer served from cycle 72.
-     - Queue unit test seam cases, and the convergence run on the high-occupancy set
-       (``make test-convergence``).
+     - Pushes into pass 4's break row made before its last row is written go to a side buffer
+       served from cycle 72.
+     - Queue unit test cases ``break_snake``, ``side_full`` and ``last_over_first``, and the
+       convergence run on the high-occupancy set (``make test-convergence``).
    * - 5
      - A resync with a 50-cycle phase shift put two events 50 cycles apart, so they met in the
        first sweep and shared the queue.
@@ -84,9 +86,10 @@ whose covering test does not exist yet says so.
      - Two parity copies of the queue frame left under ten cycles between the end of event n's
        readout and event n+2's first write.
      - medium
-     - The readout runs in window cycles 91 to 170, and its reads of a copy end 11 cycles before
-       event n+2 writes it. An elaboration check in the queue holds the margin.
-     - Elaboration check in the queue, and the full-rate runs.
+     - Superseded by three copies (rows 16 and 22). Reads of a copy run in window cycles 179 to
+       258 and event n+3 writes it at 270, 11 cycles later. An elaboration check in the queue
+       holds the margin.
+     - Elaboration check in the queue, and the back-to-back events of the queue unit test.
    * - 10
      - A saturated tower made 81 window sums equal at full scale, so the tie rule moved the jet
        four towers and deleted a neighbouring jet.
@@ -130,7 +133,7 @@ whose covering test does not exist yet says so.
      - A 150-cycle queue window with one queue engine: event n pops until cycle 144 while event n+1's candidates arrive from cycle 91, so they enter event n's FIFO or use event n's issue cycles, and event n+1's labels depend on event n's work. Two frame copies also fail past a 100-cycle window.
      - high
      - Two queue engines alternating by event parity, each with its own FIFO, side buffer, staging, pop pipeline and forwarding, three frame copies by event modulo three, and a deadline of at most 180 cycles.
-     - Queue unit test (``make test-unit-queue``), back-to-back events that both use the whole deadline, and the elaboration check on the frame lifetimes.
+     - Queue unit test (``make test-unit-queue``), eight back-to-back events that run to the deadline on both engines in turn, the check of the closing engine per event, and the elaboration check on the frame lifetimes.
    * - 17
      - Moving the break alone only moves the problem, and breaks inside the detector can slow events that converge today (a one-column mask line with its only seed at one end).
      - high
@@ -160,22 +163,22 @@ whose covering test does not exist yet says so.
      - The memory table still listed two queue-frame copies, which the new lifetime of about 260 cycles cannot support.
      - low
      - Three copies, as the plan states.
-     - Elaboration check of the copy lifetime in the queue.
+     - Elaboration check of the copy reuse in the queue, and an assertion that no event takes a copy whose previous holder is still being read out.
    * - 23
      - Copies picked by event number modulo three fail at the 16-bit wrap of the event number (65535 and 0 both select copy 0), and crossing IDs step by 9.
      - medium
      - A dedicated modulo-3 counter advanced once per event picks the copy.
-     - Queue unit test, whose event number starts at 0xfffa and wraps, and an assertion that consecutive events take consecutive copies.
+     - Queue unit test (``make test-unit-queue``), whose event number starts at 0xfffa and wraps, and an assertion that consecutive events take consecutive copies.
    * - 24
      - An engine's next event opens in the cycle after the deadline, so an entry left in the FIFO could be popped into the next event's frame.
      - medium
-     - The FIFO, side buffer, staging and forwarding are cleared when the next event opens, and an assertion checks that the engine is idle then.
-     - Queue unit test, serpentine events that end with entries left followed by dense events on the same engine.
+     - The engine flushes its FIFO, side buffer and staging when its window closes, one cycle before its next event can open, and its pop pipeline is empty by then. An assertion checks that the engine is idle when the next event opens.
+     - Queue unit test, deadline events that end with entries left followed by events with full FIFOs on the same engine, and the occupancy check at every close.
    * - 25
      - All margins assume events exactly 90 cycles apart. A resync that brought an event in after 81 cycles would break the frame buffers and the copy reuse.
      - medium
      - No change. The slot timer and the resync takeover never start two slots closer than 90 cycles (Event timing and lock in the specification). Larger gaps only add margin. An assertion at the queue input holds the rule.
-     - The ``resync`` top-level case with shifts of 1, 45 and 89 cycles, and the assertion.
+     - The ``resync`` top-level case with shifts of 1, 45 and 89 cycles, the assertion, and queue unit test gaps of 91 to 451 cycles.
    * - 26
      - Jets and sums are ready near T0+300 but leave at T0+L, so they must be held over four or five later events, and the memory table had no store for them.
      - medium
