@@ -408,6 +408,26 @@ def stuck_in_row(ne):
     return rows
 
 
+def stuck_pair(ne, first, second):
+    # Two single mask towers that touch, the one presented later carrying the lower label, so
+    # neither is a candidate and only the flag can tell.
+    rows = empty_rows(ne)
+    for (phi, eta), label in ((first, 40), (second, 9)):
+        rows[phi] = list(rows[phi])
+        rows[phi][eta] = (True, label)
+    return rows
+
+
+STUCK_PAIRS = {
+    "stuck_diagonal_right": ((21, 5), (20, 6)),
+    "stuck_diagonal_left": ((21, 6), (20, 5)),
+    "stuck_vertical": ((51, 7), (50, 7)),
+    "stuck_phi_seam": ((0, 3), (71, 4)),
+    "stuck_break_rows": ((35, 2), (36, 3)),
+    "stuck_edge": ((11, 0), (10, 1)),
+}
+
+
 # CASE LIST
 class Case:
     def __init__(self, name, rows, gap=90):
@@ -648,6 +668,8 @@ def build_cases(ne, rng, full):
     cases.append(Case("last_over_first", last_over_first(ne, 50)))
     cases.append(Case("idle_entries", idle_entries(ne, 44)))
     cases.append(Case("stuck_in_row", stuck_in_row(ne)))
+    for name, (first, second) in STUCK_PAIRS.items():
+        cases.append(Case(name, stuck_pair(ne, first, second)))
     cases.append(Case("empty", empty_rows(ne)))
 
     # Flag classes the list must hold
@@ -660,6 +682,9 @@ def build_cases(ne, rng, full):
     for name, test in classes.items():
         if not any(test(u, s) for u, s in results):
             missing.append(name)
+    for case, (unconverged, st) in zip(cases, results):
+        if case.name.startswith("stuck") and not (unconverged and st["pops"] == 0):
+            missing.append(case.name + " (not stuck)")
 
     # Spacing: most events back to back, some later, one engine idle for a whole window
     later = [91, 93, 97, 130, 181, 270, 451]
