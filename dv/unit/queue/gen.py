@@ -423,7 +423,7 @@ STUCK_PAIRS = {
     "stuck_diagonal_left": ((21, 6), (20, 5)),
     "stuck_vertical": ((51, 7), (50, 7)),
     "stuck_phi_seam": ((0, 3), (71, 4)),
-    "stuck_break_rows": ((35, 2), (36, 3)),
+    "stuck_break_rows": ((BREAKS[3], 2), ((BREAKS[3] + 1) % NUM_PHI, 3)),
     "stuck_edge": ((11, 0), (10, 1)),
 }
 
@@ -518,7 +518,7 @@ def find_staircases(ne):
 def find_break_snakes(ne, full):
     # Snakes across the break rows, with pushes into the break row sent aside and pops next to it
     found = []
-    for top in (26, 28, 30, 32, 24, 22, 33, 20):
+    for top in (BREAKS[3] + d for d in (-9, -7, -5, -3, -11, -13, -2, -15)):
         for height in (8, 10, 12, 14, 16):
             config = [(top, height, 6, height, 0)]
             if ne >= 22:
@@ -632,10 +632,10 @@ def build_cases(ne, rng, full):
         cases.append(Case("swept_random_%d" % k,
                           swept_random(rng, ne, rng.choice([0.3, 0.45, 0.55, 0.65]),
                                        rng.choice([0.01, 0.03, 0.08]))))
-    centres = [[34, 35, 36, 37], [70, 71, 0, 1], None]
+    centres = [[(BREAKS[3] + d) % NUM_PHI for d in (-1, 0, 1, 2)], [70, 71, 0, 1], None]
     for k in range(6 if full else 3):
         cases.append(Case("showers_%d" % k, showers(rng, ne, rng.randrange(4, 14), centres[k % 3])))
-    plateau_centres = [35, 0, None, 36]
+    plateau_centres = [BREAKS[3], 0, None, BREAKS[3] + 1]
     for k in range(4 if full else 2):
         cases.append(Case("plateau_%d" % k, plateau(rng, ne, rng.randrange(2, 6), plateau_centres[k])))
 
