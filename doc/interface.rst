@@ -448,13 +448,13 @@ row in its own order.
      - 0
    * - 2
      - reverse
-     - 35
+     - 30
    * - 3
      - forward
-     - 0
+     - 66
    * - 4
      - reverse
-     - 35
+     - 30
 
 * ``dil(x)`` of a row is, at every eta, the maximum of ``x`` at ``eta-1``, ``eta`` and
   ``eta+1`` (nothing beyond the edges).

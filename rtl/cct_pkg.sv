@@ -264,9 +264,9 @@ package cct_pkg;
   // First row of each sweep pass, numbered from zero
   function automatic int unsigned sweep_break(int unsigned pass);
     case (pass)
-      1: return 35;
-      2: return 0;
-      3: return 35;
+      1: return 30;
+      2: return 66;
+      3: return 30;
       default: return 0;
     endcase
   endfunction

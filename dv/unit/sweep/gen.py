@@ -9,7 +9,7 @@ MAX_SEEDS = 64
 NONE = -1
 ET_MAX = 8191
 SLOT = 90
-BREAKS = (0, 35, 0, 35)  # first row of each pass
+BREAKS = (0, 30, 66, 30)  # first row of each pass
 PASSES = ((True, False), (False, True), (True, True), (False, True))  # forward, seam
 
 
@@ -348,8 +348,8 @@ def write_pass(path, events):
 
 
 # Name, direction, seam, first row, and the first row of the pass that reads the buffer
-VARIANTS = (("FNB", True, False, 0, 35), ("RSB", False, True, 35, 0), ("FSB", True, True, 0, 35),
-            ("RSU", False, True, 35, 0), ("FSB", True, True, 17, 53), ("RSB", False, True, 60, 20))
+VARIANTS = (("FNB", True, False, 0, 30), ("RSB", False, True, 30, 66), ("FSB", True, True, 66, 30),
+            ("RSU", False, True, 30, 0), ("FSB", True, True, 0, 35), ("RSB", False, True, 35, 0))
 
 
 def main():

@@ -59,7 +59,7 @@ module tb_sweep;
         .Cfg      (Cfg),
         .Forward  (1'b1),
         .BreakRow (0),
-        .NextBreak(35),
+        .NextBreak(30),
         .UseSeam  (1'b0),
         .Buffered (1'b1)
     ) u_forward_first (
@@ -72,8 +72,8 @@ module tb_sweep;
     tb_sweep_pass #(
         .Cfg      (Cfg),
         .Forward  (1'b0),
-        .BreakRow (35),
-        .NextBreak(0),
+        .BreakRow (30),
+        .NextBreak(66),
         .UseSeam  (1'b1),
         .Buffered (1'b1)
     ) u_reverse (
@@ -86,8 +86,8 @@ module tb_sweep;
     tb_sweep_pass #(
         .Cfg      (Cfg),
         .Forward  (1'b1),
-        .BreakRow (0),
-        .NextBreak(35),
+        .BreakRow (66),
+        .NextBreak(30),
         .UseSeam  (1'b1),
         .Buffered (1'b1)
     ) u_forward (
@@ -100,7 +100,7 @@ module tb_sweep;
     tb_sweep_pass #(
         .Cfg      (Cfg),
         .Forward  (1'b0),
-        .BreakRow (35),
+        .BreakRow (30),
         .NextBreak(0),
         .UseSeam  (1'b1),
         .Buffered (1'b0)
@@ -114,11 +114,11 @@ module tb_sweep;
     tb_sweep_pass #(
         .Cfg      (Cfg),
         .Forward  (1'b1),
-        .BreakRow (17),
-        .NextBreak(53),
+        .BreakRow (0),
+        .NextBreak(35),
         .UseSeam  (1'b1),
         .Buffered (1'b1)
-    ) u_forward_moved (
+    ) u_forward_classic (
         .clk  (clk),
         .rst_n(rst_n),
         .cycle(cycle),
@@ -128,11 +128,11 @@ module tb_sweep;
     tb_sweep_pass #(
         .Cfg      (Cfg),
         .Forward  (1'b0),
-        .BreakRow (60),
-        .NextBreak(20),
+        .BreakRow (35),
+        .NextBreak(0),
         .UseSeam  (1'b1),
         .Buffered (1'b1)
-    ) u_reverse_moved (
+    ) u_reverse_classic (
         .clk  (clk),
         .rst_n(rst_n),
         .cycle(cycle),

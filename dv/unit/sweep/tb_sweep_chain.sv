@@ -14,8 +14,23 @@ module tb_sweep_chain
   localparam int unsigned MaxEvents = 64;
   localparam int unsigned HaloRows = 8;
   localparam int SeedBudget = 12;  // replay index 0 to label row 0
-  localparam int SweepBudget = 40;  // first input row to first output row of a buffered pass
-  localparam int StreamBudget = 3;  // the same for the last pass, which streams
+  localparam int StreamBudget = 3;  // first input row to first output row of the last pass
+
+  // Earliest readback start after a buffered pass's first write: every row read at least one
+  // cycle after its write, and the next pass's seam row written before its first row is read.
+  function automatic int earliest_read(bit forward, int start, int next);
+    int lead;
+    int wrote;
+    int read;
+    lead = 0;
+    for (int row = 0; row < NumPhi; row++) begin
+      wrote = forward ? (row - start + NumPhi) % NumPhi : (start - row + NumPhi) % NumPhi;
+      read  = forward ? (next - row + NumPhi) % NumPhi : (row - next + NumPhi) % NumPhi;
+      if (read == NumPhi - 1 && wrote + 1 > lead) lead = wrote + 1;
+      if (wrote - read + 1 > lead) lead = wrote - read + 1;
+    end
+    return lead;
+  endfunction
 
   // ROW TYPES
   typedef struct packed {
@@ -328,7 +343,9 @@ module tb_sweep_chain
     localparam int unsigned FirstRow = Buffered ? sweep_break(pass) : sweep_break(pass - 1);
     localparam int unsigned SeamRow = Ascending ? (FirstRow + NumPhi - 1) % NumPhi :
         (FirstRow + 1) % NumPhi;
-    localparam int Budget = Buffered ? SweepBudget : StreamBudget;
+    localparam int Budget = Buffered ? earliest_read(
+        Forward, sweep_break(pass - 1), sweep_break(pass)
+    ) + StreamBudget : StreamBudget;
     int in_first[MaxEvents];
     int in_event = 0;
     int out_event = 0;
