@@ -101,12 +101,20 @@ Overlapped passes
   first row. The sweep computes ``ReadStart`` at elaboration as the earliest start at which every
   row is read at least one cycle after its write and the next pass's seam row is written before
   the first read, and it fails elaboration if the next event would overwrite a row before it is
-  read. With breaks at rows 0, 35, 0 and 35, ``ReadStart`` is 37 for every pass and the first row
-  of each pass leaves 40 cycles after the first row of its predecessor, against 76 before. That
-  saves 108 cycles. Breaks inside the detector can hurt events that converge today (a one-column mask
-  line at eta 20 over rows 0 to 53 with its seed at row 53 needs about 150 queue cycles with a
-  pass-4 break at row 36), so the break rows are fixed in the specification from the model's
-  figures at equal queue deadlines.
+  read.
+* The break rows are 0, 30, 66 and 30, chosen from the model's figures on the high-occupancy set
+  at equal queue deadlines. ``ReadStart`` is then 41, 38 and 38, and the first rows of passes 2,
+  3 and 4 leave 44, 41 and 41 cycles after the first row of their predecessor, against 76 before.
+  That saves 102 cycles. Every row is read 9 (pass 2) or 16 (passes 3 and 4) cycles before the
+  next event overwrites it, so no stage needs a second frame buffer.
+* Of the break sets measured on the 10,000 high-occupancy events, 0, 30, 66, 30 converges 99.87 %
+  at D = 180. Sets that reached 99.88 % to 99.90 % need a second frame buffer behind pass 1 and 3
+  to 15 more cycles of latency. At D = 180 every unconverged event has used all 80 pops, so the
+  pop budget is the limit, and a budget of 90 would give 99.92 %. The budget is fixed by the
+  requirements, so the target is missed by three events in 10,000.
+* Breaks inside the detector can slow events that converged before. A one-column mask line at
+  eta 20 over rows 0 to 53 with its seed at row 53 converges in pass 4 with these breaks, but
+  needs 104 to 152 queue cycles with some of the other sets measured.
 
 Two queue engines
 ~~~~~~~~~~~~~~~~~
@@ -192,19 +200,19 @@ Budget
      - 113
    * - pass 2, 3, 4 first row out
      - 189, 265, 341
-     - 153, 193, 233
+     - 157, 198, 239
    * - queue deadline (first pass-4 row + D)
      - 431 (window of 90)
-     - 413
+     - 419
    * - final-label readout (first pass-4 row + 181 to + 260)
      - 432 to 511
-     - about 414 to 493
+     - about 420 to 499
    * - unconverged flag report (first pass-4 row + 262)
      - 432
-     - about 495
+     - about 501
    * - clusters ready
      - at most 606
-     - about 590
+     - about 580
    * - jets and sums ready
      - 
      - well before 300
