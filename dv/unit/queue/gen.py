@@ -5,7 +5,7 @@ import sys
 from collections import deque
 
 NUM_PHI = 72
-BREAKS = (0, 35, 0, 35)  # break rows of passes 1 to 4
+BREAKS = (0, 30, 66, 30)  # break rows of passes 1 to 4
 DEADLINE = 180
 BUDGET = 80
 FIFO_DEPTH = 256

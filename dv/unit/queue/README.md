@@ -3,10 +3,11 @@
 The testbench runs the large and the small build of `cct_queue` side by side, each against a
 vector file from `gen.py`. The generator holds its own model of the queue, written from the
 Queue section of the interface specification as a plain loop over the 180 window cycles of one
-event. It presents the rows in pass-4 order from break row 35, issues pops, performs each pop at
+event. It presents the rows in pass-4 order from break row 30, issues pops, performs each pop at
 once, makes the pushes and staging entries at the end of each cycle, and judges the flag by the
 fixed-point rule on the final labels. It shares no code or structure with the RTL. Its sweeps
-for the swept cases follow the Sweeps section with break rows 0, 35, 0 and 35.
+for the swept cases follow the Sweeps section with break rows 0, 30, 66 and 30. Cases that aim
+at the break are placed relative to pass 4's break row, so they follow it if it moves.
 
 Every event is checked on these points:
 
@@ -28,14 +29,14 @@ that the frame copy does not follow the event number.
 | group | what it exercises |
 |---|---|
 | `raw_random` | random masks and labels that no sweep produces, FIFO and side drops, the budget |
-| `swept_random`, `showers`, `plateau` | random masks, showers and ET plateaus taken through the seed rule and the four sweeps, some centred on the break rows 35 and 36 and on the seam rows 71 and 0 |
-| `break_snake` | snakes across rows 34 to 36, with pushes into row 35 sent aside and pops beside the break |
+| `swept_random`, `showers`, `plateau` | random masks, showers and ET plateaus taken through the seed rule and the four sweeps, some centred on the break rows 30 and 31 and on the seam rows 71 and 0 |
+| `break_snake` | snakes across rows 29 to 31, with pushes into row 30 sent aside and pops beside the break |
 | `deadline_done_171` to `174` | a walk whose last raising pop issues in cycle 171 to 174 and completes the labels |
 | `deadline_cut_171` to `174` | a walk whose last raising pop issues in cycle 171 to 174 with raises still owed at the deadline |
 | `budget_done`, `budget_cut` | parallel walks that converge with exactly 80 pops, and ones that need an 81st |
 | `fifo_full_*`, `stage_full_no_fifo_drop` | rising label staircases that fill the FIFO, the staging buffer or both |
 | `side_full` | the second row over an unlabelled break row, 40 pushes into the 16-entry side buffer |
-| `last_over_first` | the last row presented (36) over the first (35), the only compare across the pass-4 seam |
+| `last_over_first` | the last row presented (31) over the first (30), the only compare across the pass-4 seam |
 | `idle_entries` | a labelled row between two unlabelled ones, converged with entries left at the deadline |
 | `stuck_in_row` | two labels in one mask run with nothing above or below, unconverged with no queue work |
 | `boundary_*` | inputs picked because a near miss of one rule changes the result (see below) |
@@ -49,7 +50,7 @@ statistics to `queue_cases.txt`.
 
 The boundary cases come from a search. For each candidate input the model is run once as
 specified and once with one rule moved by a step: the last cycle that sends the break row aside
-(70 and 72), the row sent aside (34 and 36), the first side-buffer issue cycle (73), the
+(70 and 72), the row sent aside (29 and 31), the first side-buffer issue cycle (73), the
 compare of the last row with the first, the staging entry placed before the cycle's pushes, the
 budget (79 and 81), the last issue cycle (173 and 175), the pop-to-push delay (2 and 4), the
 neighbour order, and the staging depth (7 and 9). An input is kept if the labels, the flag, the
@@ -70,5 +71,5 @@ pop count or an occupancy at the close differ.
 
 | check | target | result |
 |---|---|---|
-| unit test | `make test-unit-queue`, SEED 1 | TEST PASSED, 58 large and 39 small events |
+| unit test | `make test-unit-queue`, SEED 1 | TEST PASSED, 64 large and 46 small events |
 | synthesis alone, ASAP7 RVT SS, 2.5 ns | `make synth-unit UNIT=cct_queue` | see below |
