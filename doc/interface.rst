@@ -558,13 +558,19 @@ Every labelled seed s gives one cluster. With sums over the shares that s receiv
 that it receives:
 
 * ``E`` is the sum of its shares and received pool ETs, at full width.
-* ``M_eta`` is the sum of ``share * eta_t`` plus the pools' eta sums. ``M_phi`` is the sum of
-  ``share * dphi(t, s)`` plus, for each pool of label F, its phi sum plus
-  ``E_pool * dphi(F, s)``, where ``dphi(F, s)`` is the phi difference from seed s to the seed
-  whose own label is F, modulo 72 into -36 to 35.
-* ``eta16 = floor((32 M_eta + E) / (2E))`` and
-  ``phi16 = (16 phi_s + floor((32 M_phi + E) / (2E))) mod 1152``, with floor towards minus
-  infinity. With ``E = 0`` both are the seed's own position times 16.
+* The centroid weights carry four fraction bits. A tower that s receives whole, as sole
+  candidate, weighs ``w = 16 ET_t``. Of a shared tower, the lower-ranked seed b weighs
+  ``w_b = floor(16 ET_t * E_b / (E_a + E_b))`` and the higher-ranked seed a weighs
+  ``w_a = 16 ET_t - w_b``. The integer shares of the Split section are ``floor(w_b / 16)`` and
+  the rest, so they are unchanged. A received pool weighs 16 times its ET.
+* ``W`` is the sum of the weights of s. ``M_eta`` is the sum of ``w * eta_t`` plus 16 times the
+  pools' eta sums. ``M_phi`` is the sum of ``w * dphi(t, s)`` plus, for each pool of label F,
+  16 times its phi sum plus ``16 E_pool * dphi(F, s)``, where ``dphi(F, s)`` is the phi
+  difference from seed s to the seed whose own label is F, modulo 72 into -36 to 35.
+* ``eta16 = floor((32 M_eta + W) / (2W))`` and
+  ``phi16 = (16 phi_s + floor((32 M_phi + W) / (2W))) mod 1152``, with floor towards minus
+  infinity. With ``W = 0`` both are the seed's own position times 16. The weights change only
+  the centroids, and ET, shape, sat and the ET balance use the integer shares.
 * ``E3``, ``B5`` and ``B9`` are the sums of ET over the 3x3, 5x5 and 9x9 boxes centred on the
   seed (phi wrapping, towers beyond the eta edges zero).
 * ``shape = min(255, floor(128 E3 / E))``, 0 when ``E = 0``.
