@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import ndimage
 
-from .build import MAX_SEEDS, NUM_PHI, wrap_phi
+from .build import MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
 from .event import NO_LABEL, mask_runs, sweep
 
 STRUCTURE = np.ones((3, 3), dtype=bool)
@@ -200,9 +200,14 @@ def check_event(tag, result, report):
         if not is_fixed_point(mask, result.final):
             report.fail(tag, "converged event is not a fixed point")
         runs = mask_runs(mask)
-        for extra in (5, 6):
-            if not np.array_equal(sweep(result.final, runs, extra), result.final):
-                report.fail(tag, f"extra sweep {extra} changes a converged event")
+        for extra, start in ((5, SWEEP_BREAKS[2]), (6, SWEEP_BREAKS[3]), (5, 0), (6, NUM_PHI - 1)):
+            if not np.array_equal(sweep(result.final, runs, extra, start), result.final):
+                report.fail(tag, f"an extra {'forward' if extra % 2 else 'reverse'} sweep from "
+                            f"row {start} changes a converged event")
+    else:
+        _, by_components = expected_by_components(mask, result.initial)
+        if np.array_equal(by_components, result.final):
+            report.fail(tag, "flagged unconverged with the labels of the seam-merged components")
 
     # Rounding of the integer sums, then the float split against the 1/16 tower target
     floats = float_centroids(result)

@@ -2,11 +2,13 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .build import (ET_MAX, FRAME_BEATS, FRAME_MARKER, LAST_ISSUE_CYCLE, MAX_SEEDS, NUM_PHI,
-                    NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEPTH,
-                    QUEUE_WINDOW, SIDE_DEPTH, STAGING_ROWS, TOWERS_PER_LANE, wrap_phi)
+from .build import (ET_MAX, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS,
+                    POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE, QUEUE_DEPTH,
+                    SIDE_DEPTH, SIDE_RELEASE_CYCLE, SLOT_CYCLES, STAGING_ROWS, SWEEP_BREAKS,
+                    SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, wrap_phi)
 
 NO_LABEL = -1
+ISSUE_STOP = POP_PUSH_DELAY + 3  # the last pop's pushes land three cycles before the deadline
 RECIPROCAL = [0] + [65536 // n for n in range(1, NUM_PHI + 1)]
 NEIGHBOUR_ORDER = ((-1, -1), (-1, 0), (-1, 1), (0, -1), (0, 1), (1, -1), (1, 0), (1, 1))
 
@@ -154,16 +156,21 @@ def dilate(row):
     return out
 
 
-def sweep(labels_in, runs, pass_index):
-    forward = pass_index % 2 == 1
-    order = list(range(NUM_PHI)) if forward else list(range(NUM_PHI - 1, -1, -1))
+def pass_order(pass_index, start):
+    step = 1 if pass_index % 2 == 1 else -1
+    return [(start + step * k) % NUM_PHI for k in range(NUM_PHI)]
+
+
+def sweep(labels_in, runs, pass_index, start):
+    order = pass_order(pass_index, start)
     out = np.full(labels_in.shape, NO_LABEL, dtype=np.int64)
+    last = NUM_PHI - 1
     for i, r in enumerate(order):
         if i == 0:
-            d = None if pass_index == 1 else dilate(labels_in[order[-1]])
+            d = None if pass_index == 1 else dilate(labels_in[order[last]])
         else:
             d = dilate(out[order[i - 1]])
-            if i == NUM_PHI - 1:
+            if i == last:
                 d = np.maximum(d, dilate(out[order[0]]))
         if runs[r] is None:
             continue
@@ -175,17 +182,60 @@ def sweep(labels_in, runs, pass_index):
     return out
 
 
+class ScheduleError(AssertionError):
+    pass
+
+
+def sweep_schedule(breaks=SWEEP_BREAKS, starts=SWEEP_STARTS):
+    """Write cycle of every row of every pass, relative to the first seed row.
+
+    Every read is checked against the write of the same event (the row must have been written in
+    an earlier cycle) and against the next event's write 90 cycles later (the read must come
+    first). The seam row of passes 2 to 4 is taken from the input's write port, so it only has to
+    be written before the pass's first read."""
+    written = list(range(NUM_PHI))
+    first_write = 0
+    schedule = []
+    for p, (start_row, offset) in enumerate(zip(breaks, starts), 1):
+        order = pass_order(p, start_row)
+        read_start = first_write + offset
+        for k, r in enumerate(order):
+            read = read_start + k
+            if written[r] >= read:
+                raise ScheduleError(f"pass {p} reads row {r} in cycle {read}, written in "
+                                    f"{written[r]}")
+            if written[r] + SLOT_CYCLES <= read:
+                raise ScheduleError(f"pass {p} reads row {r} in cycle {read}, after the next "
+                                    f"event writes it in {written[r] + SLOT_CYCLES}")
+        if p > 1 and written[order[-1]] >= read_start:
+            raise ScheduleError(f"pass {p} needs seam row {order[-1]} in cycle {read_start}, "
+                                f"written in {written[order[-1]]}")
+        written = [0] * NUM_PHI
+        for k, r in enumerate(order):
+            written[r] = read_start + k + SWEEP_DEPTH
+        first_write = read_start + SWEEP_DEPTH
+        schedule.append(list(written))
+    return schedule
+
+
+SCHEDULE = sweep_schedule()
+
+
 # QUEUE
 
-def queue_candidates(p4, mask):
+def queue_candidates(p4, mask, order):
     big = MAX_SEEDS + 1
     neighbour = np.pad(np.where(mask, p4, big), ((0, 0), (1, 1)), constant_values=big)
     window = np.minimum(np.minimum(neighbour[:, :-2], neighbour[:, 1:-1]), neighbour[:, 2:])
-    lowest = np.roll(window, -1, axis=0)
-    lowest[0] = np.minimum(window[1], window[NUM_PHI - 1])
-    hits = (p4 >= 0) & (lowest < p4)
-    hits[NUM_PHI - 1] = False
-    return {r: [int(e) for e in np.flatnonzero(hits[r])] for r in range(NUM_PHI)}
+    candidates = {order[0]: []}
+    for c in range(1, NUM_PHI):
+        r = order[c]
+        lowest = window[order[c - 1]]
+        if c == NUM_PHI - 1:
+            lowest = np.minimum(lowest, window[order[0]])
+        hits = (p4[r] >= 0) & (lowest < p4[r])
+        candidates[r] = [int(e) for e in np.flatnonzero(hits)]
+    return candidates
 
 
 class QueueTrace:
@@ -195,10 +245,13 @@ class QueueTrace:
         self.drop = False
         self.max_fifo = 0
         self.side_used = 0
+        self.left = 0
 
 
-def run_queue(p4, mask):
+def run_queue(p4, mask, first_row=SWEEP_BREAKS[3], deadline=QUEUE_DEADLINE):
     num_eta = p4.shape[1]
+    order = pass_order(4, first_row)
+    presented = {r: c for c, r in enumerate(order)}
     frame = p4.tolist()
     in_mask = mask.tolist()
     fifo = []
@@ -207,14 +260,13 @@ def run_queue(p4, mask):
     staging = []
     pending = {}
     trace = QueueTrace()
-    candidates = queue_candidates(p4, mask)
+    candidates = queue_candidates(p4, mask, order)
 
     def written(r, c):
-        return c >= NUM_PHI - r
+        return c >= presented[r] + 1
 
     def push(tower, c):
-        phi = tower[0]
-        if phi == NUM_PHI - 1 and c <= NUM_PHI - 1:
+        if tower[0] == first_row and c < SIDE_RELEASE_CYCLE:
             if len(side) >= SIDE_DEPTH:
                 trace.drop = True
             else:
@@ -227,11 +279,11 @@ def run_queue(p4, mask):
                 fifo.append(tower)
                 trace.max_fifo = max(trace.max_fifo, len(fifo) - fifo_head)
 
-    for c in range(QUEUE_WINDOW):
+    for c in range(deadline):
         # Issue
         popped = None
-        if c <= LAST_ISSUE_CYCLE and trace.pops < POP_BUDGET:
-            if c >= NUM_PHI and side:
+        if c <= deadline - ISSUE_STOP and trace.pops < POP_BUDGET:
+            if c >= SIDE_RELEASE_CYCLE and side:
                 popped = side.pop(0)
             elif fifo_head < len(fifo):
                 phi = fifo[fifo_head][0]
@@ -269,7 +321,7 @@ def run_queue(p4, mask):
 
         # Staging entry of the row presented in the previous cycle
         if 1 <= c <= NUM_PHI:
-            r = NUM_PHI - c
+            r = order[c - 1]
             if candidates[r]:
                 if len(staging) >= STAGING_ROWS:
                     trace.drop = True
@@ -277,8 +329,23 @@ def run_queue(p4, mask):
                     staging.append((r, list(candidates[r])))
 
     final = np.array(frame, dtype=np.int64)
-    unconverged = bool(fifo_head < len(fifo) or side or staging or trace.drop)
-    return final, unconverged, trace
+    trace.left = len(fifo) - fifo_head + len(side) + sum(len(etas) for _, etas in staging)
+    return final, not is_fixed_point(mask, final), trace
+
+
+def is_fixed_point(mask, labels):
+    """True when no mask tower has a mask neighbour with a higher label (or a label where it
+    has none), phi wrapping."""
+    num_eta = mask.shape[1]
+    padded = np.pad(np.where(mask, labels, NO_LABEL), ((0, 0), (1, 1)), constant_values=NO_LABEL)
+    for dphi in (-1, 0, 1):
+        rows = np.roll(padded, -dphi, axis=0)
+        for deta in (-1, 0, 1):
+            if (dphi, deta) != (0, 0):
+                other = rows[:, 1 + deta:1 + deta + num_eta]
+                if np.any(mask & (other > labels)):
+                    return False
+    return True
 
 
 # SPLIT AND PROPERTIES
@@ -430,7 +497,7 @@ def process_event(raw, lane_fail, settings):
     passes = []
     labels = initial
     for p in range(1, 5):
-        labels = sweep(labels, runs, p)
+        labels = sweep(labels, runs, p, SWEEP_BREAKS[p - 1])
         passes.append(labels)
     final, unconverged, trace = run_queue(labels, mask)
 
@@ -441,7 +508,8 @@ def process_event(raw, lane_fail, settings):
     return EventResult(sub_et, sub_sat, rho, mask, positions, overflow, initial, passes, final,
                        unconverged, trace.pops, trace.drop, clusters, far_drop,
                        int(sub_et.sum()), unclustered, bool(sub_sat.any()), orphan, records,
-                       shared, {"max_fifo": trace.max_fifo, "side": trace.side_used})
+                       shared, {"max_fifo": trace.max_fifo, "side": trace.side_used,
+                                "left": trace.left})
 
 
 def frame_beats(result, seq, bcid, lane_fail, resync, dropped_before):

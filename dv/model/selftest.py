@@ -7,9 +7,9 @@ from . import registers as reg
 from .block import BlockModel
 from .build import BUILDS, ID_VALUE, NUM_PHI
 from .check import CheckReport, check_event
-from .event import (EventSettings, calibrate, find_seeds, frame_beats, mask_runs, process_event,
-                    run_queue, subtract, sweep)
-from .events import side_fan, snake
+from .event import (EventSettings, ScheduleError, calibrate, find_seeds, frame_beats,
+                    process_event, run_queue, subtract, sweep_schedule)
+from .events import column_line, deadline_snake, side_fan, snake
 from .link import crc32_words, frame_words
 from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
@@ -118,33 +118,47 @@ def test_snake_converges():
     assert p2[11, 8] == 1 and p2[10, 6] == 1 and p2[12, 6] == 0 and p2[14, 5] == 0
     assert p3[13, 6] == 1 and p3[14, 4] == 1 and p3[12, 4] == 0 and p3[10, 3] == 0
     assert p4[11, 4] == 1 and p4[10, 2] == 1 and p4[11, 2] == 0 and p4[14, 2] == 0
+    # Row 10 is presented in cycle 20, its candidates are pushed at the end of 22, and row 9 is
+    # written from 22. Each step down the last column then takes 4 cycles.
     _, _, trace = run_queue(p4, result.mask)
-    assert [c for c, _ in trace.issued] == [64, 65, 68, 72, 76, 80], trace.issued
+    assert [c for c, _ in trace.issued] == [23, 24, 27, 31, 35, 39], trace.issued
     assert not result.unconverged
     assert set(result.final[result.mask].tolist()) == {1}
 
 
-def test_snake_runs_out():
-    result = process_event(snake_event(7), 0, identity())
-    assert result.unconverged and result.queue_pops == 7
-    assert set(result.final[result.mask].tolist()) == {1}
+def test_one_column_line():
+    result = process_event(column_line(NE, 0, 53, 53).astype(np.int64), 0, identity())
+    labelled = [np.flatnonzero(p[:, 20] == 0).tolist() for p in result.passes]
+    assert labelled[0] == [53]
+    assert labelled[1] == labelled[2] == list(range(31, 54))
+    assert labelled[3] == list(range(54))
+    assert result.queue_pops == 0 and not result.unconverged
 
-    result = process_event(snake_event(11), 0, identity())
-    assert result.unconverged and result.queue_pops == 7
-    assert (result.final[17:21, 2] == 0).all() and result.final[16, 2] == 1
-    clusters = by_label(result)
-    source, tail = clusters[1], clusters[0]
-    assert (source.energy, tail.energy) == (560, 260)
-    assert (result.total_et, result.unclustered_et) == (1300, 480)
+
+def test_deadline_chain():
+    # The last column fills from row 31, presented last (cycle 71). Its candidates at eta 2 and 3
+    # issue in 74 and 75, then row 32 + k issues in 78 + 4k, so row 56 is the last pop (cycle
+    # 174) and raises row 57.
+    result = process_event(deadline_snake(NE).astype(np.int64), 0, identity())
+    _, _, trace = run_queue(result.passes[3], result.mask)
+    assert trace.issued[:4] == [(74, (31, 2)), (75, (31, 3)), (78, (32, 2)), (82, (33, 2))]
+    assert trace.issued[-1] == (174, (56, 2)) and result.queue_pops == 27
+    assert not result.unconverged and result.stats["left"] == 1
+
+    result = process_event(deadline_snake(NE, extra_rows=1).astype(np.int64), 0, identity())
+    assert result.unconverged and result.queue_pops == 27
+    assert result.final[57, 2] == 1 and result.final[58, 2] == 0
+    # Row 58 at eta 2 is a far record of label 0, which no seed carries any more
     assert result.far_drop and result.orphan_pools == 1
-    assert (tail.eta16, tail.phi16, tail.shape, tail.iso) == (41, 209, 49, 180)
-    assert [c.label for c in result.clusters] == [1, 0]
+    tail = by_label(result)[0]
+    assert tail.energy == 60 + 6 * 20 + 20
+    assert sum(c.energy for c in result.clusters) + result.unclustered_et == result.total_et
 
 
 def test_queue_side_buffer():
     mask = np.zeros((NUM_PHI, NE), dtype=bool)
     p4 = np.full((NUM_PHI, NE), -1, dtype=np.int64)
-    for (phi, eta), label in {(70, 5): 3, (71, 5): 1, (71, 6): 1, (0, 6): 1}.items():
+    for (phi, eta), label in {(29, 5): 3, (30, 5): 1, (30, 6): 1, (31, 6): 1}.items():
         mask[phi, eta] = True
         p4[phi, eta] = label
     final, unconverged, trace = run_queue(p4, mask)
@@ -161,10 +175,23 @@ def test_queue_drops():
     _, unconverged, trace = run_queue(p4, mask)
     assert unconverged and trace.drop
 
+    # The 17th side push is dropped, but its tower was raised, so the labels are final
     fan = process_event(side_fan(NE, 5, 17).astype(np.int64), 0, identity())
-    assert fan.queue_drop and fan.unconverged
+    assert fan.queue_drop and fan.stats["side"] == 16 and fan.queue_pops == 51
+    assert not fan.unconverged
     fan = process_event(side_fan(NE, 5, 10).astype(np.int64), 0, identity())
     assert not fan.queue_drop and not fan.unconverged and fan.stats["side"] == 10
+
+
+def test_sweep_schedule():
+    sweep_schedule()
+    # Passes 2, 3 and 4 one cycle too early, then pass 2 reading after the next event's write
+    for starts in ((1, 40, 38, 38), (1, 41, 37, 38), (1, 41, 38, 37), (1, 50, 38, 38)):
+        try:
+            sweep_schedule(starts=starts)
+        except ScheduleError:
+            continue
+        raise AssertionError(f"schedule {starts} accepted")
 
 
 # SPLIT AND PROPERTIES
@@ -223,6 +250,11 @@ def test_checker_can_fail():
     report = check_event("broken", result, CheckReport())
     assert any("components" in f for f in report.failures)
     assert any("grey dilation" in f for f in report.failures)
+
+    result = process_event(snake_event(5), 0, identity())
+    result.unconverged = True
+    report = check_event("flag", result, CheckReport())
+    assert any("flagged unconverged" in f for f in report.failures)
 
 
 # BLOCK TIMING
