@@ -2,7 +2,8 @@ import numpy as np
 
 from . import registers as reg
 from .build import BUILDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
-from .events import GENERATORS, random_calibration
+from .events import (GENERATORS, convergence_images, deadline_images, occupancy_event,
+                     random_calibration, tower_words)
 from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
 FIRST_ACCESS = 12
@@ -85,14 +86,15 @@ class Scenario:
     def end(self, cycle):
         self.records.append(End(cycle))
 
-    def stream(self, first_h, count, bcid, mods=None, generator=None):
+    def stream(self, first_h, count, bcid, mods=None, generator=None, images=None):
         """Lock frame at first_h and count data frames after it, one per slot."""
         self.frame(first_h, bcid, self.event(generator))
         t0s = []
         for i in range(count):
             bcid = self.next_bcid(bcid)
             hcycle = first_h + SLOT_CYCLES * (i + 1)
-            self.frame(hcycle, bcid, self.event(generator), mods(i) if mods else ())
+            rows = self.event(generator) if images is None else images[i]
+            self.frame(hcycle, bcid, rows, mods(i) if mods else ())
             t0s.append(hcycle + 1)
         return t0s, bcid
 
@@ -151,6 +153,30 @@ def physics_case(sc, count):
     for t0 in t0s:
         sc.intended[t0] = 0
     sc.finish(t0s[-1])
+
+
+# DIRECTED CONVERGENCE
+
+def directed_case(sc, words):
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, len(words), sc.options.get("lock_bcid", 3500), images=words)
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    sc.finish(t0s[-1])
+
+
+def convergence_case(sc, count):
+    """Components across every seam, the one-column line and the deadline chain, in turn."""
+    images = convergence_images(sc.build.num_eta)
+    directed_case(sc, [tower_words(sc.rng, images[i % len(images)]) for i in range(count)])
+
+
+def deadline_case(sc, count):
+    """Deadline chains back to back, then a dense event on each queue engine."""
+    ne = sc.build.num_eta
+    words = [tower_words(sc.rng, image) for image in deadline_images(ne, count - 2)]
+    words += [occupancy_event(sc.rng, ne) for _ in range(2)]
+    directed_case(sc, words)
 
 
 # LINK FAULTS
@@ -539,6 +565,8 @@ CASES = {
     "backpressure": backpressure_case,
     "registers": registers_case,
     "lock": lock_case,
+    "convergence": convergence_case,
+    "deadline": deadline_case,
 }
 
 

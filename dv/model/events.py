@@ -2,7 +2,7 @@ import math
 
 import numpy as np
 
-from .build import ET_MAX, NUM_PHI
+from .build import ET_MAX, NUM_PHI, SWEEP_BREAKS
 
 
 def tower_words(rng, et, sat=None):
@@ -175,18 +175,99 @@ def snake(ne, columns, top, length, first_eta, level=20, source=100, tail=60):
     return image
 
 
-def side_fan(ne, spine, fan, first_eta=0):
-    """A label reaching row 0 in pass 2 and row 70 only in pass 4 fans out into row 71."""
+def side_fan(ne, spine, fan, first_eta=0, first_row=SWEEP_BREAKS[3]):
+    """A label reaching the row after pass 4's first row in pass 2, and the row before it only in
+    pass 4, fans out into pass 4's first row."""
     image = np.zeros((NUM_PHI, ne))
-    image[spine, first_eta] = 100
-    image[0:spine, first_eta] = 20
-    image[70, :] = 20
-    image[71, first_eta] = 20
+    rows = [(first_row + 1 + k) % NUM_PHI for k in range(spine + 1)]
+    image[rows[-1], first_eta] = 100
+    image[rows[:-1], first_eta] = 20
+    image[(first_row - 1) % NUM_PHI, :] = 20
+    image[first_row, first_eta] = 20
     for j in range(fan):
         eta = first_eta + 2 + 2 * j
         if eta < ne:
-            image[71, eta] = 20
+            image[first_row, eta] = 20
     return image
+
+
+# DIRECTED CONVERGENCE IMAGES
+
+def seam_boundaries():
+    """Row pairs (before, after) that meet at a pass's seam, once each."""
+    pairs = []
+    for p, start in enumerate(SWEEP_BREAKS, 1):
+        other = (start - 1) % NUM_PHI if p % 2 else (start + 1) % NUM_PHI
+        pair = tuple(sorted((start, other), key=lambda r: (r - start - 36) % NUM_PHI))
+        if pair not in pairs:
+            pairs.append(pair)
+    return pairs
+
+
+def straddle_line(ne, boundary, span, eta, seed_low, level=20, seed=100):
+    """Column crossing the seam between boundary rows, seeded at one end."""
+    low, high = boundary
+    image = np.zeros((NUM_PHI, ne))
+    rows = [(low - span + 1 + k) % NUM_PHI for k in range(2 * span)]
+    image[rows, eta] = level
+    image[rows[0] if seed_low else rows[-1], eta] = seed
+    return image
+
+
+def straddle_hook(ne, boundary, span, eta, join_low, level=20, seed=100, other=60):
+    """Two columns joined at one end and seeded at the other, across the seam, so the higher
+    label crosses the seam twice."""
+    low, high = boundary
+    image = np.zeros((NUM_PHI, ne))
+    rows = [(low - span + 1 + k) % NUM_PHI for k in range(2 * span)]
+    image[rows, eta] = level
+    image[rows, eta + 2] = level
+    image[rows[0] if join_low else rows[-1], eta + 1] = level
+    seed_row = rows[-1] if join_low else rows[0]
+    image[seed_row, eta + 2] = seed
+    image[seed_row, eta] = other
+    return image
+
+
+def column_line(ne, first, last, seed_row, eta=20, level=20, seed=100):
+    image = np.zeros((NUM_PHI, ne))
+    image[first:last + 1, eta] = level
+    image[seed_row, eta] = seed
+    return image
+
+
+def deadline_snake(ne, extra_rows=0, first_eta=2):
+    """Five columns over rows 31 to 57, whose last column the queue fills by a chain of pops.
+
+    The chain's last raising pop issues in the last issue cycle. One more row leaves the event
+    unconverged by exactly that row."""
+    return snake(ne, 5, 31, 27 + extra_rows, first_eta)
+
+
+def convergence_images(ne):
+    images = []
+    for boundary in seam_boundaries():
+        images.append(straddle_line(ne, boundary, 6, 5, True))
+        images.append(straddle_line(ne, boundary, 6, 9, False))
+        images.append(straddle_hook(ne, boundary, 5, 14, False))
+        images.append(straddle_hook(ne, boundary, 6, 20, True))
+    images.append(column_line(ne, 0, 53, 53))
+    images.append(column_line(ne, 0, 53, 53, eta=0))
+    images.append(column_line(ne, 0, 53, 53, eta=ne - 1))
+    images.append(side_fan(ne, 5, 10))
+    images.append(side_fan(ne, 5, 17))
+    images.append(deadline_snake(ne))
+    images.append(deadline_snake(ne, extra_rows=1))
+    return images
+
+
+def deadline_images(ne, count):
+    """Back-to-back events that all run the queue to its deadline, every third one unconverged."""
+    images = []
+    for i in range(count):
+        first_eta = 2 + (3 * i) % (ne - 12)
+        images.append(deadline_snake(ne, extra_rows=int(i % 3 == 2), first_eta=first_eta))
+    return images
 
 
 def queue_event(rng, ne):
