@@ -213,10 +213,10 @@ def check_event(tag, result, report):
     floats = float_centroids(result)
     for cluster in result.clusters:
         report.clusters += 1
-        if cluster.energy == 0:
+        if cluster.weight == 0:
             continue
-        eta_exact = 16 * cluster.meta / cluster.energy
-        phi_exact = 16 * cluster.phi + 16 * cluster.mphi / cluster.energy
+        eta_exact = 16 * cluster.meta / cluster.weight
+        phi_exact = 16 * cluster.phi + 16 * cluster.mphi / cluster.weight
         if abs(cluster.eta16 - eta_exact) > 0.5 or circular(cluster.phi16 - phi_exact) > 0.5:
             report.fail(tag, f"cluster {cluster.label} centroid ({cluster.eta16}, "
                         f"{cluster.phi16}) is not the rounded ({eta_exact:.3f}, {phi_exact:.3f})")

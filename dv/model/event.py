@@ -5,7 +5,7 @@ import numpy as np
 from .build import (ET_MAX, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS,
                     POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE, QUEUE_DEPTH,
                     SIDE_DEPTH, SIDE_RELEASE_CYCLE, SLOT_CYCLES, STAGING_ROWS, SWEEP_BREAKS,
-                    SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, wrap_phi)
+                    SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, WEIGHT_SCALE, wrap_phi)
 
 NO_LABEL = -1
 ISSUE_STOP = POP_PUSH_DELAY + 3  # the last pop's pushes land three cycles before the deadline
@@ -41,6 +41,7 @@ class Cluster:
     shape: int
     iso: int
     sat: bool
+    weight: int = 0
     meta: int = 0
     mphi: int = 0
 
@@ -387,6 +388,7 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
         best1[ix] = np.where(first, s, b1)
 
     energy = [0] * count
+    weight = [0] * count
     meta = [0] * count
     mphi = [0] * count
     sat = [False] * count
@@ -399,16 +401,20 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
         t_et = int(sub_et[phi, eta])
         a = int(best1[phi, eta])
         b = int(best2[phi, eta])
+        whole = WEIGHT_SCALE * t_et
         if b < 0:
-            parts = ((a, t_et),)
+            parts = ((a, t_et, whole),)
         else:
             part_b = t_et * seed_et[b] // (seed_et[a] + seed_et[b])
-            parts = ((a, t_et - part_b), (b, part_b))
+            weight_b = whole * seed_et[b] // (seed_et[a] + seed_et[b])
+            assert part_b == weight_b // WEIGHT_SCALE
+            parts = ((a, t_et - part_b, whole - weight_b), (b, part_b, weight_b))
             shared += 1
-        for s, part in parts:
+        for s, part, w in parts:
             energy[s] += part
-            meta[s] += part * eta
-            mphi[s] += part * wrap_phi(phi - seeds[s][0])
+            weight[s] += w
+            meta[s] += w * eta
+            mphi[s] += w * wrap_phi(phi - seeds[s][0])
             if sub_sat[phi, eta]:
                 sat[s] = True
 
@@ -460,24 +466,26 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
             receiver = label
             orphan += 1
         energy[receiver] += p_et
-        meta[receiver] += p_eta
-        mphi[receiver] += p_phi + p_et * wrap_phi(seeds[label][0] - seeds[receiver][0])
+        weight[receiver] += WEIGHT_SCALE * p_et
+        meta[receiver] += WEIGHT_SCALE * p_eta
+        mphi[receiver] += WEIGHT_SCALE * (p_phi + p_et * wrap_phi(seeds[label][0]
+                                                                 - seeds[receiver][0]))
         sat[receiver] = sat[receiver] or p_sat
 
     clusters = []
     for s, (phi, eta) in enumerate(seeds):
         e = energy[s]
-        if e > 0:
-            eta16 = (32 * meta[s] + e) // (2 * e)
-            phi16 = (16 * phi + (32 * mphi[s] + e) // (2 * e)) % (16 * NUM_PHI)
-            shape = min(255, 128 * box_sums(sub_et, phi, eta, 1) // e)
+        w = weight[s]
+        if w > 0:
+            eta16 = (32 * meta[s] + w) // (2 * w)
+            phi16 = (16 * phi + (32 * mphi[s] + w) // (2 * w)) % (16 * NUM_PHI)
         else:
             eta16 = 16 * eta
             phi16 = 16 * phi
-            shape = 0
+        shape = min(255, 128 * box_sums(sub_et, phi, eta, 1) // e) if e > 0 else 0
         iso = min(16383, box_sums(sub_et, phi, eta, 4) - box_sums(sub_et, phi, eta, 2))
         clusters.append(Cluster(s, phi, eta, e, min(65535, e), eta16, phi16, shape, iso,
-                                sat[s] or e > 65535, meta[s], mphi[s]))
+                                sat[s] or e > 65535, w, meta[s], mphi[s]))
     clusters.sort(key=lambda c: (-c.energy, c.label))
 
     unclustered = int(sub_et[~labelled].sum()) + dropped_et

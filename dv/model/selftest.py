@@ -202,7 +202,10 @@ def test_two_way_split():
     result = process_event(image(cells), 0, identity())
     a, b = by_label(result)[0], by_label(result)[1]
     assert (a.energy, b.energy) == (140, 82)
-    assert (a.eta16, b.eta16) == (167, 202)
+    # b weighs floor(16 * 31 * 60 / 160) = 186 of each shared tower, so W_b = 1332 and
+    # M_eta = 16758, which gives 201 (the integer shares gave 202, float is 201.3)
+    assert (a.weight, b.weight) == (2220, 1332) and (a.meta, b.meta) == (23130, 16758)
+    assert (a.eta16, b.eta16) == (167, 201)
     assert [c.label for c in result.clusters] == [0, 1]
 
     cells = {(20, 10): 80, (20, 11): 30, (20, 12): 30, (20, 13): 80}
