@@ -36,8 +36,8 @@ module cct_cluster
   // Cycles after T0, as held by the block schedule.
   localparam int unsigned DelayRowEarliest = 110;  // delay-line row 0
   localparam int unsigned DelayRowLatest = 112;
-  localparam int unsigned ReadoutEarliest = 424;  // final-label readout row 0
-  localparam int unsigned ReadoutLatest = 440;
+  localparam int unsigned ReadoutEarliest = 412;  // final-label readout row 0
+  localparam int unsigned ReadoutLatest = 428;
   localparam int unsigned ClustersDeadline = 606;
   localparam int unsigned DelayEvents = 5;  // events held in the delay line
   localparam int unsigned HaloRows = (ReadoutRows - NumPhi) / 2;

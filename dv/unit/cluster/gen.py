@@ -511,8 +511,8 @@ def write_build(outdir, ne, events, rng):
 
 
 def build_events(ne, rng):
-    early = (110, 424)
-    late = (112, 440)
+    early = (110, 412)
+    late = (112, 428)
     shapes = [ev_single, ev_equal_share, ev_seam, ev_seam_context, ev_far, ev_many_records,
               ev_orphan_pool, ev_saturated, ev_zero_energy, ev_empty]
     events = []
