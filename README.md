@@ -89,7 +89,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_csr` | +606 ps | `make synth-unit UNIT=cct_csr` |
 | `cct_seed` | +1,297 ps | `make synth-unit UNIT=cct_seed` |
 | `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
-| `cct_queue` | +927 ps (pop pipeline 1,452 ps) | `make synth-unit UNIT=cct_queue` |
+| `cct_queue` | +948 ps (pop pipeline 1,524 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
 | `cct_cluster` (split and properties) | not run | |
 
