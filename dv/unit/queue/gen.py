@@ -464,7 +464,15 @@ def find_deadline_cases(ne, rng):
             lambda s, u, phase=phase: u and s["pops"] < BUDGET and s["last_raise_issue"] == phase
             and no_drops(s))
     wanted["budget_done"] = lambda s, u: not u and s["pops"] == BUDGET
-    wanted["budget_cut"] = lambda s, u: u and s["pops"] == BUDGET and no_drops(s)
+    wanted["budget_cut"] = (
+        lambda s, u: u and s["pops"] == BUDGET and s["last_raise_issue"] < s["last_issue"]
+        and no_drops(s))
+    # The 80th pop raises towers whose own pops never come
+    wanted["budget_done_last_raises"] = (
+        lambda s, u: not u and s["pops"] == BUDGET and s["last_raise_issue"] == s["last_issue"])
+    wanted["budget_cut_last_raises"] = (
+        lambda s, u: u and s["pops"] == BUDGET and s["last_raise_issue"] == s["last_issue"]
+        and no_drops(s))
     found = {}
 
     def take(rows):

@@ -34,6 +34,7 @@ that the frame copy does not follow the event number.
 | `deadline_done_171` to `174` | a walk whose last raising pop issues in cycle 171 to 174 and completes the labels |
 | `deadline_cut_171` to `174` | a walk whose last raising pop issues in cycle 171 to 174 with raises still owed at the deadline |
 | `budget_done`, `budget_cut` | parallel walks that converge with exactly 80 pops, and ones that need an 81st |
+| `budget_done_last_raises`, `budget_cut_last_raises` | the same with the 80th pop raising towers whose own pops never come |
 | `fifo_full_*`, `stage_full_no_fifo_drop` | rising label staircases that fill the FIFO, the staging buffer or both |
 | `side_full` | the second row over an unlabelled break row, 40 pushes into the 16-entry side buffer |
 | `last_over_first` | the last row presented (31) over the first (30), the only compare across the pass-4 seam |
@@ -71,7 +72,7 @@ pop count or an occupancy at the close differ.
 
 | check | target | result |
 |---|---|---|
-| unit test | `make test-unit-queue`, SEED 1 | TEST PASSED, 64 large and 46 small events |
+| unit test | `make test-unit-queue`, SEED 1 | TEST PASSED, 66 large and 47 small events |
 | synthesis alone, ASAP7 RVT SS, 2.5 ns | `make synth-unit UNIT=cct_queue` | worst slack 948.0 ps, 601,696 cells, 79,840 µm², 83,329 flops |
 
 The worst path of the pop pipeline, from the bank addresses through the owner select, the frame
