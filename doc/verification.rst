@@ -22,8 +22,9 @@ frames are released and whether they are dropped, and what every register access
      - contents
    * - ``event.py``
      - calibration, failed-lane zeroing, pile-up density and subtraction, mask and seeds, the
-       four sweeps, the queue stepped over its 90 window cycles, split, far records and pools,
-       cluster properties, sorting and the 40-beat frame
+       four sweeps from their break rows and the check of their schedule, the queue stepped over
+       its 180 window cycles, the unconverged flag, split, far records and pools, cluster
+       properties with weighted centroids, sorting and the 40-beat frame
    * - ``link.py``
      - lane frames with their CRC, the ``K`` lane modes and the per-lane word timeline
    * - ``block.py``
@@ -56,7 +57,7 @@ cycles after the last frame of the last driven slot, so the slots that follow it
 lane, release no frame before the end.
 
 Every case except ``showers_20k`` and ``occupancy_10k`` carries ``"ci": true`` and runs in CI.
-Together the CI cases hold about 3,300 events and 323,000 simulated cycles, of which
+Together the CI cases hold about 3,300 events and 328,000 simulated cycles, of which
 ``showers_ci`` takes 182,000.
 
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus
@@ -94,6 +95,17 @@ model.
      - large
      - 60, 80
      - serpentine masks that exhaust the queue, side-buffer overflow, unfinished chains
+   * - ``convergence``
+     - large
+     - 19
+     - columns and hooks across the seam of every pass, the one-column line at eta 20 over rows
+       0 to 53 seeded at row 53, side-buffer fans of 10 and 17 towers, the deadline chain and
+       the same chain one row longer
+   * - ``deadline``
+     - large
+     - 14
+     - twelve deadline chains back to back, so both queue engines run to the deadline, every
+       third one row longer, then two high-occupancy events
    * - ``seed_overflow``
      - large
      - 60
@@ -159,21 +171,33 @@ Every event that the model reports converged is checked with ``scipy.ndimage``:
   the highest seed label in it;
 * ``grey_dilation`` of the seed labels, confined to the mask and wrapping in phi, is iterated to
   stability and must equal the final labels;
-* the final labels must be a fixed point, and one more forward and one more reverse sweep must
-  change nothing.
+* the final labels must be a fixed point, and four more sweeps (forward from the break rows of
+  pass 3 and from row 0, reverse from the break row of pass 4 and from row 71) must change
+  nothing.
+
+An event that the model reports unconverged must differ from the merged components, so the flag
+is checked in both directions.
 
 On every event, converged or not, labels must only grow from pass to pass and in the queue, must
 stay inside the mask, and the clusters' full-width E plus the unclustered ET must equal the total
-ET. Each centroid must be the correctly rounded value of its own integer sums. It is also compared
-with a float model of the same split, with exact shares in place of the floored ones. The target
-for that comparison is 1/16 tower.
+ET. Each centroid must be the correctly rounded value of its own weighted sums. It is also compared
+with a float model of the same split, with exact shares in place of the weights. The target for
+that comparison is 1/16 tower.
+
+When the model is loaded it steps the sweep schedule row by row and fails if a pass reads a row
+in or before the cycle in which its predecessor writes it, if it needs its seam row before that
+row is written, or if the next event's write of a row comes before this event's read. The model
+takes a read-to-write depth of 4 cycles per pass, and read starts of 41, 38 and 38 cycles after
+the first write of the predecessor, for passes 2, 3 and 4.
 
 ``python3 -m dv.model.selftest`` runs hand-worked events and timing scenarios against the model.
 These cover CRC, calibration, the reciprocal density, the asymmetric seed rule across the seam,
-the 65th seed, pass-by-pass labels and pop cycles of a serpentine, the side buffer, two-way
-splits, far records and drops, frame packing, lock timing, commit boundaries, a resync shift of
-45, a dropped frame and an access right after reset. It also checks that a corrupted label makes
-the independent check fail.
+the 65th seed, pass-by-pass labels and pop cycles of a serpentine, the one-column line, the
+deadline chain and its one-row-longer twin, the side buffer, a dropped side push that leaves
+correct labels, schedules that read too early or too late, two-way splits with their weights,
+far records and drops, frame packing, lock timing, commit boundaries, a resync shift of 45, a
+dropped frame and an access right after reset. They also check that a corrupted label, or an
+unconverged flag on correct labels, makes the independent check fail.
 
 Results
 ~~~~~~~
@@ -194,24 +218,21 @@ per event, so the 64-seed limit is never reached.
      - centroids beyond 1/16 tower
    * - ``occupancy_10k`` (``make test-convergence``)
      - 10,000
-     - 97.34 %
+     - 99.87 %
      - 99.9 %, not met
-     - 98 of 289,562, largest 0.131 tower
+     - 0 of 289,562, largest 0.034 tower
    * - ``showers_20k`` (``make test-latency``)
      - 20,000
      - 100 %
      - 99.9 %, met
-     - 1 of 52,942, largest 0.063 tower
+     - 0 of 52,942, largest 0.033 tower
 
-In the high-occupancy set the pop budget is never reached (under one pop per event on average).
-In a sample of 600 events from the same generator, 7 of the 21 unconverged events ended with
-correct labels and entries still in the FIFO. Most of the others kept wrong labels within 12 rows
-of the phi seam. Pass 4 presents row 0 last (window cycle 71), so a label that still has to cross
-the seam from row 0 into rows 71 and 70 has about 13 cycles of issue left.
-
-The centroid outliers listed in the summaries are low-energy clusters (E of 100 to 356 counts)
-with shared towers, where the floored shares move the centroid by up to 2.1/16 tower against the
-exact split. The scipy check found no disagreement in either case.
+The 13 unconverged high-occupancy events (1330, 2908, 4176, 4353, 4755, 5375, 5546, 5679, 7574,
+7599, 8472, 8720 and 9792) have all used the 80 pops before the deadline. After the four passes
+each holds 72 to 205 wrongly labelled towers in one or two regions, and without the budget the
+queue would need 87 to 143 pops to finish them by the deadline. In event 4353 the region lies in
+rows 2 to 22, away from every seam. Averaged over the set, the queue issues 1.9 pops per event.
+The scipy check found no disagreement in either case.
 
 Top-level testbench
 -------------------
