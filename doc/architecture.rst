@@ -67,7 +67,7 @@ Schedule
    * - final-label readout
      - 80 rows, 181 to 260 cycles after the first pass-4 row
    * - clusters ready
-     - 562 to 587 in the unit test, at most 606
+     - 552 to 577 in the unit test, at most 606
    * - first output beat
      - 630 (L)
 
@@ -187,6 +187,24 @@ and the divider's denominator is the matching fractional weight sum, zero case i
 ET, the shape and the ET balance keep the integer shares. Dividing fractional moments by the
 integer ET would be wrong by most of a tower in shared clusters. The number of far records per
 row is kept at two unless the model shows drops on the shower or high-occupancy sets.
+
+The weights cost the back end the following:
+
+* The split's column dividers find the second weight ``w_b`` with four more quotient bits, 16 in
+  all because ``w_b`` is at most half of ``16 ET_t``. At two bits per stage that is eight stages
+  instead of six. The integer share is ``w_b`` shifted right by four, so it is exactly the share
+  of the Split section, and each share travels with its 17-bit weight.
+* The gather sums the weights and the weighted eta and phi offsets of each seed's 5x5 window
+  beside the integer share sum. The per-label store entry grows by the 22-bit weight sum, and
+  the two moments grow from 20 to 24 bits.
+* The pools keep integer sums. The finalize shifts every pool term left by four as it adds it
+  to the seed's sums.
+* The centroid dividers take ``2W`` (30 bits) as denominator and numerators of 40 bits (eta) and
+  42 bits (phi, offset by ``2304 W`` so that it is never negative). They keep one quotient bit
+  per stage, and the latency of the finalize does not change. The shape divider still divides by
+  the integer ET.
+* A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
+  centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
 
 Budget
 ~~~~~~

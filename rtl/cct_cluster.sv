@@ -51,6 +51,8 @@ module cct_cluster
   localparam int unsigned SplitReach = 2;  // 5x5 window
   localparam int unsigned NumPositions = (2 * SplitReach + 1) * (2 * SplitReach + 1);
   localparam int unsigned PositionWidth = $clog2(NumPositions);
+  localparam int unsigned WeightFrac = 4;
+  localparam int unsigned WeightWidth = EtWidth + WeightFrac;
 
   typedef struct packed {
     cct_label_t     label;  // final label
@@ -71,6 +73,7 @@ module cct_cluster
     logic                     valid;
     logic [PositionWidth-1:0] position;  // seed within the tower's 5x5 window
     et_t                      part;
+    logic [WeightWidth-1:0]   weight;    // centroid weight, part with fraction bits
   } share_t;
 
   typedef struct packed {

@@ -4,7 +4,24 @@ module cct_props
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned Budget = 166,  // first readout row to clusters valid
-    parameter type in_row_t = logic
+    parameter type in_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      logic parity;
+      struct packed {
+        cct_label_t     label;
+        cct_own_label_t own;
+        cct_tower_t     tower;
+        struct packed {
+          logic               valid;
+          logic [4:0]         position;
+          et_t                part;
+          logic [EtWidth+3:0] weight;
+        } [1:0] share;
+      } [Cfg.num_eta-1:0] tower;
+    }
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,8 +47,11 @@ module cct_props
   localparam int unsigned NumEta = Cfg.num_eta;
   localparam int unsigned NumSlots = NumEta / 2;  // pairs of towers, one seed at most
   localparam int unsigned NumLanes = 4;
+  localparam in_row_t InProbe = '0;
+  localparam int unsigned WeightWidth = $bits(InProbe.tower[0].share[0].weight);
   localparam int unsigned ShareSumWidth = EtWidth + 5;  // 25 shares
-  localparam int unsigned ShareMomentWidth = ShareSumWidth + 2;  // signed, offsets up to 2
+  localparam int unsigned WeightSumWidth = WeightWidth + 5;
+  localparam int unsigned ShareMomentWidth = WeightSumWidth + 2;  // signed, offsets up to 2
   localparam int unsigned CoreWidth = EtWidth + 4;  // 3x3 box
   localparam int unsigned PoolEtaWidth = FullSumWidth + EtaWidth;
   localparam int unsigned PoolPhiWidth = FullSumWidth + PhiWidth;  // signed
@@ -44,8 +64,9 @@ module cct_props
     et_t                         et;
     cct_label_t                  label;       // final label
     logic [ShareSumWidth-1:0]    share_sum;
-    logic [ShareMomentWidth-1:0] eta_moment;  // signed, sum of share x eta offset
-    logic [ShareMomentWidth-1:0] phi_moment;  // signed, sum of share x phi offset
+    logic [WeightSumWidth-1:0]   weight_sum;
+    logic [ShareMomentWidth-1:0] eta_moment;  // signed, sum of weight x eta offset
+    logic [ShareMomentWidth-1:0] phi_moment;  // signed, sum of weight x phi offset
     logic                        share_sat;
     logic [CoreWidth-1:0]        core_et;
     logic [IsoWidth-1:0]         iso;
@@ -63,6 +84,7 @@ module cct_props
     eta_t                        eta;
     cct_label_t                  label;
     logic [ShareSumWidth-1:0]    share_sum;
+    logic [WeightSumWidth-1:0]   weight_sum;
     logic [ShareMomentWidth-1:0] eta_moment;
     logic [ShareMomentWidth-1:0] phi_moment;
     logic                        share_sat;

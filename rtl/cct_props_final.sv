@@ -53,23 +53,26 @@ module cct_props_final
   localparam entry_t EntryProbe = '0;
   localparam pool_t PoolProbe = '0;
   localparam int unsigned ShareSumWidth = $bits(EntryProbe.share_sum);
+  localparam int unsigned WeightSumWidth = $bits(EntryProbe.weight_sum);
+  localparam int unsigned WeightFrac = WeightSumWidth - ShareSumWidth;
   localparam int unsigned MomentWidth = $bits(EntryProbe.eta_moment);
   localparam int unsigned CoreWidth = $bits(EntryProbe.core_et);
   localparam int unsigned PoolEtaWidth = $bits(PoolProbe.eta_moment);
   localparam int unsigned PoolPhiWidth = $bits(PoolProbe.phi_moment);
 
   localparam int unsigned DphiWidth = PhiWidth;
-  localparam int unsigned EtaBaseWidth = ShareSumWidth + EtaWidth;
+  localparam int unsigned WeightWidth = FullSumWidth + WeightFrac;  // W, the weight sum
+  localparam int unsigned EtaBaseWidth = WeightSumWidth + EtaWidth;
   localparam int unsigned ShiftWidth = FullSumWidth + DphiWidth;
-  localparam int unsigned ClusterEtaWidth = PoolEtaWidth + 2;  // signed
-  localparam int unsigned ClusterPhiWidth = PoolPhiWidth + 2;  // signed
-  localparam int unsigned DenWidth = FullSumWidth + 1;
+  localparam int unsigned ClusterEtaWidth = PoolEtaWidth + WeightFrac + 2;  // signed
+  localparam int unsigned ClusterPhiWidth = PoolPhiWidth + WeightFrac + 2;  // signed
+  localparam int unsigned DenWidth = WeightWidth + 1;
   localparam int unsigned QuoWidth = 12;
 
-  // The phi numerator carries an offset of 72 towers, 2304 E, so that it is never negative.
+  // The phi numerator carries an offset of 72 towers, 2304 W, so that it is never negative.
   localparam int unsigned PhiOffset = 2 * NumPhi * CentroidScale;
-  localparam int unsigned EtaNumWidth = FullSumWidth + 11;  // at most 1249 E
-  localparam int unsigned PhiNumWidth = FullSumWidth + 13;  // at most 4609 E
+  localparam int unsigned EtaNumWidth = WeightWidth + 11;  // at most 1249 W
+  localparam int unsigned PhiNumWidth = WeightWidth + 13;  // at most 4609 W
   localparam int unsigned ShapeNumWidth = CoreWidth + ShapeWidth - 1;
 
   // SEQUENCE
@@ -174,14 +177,15 @@ module cct_props_final
   endfunction
 
   typedef struct packed {
-    phi_t                     phi;
-    eta_t                     eta;
-    logic [ShareSumWidth-1:0] share_sum;
-    logic [MomentWidth-1:0]   eta_moment;
-    logic [MomentWidth-1:0]   phi_moment;
-    logic                     share_sat;
-    logic [CoreWidth-1:0]     core_et;
-    logic [IsoWidth-1:0]      iso;
+    phi_t                      phi;
+    eta_t                      eta;
+    logic [ShareSumWidth-1:0]  share_sum;
+    logic [WeightSumWidth-1:0] weight_sum;
+    logic [MomentWidth-1:0]    eta_moment;
+    logic [MomentWidth-1:0]    phi_moment;
+    logic                      share_sat;
+    logic [CoreWidth-1:0]      core_et;
+    logic [IsoWidth-1:0]       iso;
   } measure_t;  // store entry without the final label
 
   typedef struct packed {
@@ -190,7 +194,8 @@ module cct_props_final
     eta_t                    eta;
     logic [FullSumWidth-1:0] et;
     logic                    zero;
-    logic                    overflow;  // shape above its range
+    logic                    weightless;  // W = 0, centroid at the seed
+    logic                    overflow;    // shape above its range
     logic [IsoWidth-1:0]     iso;
     logic                    sat;
   } object_t;
@@ -239,6 +244,7 @@ module cct_props_final
       entry2_q.phi        <= entry.phi;
       entry2_q.eta        <= entry.eta;
       entry2_q.share_sum  <= entry.share_sum;
+      entry2_q.weight_sum <= entry.weight_sum;
       entry2_q.eta_moment <= entry.eta_moment;
       entry2_q.phi_moment <= entry.phi_moment;
       entry2_q.share_sat  <= entry.share_sat;
@@ -252,6 +258,7 @@ module cct_props_final
 
     // ENERGY
     logic    [FullSumWidth-1:0] et3_q;
+    logic    [ WeightWidth-1:0] weight3_q;
     logic    [EtaBaseWidth-1:0] eta_base3_q;
     logic    [   DphiWidth-1:0] dphi3_q;
     logic    [FullSumWidth-1:0] lead_et3_q;
@@ -263,22 +270,24 @@ module cct_props_final
     object_t                    object3_q;
 
     always_ff @(posedge clk_i) begin
-      et3_q              <= FullSumWidth'(entry2_q.share_sum) + pool_lead2_q.et + pool_own2_q.et;
-      eta_base3_q        <= EtaBaseWidth'(entry2_q.share_sum) * EtaBaseWidth'(entry2_q.eta);
-      dphi3_q            <= wrap_dphi(lead_phi2_q, entry2_q.phi);
-      lead_et3_q         <= pool_lead2_q.et;
-      pool_eta3_q        <= pool_lead2_q.eta_moment + pool_own2_q.eta_moment;
-      share_eta3_q       <= entry2_q.eta_moment;
-      share_phi3_q       <= entry2_q.phi_moment;
+      et3_q <= FullSumWidth'(entry2_q.share_sum) + pool_lead2_q.et + pool_own2_q.et;
+      weight3_q <= WeightWidth'(entry2_q.weight_sum) + (WeightWidth'(pool_lead2_q.et) << WeightFrac) +
+          (WeightWidth'(pool_own2_q.et) << WeightFrac);
+      eta_base3_q <= EtaBaseWidth'(entry2_q.weight_sum) * EtaBaseWidth'(entry2_q.eta);
+      dphi3_q <= wrap_dphi(lead_phi2_q, entry2_q.phi);
+      lead_et3_q <= pool_lead2_q.et;
+      pool_eta3_q <= pool_lead2_q.eta_moment + pool_own2_q.eta_moment;
+      share_eta3_q <= entry2_q.eta_moment;
+      share_phi3_q <= entry2_q.phi_moment;
       lead_phi_moment3_q <= pool_lead2_q.phi_moment;
-      own_phi_moment3_q  <= pool_own2_q.phi_moment;
+      own_phi_moment3_q <= pool_own2_q.phi_moment;
 
-      object3_q          <= '0;
-      object3_q.present  <= present2_q;
-      object3_q.phi      <= entry2_q.phi;
-      object3_q.eta      <= entry2_q.eta;
-      object3_q.iso      <= entry2_q.iso;
-      object3_q.sat      <= entry2_q.share_sat || pool_lead2_q.sat || pool_own2_q.sat;
+      object3_q <= '0;
+      object3_q.present <= present2_q;
+      object3_q.phi <= entry2_q.phi;
+      object3_q.eta <= entry2_q.eta;
+      object3_q.iso <= entry2_q.iso;
+      object3_q.sat <= entry2_q.share_sat || pool_lead2_q.sat || pool_own2_q.sat;
     end
 
     // Core ET travels beside the object until the shape test.
@@ -294,6 +303,7 @@ module cct_props_final
 
     // ETA MOMENT AND POOL SHIFT
     logic    [ClusterEtaWidth-1:0] eta_moment4_q;
+    logic    [    WeightWidth-1:0] weight4_q;
     logic    [     ShiftWidth-1:0] shift4_q;
     logic    [    MomentWidth-1:0] share_phi4_q;
     logic    [   PoolPhiWidth-1:0] lead_phi_moment4_q;
@@ -303,7 +313,9 @@ module cct_props_final
     always_ff @(posedge clk_i) begin
       logic signed [ClusterEtaWidth-1:0] share_part;
       share_part = ClusterEtaWidth'($signed(share_eta3_q));
-      eta_moment4_q <= ClusterEtaWidth'(eta_base3_q) + share_part + ClusterEtaWidth'(pool_eta3_q);
+      eta_moment4_q <= ClusterEtaWidth'(eta_base3_q) + share_part +
+          (ClusterEtaWidth'(pool_eta3_q) << WeightFrac);
+      weight4_q <= weight3_q;
       shift4_q <= ShiftWidth'($signed({1'b0, lead_et3_q}) * $signed(dphi3_q));
       share_phi4_q <= share_phi3_q;
       lead_phi_moment4_q <= lead_phi_moment3_q;
@@ -315,6 +327,7 @@ module cct_props_final
     // PHI MOMENT AND ETA NUMERATOR
     logic    [ClusterPhiWidth-1:0] phi_moment5_q;
     logic    [    EtaNumWidth-1:0] eta_num5_q;
+    logic    [    WeightWidth-1:0] weight5_q;
     object_t                       object5_q;
 
     always_ff @(posedge clk_i) begin
@@ -326,36 +339,43 @@ module cct_props_final
       lead_part  = ClusterPhiWidth'($signed(lead_phi_moment4_q));
       shift_part = ClusterPhiWidth'($signed(shift4_q));
       own_part   = ClusterPhiWidth'($signed(own_phi_moment4_q));
-      phi_moment5_q <= share_part + lead_part + shift_part + own_part;
-      eta_num5_q <= (EtaNumWidth'(eta_moment4_q) << (CentroidFrac + 1)) +
-          EtaNumWidth'(object4_q.et);
+      // Pools weigh 16 times their ET.
+      phi_moment5_q <= share_part + ((lead_part + shift_part + own_part) <<< WeightFrac);
+      eta_num5_q <= (EtaNumWidth'(eta_moment4_q) << (CentroidFrac + 1)) + EtaNumWidth'(weight4_q);
+      weight5_q <= weight4_q;
       object5_q <= object4_q;
       object5_q.sat <= object4_q.sat || object4_q.et > FullSumWidth'(ObjEtMax);
       object5_q.zero <= object4_q.et == '0;
+      object5_q.weightless <= weight4_q == '0;
     end
 
     // DIVIDER OPERANDS
     // Empty clusters and absent labels divide zero by one. Store entries of absent labels hold
-    // stale data.
+    // stale data. The centroids divide by the weight sum and the shape by the integer ET, and
+    // either can be zero alone.
     logic                         zero;
+    logic                         weightless;
     logic                         overflow;
     logic     [  PhiNumWidth-1:0] phi_num;
     logic     [     DenWidth-1:0] double_et;
+    logic     [     DenWidth-1:0] double_weight;
     payload_t                     payload6;
     logic     [  EtaNumWidth-1:0] eta_num6_q;
     logic     [  PhiNumWidth-1:0] phi_num6_q;
     logic     [ShapeNumWidth-1:0] shape_num6_q;
-    logic     [     DenWidth-1:0] double_et6_q;
+    logic     [     DenWidth-1:0] double_weight6_q;
     logic     [ FullSumWidth-1:0] et6_q;
     payload_t                     payload6_q;
     logic                         valid6_q;
 
     always_comb begin
       zero = object5_q.zero || !object5_q.present;
+      weightless = object5_q.weightless || !object5_q.present;
       double_et = DenWidth'(object5_q.et) << 1;
+      double_weight = DenWidth'(weight5_q) << 1;
       overflow = DenWidth'(core5_q) >= double_et;
       phi_num = (PhiNumWidth'($signed(phi_moment5_q)) << (CentroidFrac + 1)) +
-          PhiNumWidth'(object5_q.et) * PhiNumWidth'(PhiOffset + 1);
+          PhiNumWidth'(weight5_q) * PhiNumWidth'(PhiOffset + 1);
 
       payload6 = '0;
       payload6.parity = parity_pipe_q[NumStages];
@@ -366,12 +386,12 @@ module cct_props_final
     end
 
     always_ff @(posedge clk_i) begin
-      eta_num6_q   <= zero ? '0 : eta_num5_q;
-      phi_num6_q   <= zero ? '0 : phi_num;
-      shape_num6_q <= (zero || overflow) ? '0 : ShapeNumWidth'(core5_q) << (ShapeWidth - 1);
-      double_et6_q <= zero ? DenWidth'(1) : double_et;
-      et6_q        <= zero ? FullSumWidth'(1) : object5_q.et;
-      payload6_q   <= payload6;
+      eta_num6_q       <= weightless ? '0 : eta_num5_q;
+      phi_num6_q       <= weightless ? '0 : phi_num;
+      double_weight6_q <= weightless ? DenWidth'(1) : double_weight;
+      shape_num6_q     <= (zero || overflow) ? '0 : ShapeNumWidth'(core5_q) << (ShapeWidth - 1);
+      et6_q            <= zero ? FullSumWidth'(1) : object5_q.et;
+      payload6_q       <= payload6;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,7 +418,7 @@ module cct_props_final
         .rst_ni   (rst_ni),
         .valid_i  (valid6_q),
         .num_i    (phi_num6_q),
-        .den_i    (double_et6_q),
+        .den_i    (double_weight6_q),
         .payload_i(payload6_q),
         .valid_o  (div_valid[lane]),
         .quo_o    (phi_quotient[lane]),
@@ -416,7 +436,7 @@ module cct_props_final
         .rst_ni   (rst_ni),
         .valid_i  (valid6_q),
         .num_i    (eta_num6_q),
-        .den_i    (double_et6_q),
+        .den_i    (double_weight6_q),
         .payload_i(valid6_q),
         .valid_o  (side_valid[0]),
         .quo_o    (eta_quotient[lane]),
@@ -475,13 +495,16 @@ module cct_props_final
       result.obj.iso = item.iso;
       result.obj.et    = (item.et > FullSumWidth'(ObjEtMax)) ? ObjEtWidth'(ObjEtMax) :
           ObjEtWidth'(item.et);
-      if (item.zero) begin
+      if (item.weightless) begin
         result.obj.eta16 = EtaCentroidWidth'(item.eta) << CentroidFrac;
         result.obj.phi16 = PhiCentroidWidth'(item.phi) << CentroidFrac;
-        result.obj.shape = '0;
       end else begin
         result.obj.eta16 = eta;
         result.obj.phi16 = PhiCentroidWidth'(phi_sum);
+      end
+      if (item.zero) begin
+        result.obj.shape = '0;
+      end else begin
         result.obj.shape = item.overflow ? ShapeWidth'(ShapeMax) : shape;
       end
     end

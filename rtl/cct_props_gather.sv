@@ -20,10 +20,12 @@ module cct_props_gather
   localparam int unsigned NumSlots = NumEta / 2;
   localparam out_row_t OutProbe = '0;
   localparam int unsigned ShareSumWidth = $bits(OutProbe.slot[0].share_sum);
+  localparam int unsigned WeightSumWidth = $bits(OutProbe.slot[0].weight_sum);
   localparam int unsigned MomentWidth = $bits(OutProbe.slot[0].eta_moment);
   localparam int unsigned CoreWidth = $bits(OutProbe.slot[0].core_et);
   localparam in_row_t InProbe = '0;
   localparam int unsigned PositionWidth = $bits(InProbe.tower[0].share[0].position);
+  localparam int unsigned WeightWidth = $bits(InProbe.tower[0].share[0].weight);
 
   typedef type (InProbe.tower) tower_row_t;
   typedef type (InProbe.tower[0].share) share_pair_t;
@@ -42,6 +44,7 @@ module cct_props_gather
   localparam int unsigned LastIndex = FirstIndex + NumPhi - 1;
 
   localparam int unsigned PartialWidth = EtWidth + 3;  // five shares
+  localparam int unsigned WeightPartialWidth = WeightWidth + 3;
   localparam int unsigned Column3Width = EtWidth + 2;
   localparam int unsigned Column5Width = EtWidth + 3;
   localparam int unsigned Column9Width = EtWidth + 4;
@@ -108,13 +111,14 @@ module cct_props_gather
   endfunction
 
   // SHARES TO EACH SEED
-  logic                                                    valid1_q;
-  meta_t                                                   meta1_q;
-  seat_t   [NumSlots-1:0]                                  seat1_q;
-  logic    [NumSlots-1:0][ShareSpan-1:0][PartialWidth-1:0] column_sum1_q;
-  logic    [NumSlots-1:0][ShareSpan-1:0][PartialWidth-1:0] row_sum1_q;
-  logic    [NumSlots-1:0]                                  share_sat1_q;
-  column_t [  NumEta-1:0]                                  columns_q;
+  logic                                                          valid1_q;
+  meta_t                                                         meta1_q;
+  seat_t   [NumSlots-1:0]                                        seat1_q;
+  logic    [NumSlots-1:0][ShareSpan-1:0][      PartialWidth-1:0] column_sum1_q;
+  logic    [NumSlots-1:0][ShareSpan-1:0][WeightPartialWidth-1:0] column_weight1_q;
+  logic    [NumSlots-1:0][ShareSpan-1:0][WeightPartialWidth-1:0] row_weight1_q;
+  logic    [NumSlots-1:0]                                        share_sat1_q;
+  column_t [  NumEta-1:0]                                        columns_q;
 
   always_ff @(posedge clk_i) begin
     meta1_q.parity <= window[Centre].parity;
@@ -125,7 +129,8 @@ module cct_props_gather
       logic high;
       int seed_eta;
       logic [ShareSpan-1:0][PartialWidth-1:0] column_sum;
-      logic [ShareSpan-1:0][PartialWidth-1:0] row_sum;
+      logic [ShareSpan-1:0][WeightPartialWidth-1:0] column_weight;
+      logic [ShareSpan-1:0][WeightPartialWidth-1:0] row_weight;
       logic sat;
 
       high = window[Centre].tower[2*slot+1].own.valid;
@@ -138,7 +143,8 @@ module cct_props_gather
 
       // A tower at offset (dphi, deta) from the seed names the seed at (-dphi, -deta).
       column_sum = '0;
-      row_sum = '0;
+      column_weight = '0;
+      row_weight = '0;
       sat = 1'b0;
       for (int row = 0; row < ShareSpan; row++) begin
         for (int column = 0; column < ShareSpan; column++) begin
@@ -146,6 +152,7 @@ module cct_props_gather
           logic [PositionWidth-1:0] position;
           logic [1:0] hit;
           et_t part;
+          logic [WeightWidth-1:0] weight;
           offer = high ?
               offer_at(window[Centre-ShareReach+row].tower, 2 * slot + column - ShareReach + 1) :
               offer_at(window[Centre-ShareReach+row].tower, 2 * slot + column - ShareReach);
@@ -156,13 +163,16 @@ module cct_props_gather
             hit[index] = offer.share[index].valid && offer.share[index].position == position;
           end
           part = (hit[0] ? offer.share[0].part : '0) | (hit[1] ? offer.share[1].part : '0);
-          sat  = sat || (|hit && offer.sat);
+          weight = (hit[0] ? offer.share[0].weight : '0) | (hit[1] ? offer.share[1].weight : '0);
+          sat = sat || (|hit && offer.sat);
           column_sum[column] += PartialWidth'(part);
-          row_sum[row] += PartialWidth'(part);
+          column_weight[column] += WeightPartialWidth'(weight);
+          row_weight[row] += WeightPartialWidth'(weight);
         end
       end
       column_sum1_q[slot] <= column_sum;
-      row_sum1_q[slot] <= row_sum;
+      column_weight1_q[slot] <= column_weight;
+      row_weight1_q[slot] <= row_weight;
       share_sat1_q[slot] <= sat;
     end
 
@@ -206,10 +216,10 @@ module cct_props_gather
   logic     [NumSlots-1:0][Box5Width-1:0] box5_q;
   logic     [NumSlots-1:0][Box9Width-1:0] box9_q;
 
-  // Sum of share x offset from the partial sums at offsets -2, -1, 1 and 2
+  // Sum of weight x offset from the partial sums at offsets -2, -1, 1 and 2
   function automatic logic [MomentWidth-1:0] moment(
-      logic [PartialWidth-1:0] minus2, logic [PartialWidth-1:0] minus1,
-      logic [PartialWidth-1:0] plus1, logic [PartialWidth-1:0] plus2);
+      logic [WeightPartialWidth-1:0] minus2, logic [WeightPartialWidth-1:0] minus1,
+      logic [WeightPartialWidth-1:0] plus1, logic [WeightPartialWidth-1:0] plus2);
     return (MomentWidth'(plus2) << 1) - (MomentWidth'(minus2) << 1) + MomentWidth'(plus1) -
         MomentWidth'(minus1);
   endfunction
@@ -219,13 +229,16 @@ module cct_props_gather
     row2_q  <= '0;
     for (int slot = 0; slot < NumSlots; slot++) begin
       logic [ShareSumWidth-1:0] total;
+      logic [WeightSumWidth-1:0] weight_total;
       logic [CoreWidth-1:0] core;
       logic [Box5Width-1:0] box5;
       logic [Box9Width-1:0] box9;
 
       total = '0;
+      weight_total = '0;
       for (int column = 0; column < ShareSpan; column++) begin
         total += ShareSumWidth'(column_sum1_q[slot][column]);
+        weight_total += WeightSumWidth'(column_weight1_q[slot][column]);
       end
       row2_q.slot[slot].valid <= seat1_q[slot].valid;
       row2_q.slot[slot].high <= seat1_q[slot].high;
@@ -233,14 +246,18 @@ module cct_props_gather
       row2_q.slot[slot].et <= seat1_q[slot].et;
       row2_q.slot[slot].label <= seat1_q[slot].label;
       row2_q.slot[slot].share_sum <= total;
+      row2_q.slot[slot].weight_sum <= weight_total;
       row2_q.slot[slot].eta_moment <= moment(
-          column_sum1_q[slot][0],
-          column_sum1_q[slot][1],
-          column_sum1_q[slot][3],
-          column_sum1_q[slot][4]
+          column_weight1_q[slot][0],
+          column_weight1_q[slot][1],
+          column_weight1_q[slot][3],
+          column_weight1_q[slot][4]
       );
       row2_q.slot[slot].phi_moment <= moment(
-          row_sum1_q[slot][0], row_sum1_q[slot][1], row_sum1_q[slot][3], row_sum1_q[slot][4]
+          row_weight1_q[slot][0],
+          row_weight1_q[slot][1],
+          row_weight1_q[slot][3],
+          row_weight1_q[slot][4]
       );
       row2_q.slot[slot].share_sat <= share_sat1_q[slot];
 

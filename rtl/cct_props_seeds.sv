@@ -197,6 +197,7 @@ module cct_props_seeds
       lane_entry[lane].eta = eta_t'(2 * lane1_q[lane].slot) + eta_t'(lane1_q[lane].seed.high);
       lane_entry[lane].label = lane1_q[lane].seed.label;
       lane_entry[lane].share_sum = lane1_q[lane].seed.share_sum;
+      lane_entry[lane].weight_sum = lane1_q[lane].seed.weight_sum;
       lane_entry[lane].eta_moment = lane1_q[lane].seed.eta_moment;
       lane_entry[lane].phi_moment = lane1_q[lane].seed.phi_moment;
       lane_entry[lane].share_sat = lane1_q[lane].seed.share_sat;

@@ -3,8 +3,36 @@ module cct_split
   import cct_pkg::*;
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
-    parameter type in_row_t = logic,
-    parameter type out_row_t = logic
+    parameter type in_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      logic parity;
+      struct packed {
+        cct_label_t     label;
+        cct_own_label_t own;
+        cct_tower_t     tower;
+      } [Cfg.num_eta-1:0] tower;
+    },
+    parameter type out_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      logic parity;
+      struct packed {
+        cct_label_t     label;
+        cct_own_label_t own;
+        cct_tower_t     tower;
+        struct packed {
+          logic               valid;
+          logic [4:0]         position;
+          et_t                part;
+          logic [EtWidth+3:0] weight;
+        } [1:0] share;
+      } [Cfg.num_eta-1:0] tower;
+    }
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,11 +55,15 @@ module cct_split
   localparam int unsigned FirstShareIndex = Reach;
   localparam int unsigned LastShareIndex = ReadoutRows - 1 - Reach;
 
-  // The second share never exceeds half of the tower.
-  localparam int unsigned QuoWidth = EtWidth - 1;
+  localparam int unsigned WeightWidth = $bits(OutProbe.tower[0].share[0].weight);
+  localparam int unsigned WeightFrac = WeightWidth - EtWidth;
+
+  // The second weight never exceeds half of the tower.
+  localparam int unsigned QuoWidth = WeightWidth - 1;
   localparam int unsigned DivSteps = 2;
   localparam int unsigned DivLatency = (QuoWidth + DivSteps - 1) / DivSteps;
   localparam int unsigned ProductWidth = 2 * EtWidth;
+  localparam int unsigned NumWidth = ProductWidth + WeightFrac;
   localparam int unsigned DenWidth = EtWidth + 1;
 
   // TYPES
@@ -223,10 +255,10 @@ module cct_split
   end
 
   // DIVIDER OPERANDS
-  meta_t                                 meta4_q;
-  carry_t [NumEta-1:0]                   carry4_q;
-  logic   [NumEta-1:0][ProductWidth-1:0] num4_q;
-  logic   [NumEta-1:0][    DenWidth-1:0] den4_q;
+  meta_t                             meta4_q;
+  carry_t [NumEta-1:0]               carry4_q;
+  logic   [NumEta-1:0][NumWidth-1:0] num4_q;
+  logic   [NumEta-1:0][DenWidth-1:0] den4_q;
 
   always_ff @(posedge clk_i) begin
     meta4_q <= meta3_q;
@@ -243,7 +275,8 @@ module cct_split
       carry4_q[eta].second_position <= top3_q[eta].second.position;
 
       // Towers that are not shared divide zero by one.
-      num4_q[eta] <= shared ? center3_q[eta].tower.et * top3_q[eta].second.key.et : '0;
+      num4_q[eta] <= shared ?
+          NumWidth'(center3_q[eta].tower.et * top3_q[eta].second.key.et) << WeightFrac : '0;
       den4_q[eta] <= shared ? sum3_q[eta] : DenWidth'(1);
     end
   end
@@ -256,7 +289,7 @@ module cct_split
 
   for (genvar eta = 0; eta < NumEta; eta++) begin : g_div
     cct_div #(
-        .NumWidth     (ProductWidth),
+        .NumWidth     (NumWidth),
         .DenWidth     (DenWidth),
         .QuoWidth     (QuoWidth),
         .StepsPerStage(DivSteps),
@@ -294,17 +327,25 @@ module cct_split
     out_row_o.parity <= meta5.parity;
     for (int eta = 0; eta < NumEta; eta++) begin
       carry_t carry;
+      logic [WeightWidth-1:0] whole;
+      logic [WeightWidth-1:0] second_weight;
+      et_t second_part;
       carry = carry5[eta];
+      whole = WeightWidth'(carry.center.tower.et) << WeightFrac;
+      second_weight = carry.second_valid ? WeightWidth'(quotient[eta]) : '0;
+      second_part = et_t'(second_weight >> WeightFrac);
+
       out_row_o.tower[eta].label <= carry.center.label;
       out_row_o.tower[eta].own <= carry.center.own;
       out_row_o.tower[eta].tower <= carry.center.tower;
       out_row_o.tower[eta].share[0].valid <= carry.first_valid;
       out_row_o.tower[eta].share[0].position <= carry.first_position;
-      out_row_o.tower[eta].share[0].part        <= carry.second_valid ?
-          carry.center.tower.et - et_t'(quotient[eta]) : carry.center.tower.et;
+      out_row_o.tower[eta].share[0].part <= carry.center.tower.et - second_part;
+      out_row_o.tower[eta].share[0].weight <= whole - second_weight;
       out_row_o.tower[eta].share[1].valid <= carry.second_valid;
       out_row_o.tower[eta].share[1].position <= carry.second_position;
-      out_row_o.tower[eta].share[1].part <= carry.second_valid ? et_t'(quotient[eta]) : '0;
+      out_row_o.tower[eta].share[1].part <= second_part;
+      out_row_o.tower[eta].share[1].weight <= second_weight;
     end
   end
 

@@ -11,6 +11,7 @@ NBR_THR = 8
 SLOT = 90
 HALO = 4
 DEADLINE = 606
+FRAC = 16  # centroid weight of one ET count
 TAG_BITS = 125
 SEQ_SHIFT = TAG_BITS - 16
 
@@ -29,6 +30,10 @@ class Event:
         self.own = None
         self.label = None
         self.name = ""
+        self.nbr_thr = NBR_THR
+        self.integer_differs = False  # the case needs the fraction bits
+        self.needs_weightless = False  # a seed with W = 0
+        self.needs_weight_only = False  # a seed with E = 0 and W above 0
 
     def put(self, phi, eta, et, sat=False):
         if 0 <= eta < self.ne:
@@ -48,7 +53,7 @@ class Event:
         return 0
 
     def mask(self, phi, eta):
-        return self.get(phi, eta) > NBR_THR
+        return self.get(phi, eta) > self.nbr_thr
 
 
 # SEEDS AND LABELS
@@ -60,7 +65,7 @@ def find_seeds(ev):
     for phi in range(NUM_PHI):
         for eta in range(ev.ne):
             et = ev.get(phi, eta)
-            if not (et > NBR_THR and et > SEED_THR):
+            if not (et > ev.nbr_thr and et > SEED_THR):
                 continue
             strict = [ev.get(phi - 1, eta - 1), ev.get(phi - 1, eta), ev.get(phi - 1, eta + 1),
                       ev.get(phi, eta - 1)]
@@ -106,7 +111,8 @@ def converged_labels(ev):
 
 # MODEL
 
-def model(ev):
+def model(ev, frac=FRAC):
+    """Clusters of one event. frac = 1 gives the integer-share centroids for comparison."""
     ne = ev.ne
     seeds = {}
     for phi in range(NUM_PHI):
@@ -117,6 +123,7 @@ def model(ev):
     f_seed = {s: ev.label[p][e] for s, (p, e) in seeds.items()}
 
     energy = {s: 0 for s in seeds}
+    weight = {s: 0 for s in seeds}
     m_eta = {s: 0 for s in seeds}
     m_phi = {s: 0 for s in seeds}
     sat = {s: False for s in seeds}
@@ -138,15 +145,17 @@ def model(ev):
                 far[phi][eta] = True
                 continue
             if len(cands) == 1:
-                parts = [(cands[0], et)]
+                parts = [(cands[0], et, frac * et)]
             else:
                 a, b = cands[0], cands[1]
-                part_b = et * e_seed[b] // (e_seed[a] + e_seed[b])
-                parts = [(a, et - part_b), (b, part_b)]
-            for s, part in parts:
+                w_b = frac * et * e_seed[b] // (e_seed[a] + e_seed[b])
+                part_b = w_b // frac
+                parts = [(a, et - part_b, frac * et - w_b), (b, part_b, w_b)]
+            for s, part, w in parts:
                 energy[s] += part
-                m_eta[s] += part * eta
-                m_phi[s] += part * wrap(phi - seeds[s][0])
+                weight[s] += w
+                m_eta[s] += w * eta
+                m_phi[s] += w * wrap(phi - seeds[s][0])
                 if ev.sat[phi][eta]:
                     sat[s] = True
 
@@ -189,8 +198,9 @@ def model(ev):
             receiver = f
         assert receiver in seeds, "pool without a receiving seed"
         energy[receiver] += pool[0]
-        m_eta[receiver] += pool[1]
-        m_phi[receiver] += pool[2] + pool[0] * wrap(seeds[f][0] - seeds[receiver][0])
+        weight[receiver] += frac * pool[0]
+        m_eta[receiver] += frac * pool[1]
+        m_phi[receiver] += frac * (pool[2] + pool[0] * wrap(seeds[f][0] - seeds[receiver][0]))
         sat[receiver] = sat[receiver] or pool[3]
 
     # Cluster properties
@@ -201,12 +211,13 @@ def model(ev):
     clusters = [(0, 0)] * MAX_SEEDS
     for s, (p, e) in seeds.items():
         big_e = energy[s]
-        if big_e == 0:
-            eta16, phi16, shape = e * 16, p * 16, 0
+        big_w = weight[s]
+        if big_w == 0:
+            eta16, phi16 = e * 16, p * 16
         else:
-            eta16 = (32 * m_eta[s] + big_e) // (2 * big_e)
-            phi16 = (16 * p + (32 * m_phi[s] + big_e) // (2 * big_e)) % 1152
-            shape = min(255, 128 * box(p, e, 1) // big_e)
+            eta16 = (32 * m_eta[s] + big_w) // (2 * big_w)
+            phi16 = (16 * p + (32 * m_phi[s] + big_w) // (2 * big_w)) % 1152
+        shape = 0 if big_e == 0 else min(255, 128 * box(p, e, 1) // big_e)
         iso = min(16383, box(p, e, 4) - box(p, e, 2))
         s_sat = sat[s] or big_e > 65535
         obj = (min(65535, big_e) | (eta16 << 16) | (phi16 << 26) | (shape << 37) | (iso << 45)
@@ -218,7 +229,9 @@ def model(ev):
                       if ev.label[p][e] is None) + dropped_et
     assert total == sum(c[0] for c in clusters) + unclustered
     return {"clusters": clusters, "count": len(seeds), "total": total,
-            "unclustered": unclustered, "far_drop": far_drop}
+            "unclustered": unclustered, "far_drop": far_drop,
+            "empty": [s for s in seeds if energy[s] == 0],
+            "weightless": [s for s in seeds if weight[s] == 0]}
 
 
 # EVENT SHAPES
@@ -412,6 +425,7 @@ def ev_zero_energy(ne, rng):
     """A weak seed ringed by four strong ones ranks third for every tower near it."""
     ev = Event(ne)
     ev.name = "seed with no energy of its own"
+    ev.needs_weightless = True
     for phi in range(27, 34):
         for eta in range(7, 14):
             ev.put(phi, eta, 10)
@@ -420,6 +434,58 @@ def ev_zero_energy(ne, rng):
     ev.put(32, 10, 900)
     ev.put(30, 8, 800)
     ev.put(30, 12, 700)
+    return ev
+
+
+def ev_close_seeds(ne, rng):
+    """Seeds of ET 99 and 100 two towers apart with thirteen towers of ET 1 around them."""
+    ev = Event(ne)
+    ev.name = "seeds 99 and 100 with towers of ET 1"
+    ev.nbr_thr = 0
+    ev.integer_differs = True
+    for number, phi in enumerate((4, 16, 28, 40, 52, 70)):
+        eta = 2 + rng.randrange(0, ne - 6)
+        along_phi = number % 2 == 1
+        second = (phi + 2, eta) if along_phi else (phi, eta + 2)
+        rows = range(phi - 2, phi + (5 if along_phi else 3))
+        columns = range(eta - 2, eta + (3 if along_phi else 5))
+        places = [(p, e) for p in rows for e in columns
+                  if (p, e) not in ((phi, eta), second) and 0 <= e < ne]
+        for p, e in rng.sample(places, 13):
+            ev.put(p, e, 1)
+        ev.put(phi, eta, 99)
+        ev.put(second[0], second[1], 100)
+    return ev
+
+
+def ev_low_shared(ne, rng):
+    """Groups of weak seeds two or three towers apart on a carpet of weak towers."""
+    ev = Event(ne)
+    ev.name = "low-energy clusters with many shared towers"
+    ev.integer_differs = True
+    for group in range(4):
+        phi0 = 6 + 17 * group
+        eta0 = rng.randrange(0, max(1, ne - 8))
+        for phi in range(phi0, phi0 + 7):
+            for eta in range(eta0, eta0 + 8):
+                ev.put(phi, eta, rng.randrange(9, 26))
+        for dphi, deta in ((1, 1), (1, 3 + group % 2), (3, 2), (4, 5), (5, 1)):
+            ev.put(phi0 + dphi, eta0 + deta, rng.randrange(41, 61))
+    return ev
+
+
+def ev_weight_only(ne, rng):
+    """A weak seed beside two strong ones gets centroid weight but no integer share."""
+    ev = Event(ne)
+    ev.name = "seed with weight but no integer ET"
+    ev.integer_differs = True
+    ev.needs_weight_only = True
+    for phi in range(38, 43):
+        for eta in range(2, 9):
+            ev.put(phi, eta, rng.randrange(9, 21))
+    ev.put(40, 4, 1900)
+    ev.put(40, 6, 2000)
+    ev.put(40, 8, 41)
     return ev
 
 
@@ -470,6 +536,12 @@ def write_build(outdir, ne, events, rng):
         if ev.label is None:
             converged_labels(ev)
         result = model(ev)
+        if ev.integer_differs:
+            assert model(ev, frac=1)["clusters"] != result["clusters"], ev.name
+        if ev.needs_weightless:
+            assert result["weightless"], ev.name
+        if ev.needs_weight_only:
+            assert set(result["empty"]) - set(result["weightless"]), ev.name
         tag = rng.getrandbits(TAG_BITS) & ~(0xFFFF << SEQ_SHIFT)
         tag |= (number & 0xFFFF) << SEQ_SHIFT
 
@@ -514,7 +586,8 @@ def build_events(ne, rng):
     early = (110, 412)
     late = (112, 428)
     shapes = [ev_single, ev_equal_share, ev_seam, ev_seam_context, ev_far, ev_many_records,
-              ev_orphan_pool, ev_saturated, ev_zero_energy, ev_empty]
+              ev_orphan_pool, ev_saturated, ev_zero_energy, ev_close_seeds, ev_low_shared,
+              ev_weight_only, ev_empty]
     events = []
     for shape in shapes:
         events.append((shape(ne, rng), early[0], early[1], 0))
