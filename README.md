@@ -30,7 +30,8 @@ shares the RTL and the schedule.
 - Per-ring pile-up density from the event's own soft towers, subtracted per tower.
 - Seeds as 3x3 local maxima with an asymmetric tie rule, raster labels, up to 64 seeds.
 - Four sweep passes with a one-cycle thermometer-coded label loop, and a hybrid queue of 80 pops
-  in a 90-cycle window that flags unfinished events.
+  per event on two alternating engines with a 180-cycle deadline. An event is flagged
+  unconverged exactly when its final labels are not a fixed point.
 - Energy sharing between the two leading seeds within two towers, far-tower pools, cluster ET,
   centroids in 1/16 tower, shape and isolation.
 - Bitonic sort and a fixed 40-beat output frame at exactly T0+L, with a two-frame output FIFO.
