@@ -19,6 +19,7 @@ SWEEP_BREAKS = (0, 30, 66, 30)
 SWEEP_DEPTH = 4         # read of a row to the write of its output
 SWEEP_STARTS = (1, 41, 38, 38)  # read start after the first write of the pass's input
 WEIGHT_SCALE = 16       # four fraction bits in the centroid weights
+FAR_RECORDS_PER_ROW = 2
 FRAME_BEATS = 40
 FIFO_BEATS = 80
 ET_MAX = 8191

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import ndimage
 
-from .build import MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
+from .build import FAR_RECORDS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
 from .event import NO_LABEL, mask_runs, sweep
 
 STRUCTURE = np.ones((3, 3), dtype=bool)
@@ -150,7 +150,7 @@ def float_centroids(result):
                 towers.append(eta)
                 eta += 1
             records.append((label, towers))
-        for label, towers in records[:2]:
+        for label, towers in records[:FAR_RECORDS_PER_ROW]:
             carriers = [s for s in range(len(seeds)) if seed_final[s] == label]
             receiver = min(carriers, key=lambda s: (-seed_et[s], s)) if carriers else label
             shift = wrap_phi(seeds[label][0] - seeds[receiver][0])

@@ -2,8 +2,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .build import (ET_MAX, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS,
-                    POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE, QUEUE_DEPTH,
+from .build import (ET_MAX, FAR_RECORDS_PER_ROW, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI,
+                    NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE, QUEUE_DEPTH,
                     SIDE_DEPTH, SIDE_RELEASE_CYCLE, SLOT_CYCLES, STAGING_ROWS, SWEEP_BREAKS,
                     SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, WEIGHT_SCALE, wrap_phi)
 
@@ -418,7 +418,7 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
             if sub_sat[phi, eta]:
                 sat[s] = True
 
-    # Far records, two per row
+    # Far records
     far = labelled & (best1 < 0)
     pools = {}
     far_drop = False
@@ -445,7 +445,7 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
                 rec_sat = rec_sat or bool(sub_sat[phi, eta])
                 eta += 1
             records += 1
-            if kept < 2:
+            if kept < FAR_RECORDS_PER_ROW:
                 pool = pools.setdefault(label, [0, 0, 0, False])
                 pool[0] += rec_et
                 pool[1] += rec_eta
