@@ -3,9 +3,10 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .build import (ET_MAX, FAR_RECORDS_PER_ROW, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI,
-                    NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE, QUEUE_DEPTH,
-                    SIDE_DEPTH, SIDE_RELEASE_CYCLE, SLOT_CYCLES, STAGING_ROWS, SWEEP_BREAKS,
-                    SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, WEIGHT_SCALE, wrap_phi)
+                    NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE,
+                    QUEUE_DEPTH, SIDE_DEPTH, SIDE_RELEASE_CYCLE, SLOT_CYCLES, STAGING_ROWS,
+                    SWEEP_BREAKS, SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, WEIGHT_SCALE,
+                    wrap_phi)
 
 NO_LABEL = -1
 ISSUE_STOP = POP_PUSH_DELAY + 3  # the last pop's pushes land three cycles before the deadline
