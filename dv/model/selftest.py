@@ -226,8 +226,16 @@ def test_far_records():
         cells[(40, eta)] = 20
     result = process_event(image(cells), 0, identity())
     c = result.clusters[0]
-    assert result.far_drop and result.unclustered_et == 60 and result.total_et == 780
-    assert (c.energy, c.eta16, c.phi16) == (720, 278, 653)
+    assert not result.far_drop and result.unclustered_et == 0 and result.total_et == 780
+    # 16 * 13480 / 780 = 276.5 in eta, -16 * 180 / 780 = -3.7 in phi
+    assert (c.energy, c.eta16, c.phi16) == (780, 277, 652)
+
+    # A fourth record in row 40 is dropped
+    cells[(40, 20)] = cells[(40, 21)] = 20
+    result = process_event(image(cells), 0, identity())
+    c = result.clusters[0]
+    assert result.far_drop and result.unclustered_et == 40 and result.total_et == 820
+    assert (c.energy, c.eta16, c.phi16) == (780, 277, 652)
 
 
 def test_frame_layout():
