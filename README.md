@@ -92,7 +92,8 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
 | `cct_queue` | +948 ps (pop pipeline 1,524 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
-| `cct_cluster` (split and properties) | not run | |
+| `cct_split` | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
+| `cct_props` | +337 ps | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
 
 The RAM wrappers are synthesized as flops in these runs, so areas and memory paths are
 approximate. The whole design has not been synthesized, placed or routed.
@@ -112,7 +113,8 @@ Each line is an open item of this release, with its reason.
 - Centroids miss 1/16 tower for 0.034% of high-occupancy clusters (1 of 52,942 shower clusters)
   when compared with a float split of the shared towers. The misses are low-energy clusters with
   several shared towers, where the floored integer shares move the centroid.
-- `cct_split` and `cct_props` have not been synthesized, so their timing at 2.5 ns is not shown.
+- `cct_split_delay` has not been synthesized on its own. Its delay line holds five events and
+  would be flops in a unit run, so it waits for the RAM macros of the layout flow.
 - No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
   `make pnr` do not exist yet).
 - Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
