@@ -185,8 +185,7 @@ The centroid sums used floored integer shares, which moved low-energy shared clu
 0.131 tower. The centroid moments now weight each shared tower by its share with fraction bits,
 and the divider's denominator is the matching fractional weight sum, zero case included. Cluster
 ET, the shape and the ET balance keep the integer shares. Dividing fractional moments by the
-integer ET would be wrong by most of a tower in shared clusters. The number of far records per
-row is kept at two unless the model shows drops on the shower or high-occupancy sets.
+integer ET would be wrong by most of a tower in shared clusters.
 
 The weights cost the back end the following:
 
@@ -205,6 +204,12 @@ The weights cost the back end the following:
   the integer ET.
 * A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
   centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
+
+The far-tower stage keeps three records per row. With two, the model dropped a record in 1 of
+20,000 shower events and in 99.55 % of the high-occupancy events. With three, no shower event
+drops one, and high-occupancy events still drop records in 80.3 % of cases because their rows
+hold up to nine. A third record costs one more set of group sums, one more seed-phi lookup and
+multiplier, and a three-way merge of records with one label ahead of the pool adders.
 
 Budget
 ~~~~~~
@@ -250,7 +255,7 @@ found in review.
   then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
   are taken from this readout. No seed table has to live from seed time to finalize, so the
   per-event seed banks of the plan are gone.
-* Far-tower records are limited to two per row, accumulated as the row passes. A record beyond
+* Far-tower records are limited to three per row, accumulated as the row passes. A record beyond
   that is dropped and flagged. The result then depends only on the event's labels and never on
   a queue's timing.
 * A commit copies the shadow tables into the active ones in one cycle when the committed event's

@@ -541,9 +541,9 @@ phi differences taken modulo 72 into -36 to 35.
 * A tower without candidates is a far tower of label ``F_t``.
 
 Far towers go into per-label pools. In each row, from eta 0 upwards, the maximal runs of
-consecutive far towers with the same final label are records. The first two records of a row are
-accumulated into the pool of their label, and each further record of the row is dropped and sets
-the far-drop flag. A record carries its ET, its sum of ``ET * eta``, its sum of
+consecutive far towers with the same final label are records. The first three records of a row
+are accumulated into the pool of their label, and each further record of the row is dropped and
+sets the far-drop flag. A record carries its ET, its sum of ``ET * eta``, its sum of
 ``ET * dphi`` with ``dphi`` the phi difference from the seed whose own label is the pool's label
 (modulo 72 into -36 to 35), and whether any of its towers is saturated.
 
@@ -723,7 +723,7 @@ Error cases
      - first 64 in raster order kept, seed-overflow flag, counter
    * - final labels not a fixed point (queue deadline or budget reached, push dropped)
      - labels as they stand, unconverged flag, counter
-   * - far records beyond two in a row
+   * - far records beyond three in a row
      - record dropped into unclustered ET, far-drop flag, counter
    * - saturated tower
      - ET 8191 from calibration on, object sat bits, header saturation flag

@@ -30,6 +30,8 @@ module cct_props_far
   localparam int unsigned NumEta = Cfg.num_eta;
   localparam int unsigned FirstIndex = (ReadoutRows - NumPhi) / 2;
   localparam int unsigned LastIndex = FirstIndex + NumPhi - 1;
+  localparam int unsigned NumRecords = 3;  // far records kept per row
+  localparam int unsigned CountWidth = $clog2(NumRecords + 2);
   localparam int unsigned GroupSize = 8;
   localparam int unsigned NumGroups = (NumEta + GroupSize - 1) / GroupSize;
   localparam int unsigned RowSumWidth = EtWidth + $clog2(NumEta);
@@ -71,42 +73,42 @@ module cct_props_far
 
   // RUNS OF FAR TOWERS
   // Saturating count of run starts up to each tower, by doubling steps.
-  function automatic logic [NumEta-1:0][1:0] count_starts(logic [NumEta-1:0] start);
-    logic [NumEta-1:0][1:0] count;
+  function automatic logic [NumEta-1:0][CountWidth-1:0] count_starts(logic [NumEta-1:0] start);
+    logic [NumEta-1:0][CountWidth-1:0] count;
     for (int eta = 0; eta < NumEta; eta++) begin
-      count[eta] = {1'b0, start[eta]};
+      count[eta] = CountWidth'(start[eta]);
     end
     for (int step = 1; step < NumEta; step *= 2) begin
-      logic [NumEta-1:0][1:0] next;
+      logic [NumEta-1:0][CountWidth-1:0] next;
       next = count;
       for (int eta = step; eta < NumEta; eta++) begin
-        logic [2:0] sum;
-        sum = 3'(count[eta]) + 3'(count[eta-step]);
-        next[eta] = (sum > 3'd3) ? 2'd3 : sum[1:0];
+        logic [CountWidth:0] sum;
+        sum = (CountWidth + 1)'(count[eta]) + (CountWidth + 1)'(count[eta-step]);
+        next[eta] = (sum > (CountWidth + 1)'(NumRecords + 1)) ? CountWidth'(NumRecords + 1) :
+            CountWidth'(sum);
       end
       count = next;
     end
     return count;
   endfunction
 
-  logic                   valid1_q;
-  meta_t                  meta1_q;
-  logic      [NumEta-1:0] in_first1_q;
-  logic      [NumEta-1:0] in_second1_q;
-  logic      [NumEta-1:0] dropped1_q;
-  logic      [NumEta-1:0] unlabelled1_q;
-  et_t       [NumEta-1:0] et1_q;
-  logic      [NumEta-1:0] sat1_q;
-  label_id_t [       1:0] label1_q;
-  logic                   row_ok;
+  logic                                   valid1_q;
+  meta_t                                  meta1_q;
+  logic      [NumRecords-1:0][NumEta-1:0] member1_q;
+  logic      [    NumEta-1:0]             dropped1_q;
+  logic      [    NumEta-1:0]             unlabelled1_q;
+  et_t       [    NumEta-1:0]             et1_q;
+  logic      [    NumEta-1:0]             sat1_q;
+  label_id_t [NumRecords-1:0]             label1_q;
+  logic                                   row_ok;
 
   assign row_ok = in_valid_i && in_row_i.index >= 7'(FirstIndex) && in_row_i.index <= 7'(LastIndex);
 
   always_ff @(posedge clk_i) begin
     logic [NumEta-1:0] far;
     logic [NumEta-1:0] start;
-    logic [NumEta-1:0][1:0] count;
-    label_id_t [1:0] label;
+    logic [NumEta-1:0][CountWidth-1:0] count;
+    label_id_t [NumRecords-1:0] label;
 
     for (int eta = 0; eta < NumEta; eta++) begin
       far[eta] = in_row_i.tower[eta].label.valid && !in_row_i.tower[eta].share[0].valid;
@@ -120,11 +122,13 @@ module cct_props_far
 
     label = '0;
     for (int eta = 0; eta < NumEta; eta++) begin
-      label[0] |= (start[eta] && count[eta] == 2'd1) ? in_row_i.tower[eta].label.id : '0;
-      label[1] |= (start[eta] && count[eta] == 2'd2) ? in_row_i.tower[eta].label.id : '0;
-      in_first1_q[eta]   <= far[eta] && count[eta] == 2'd1;
-      in_second1_q[eta]  <= far[eta] && count[eta] == 2'd2;
-      dropped1_q[eta]    <= far[eta] && count[eta] == 2'd3;
+      for (int index = 0; index < NumRecords; index++) begin
+        logic in_record;
+        in_record = count[eta] == CountWidth'(index + 1);
+        label[index] |= (start[eta] && in_record) ? in_row_i.tower[eta].label.id : '0;
+        member1_q[index][eta] <= far[eta] && in_record;
+      end
+      dropped1_q[eta]    <= far[eta] && count[eta] > CountWidth'(NumRecords);
       unlabelled1_q[eta] <= !in_row_i.tower[eta].label.valid;
       et1_q[eta]         <= in_row_i.tower[eta].tower.et;
       sat1_q[eta]        <= in_row_i.tower[eta].tower.sat;
@@ -138,27 +142,23 @@ module cct_props_far
   end
 
   // GROUP SUMS
-  logic                                                           valid2_q;
-  meta_t                                                          meta2_q;
-  logic      [          1:0][  NumGroups-1:0][   RowSumWidth-1:0] record_et2_q;
-  logic      [          1:0][  NumGroups-1:0][RowMomentWidth-1:0] record_moment2_q;
-  logic      [          1:0]                                      record_valid2_q;
-  logic      [          1:0]                                      record_sat2_q;
-  label_id_t [          1:0]                                      label2_q;
-  phi_t      [          1:0]                                      seed_phi2_q;
-  logic      [NumGroups-1:0][RowSumWidth-1:0]                     dropped2_q;
-  logic      [NumGroups-1:0][RowSumWidth-1:0]                     unlabelled2_q;
-  logic      [NumGroups-1:0][RowSumWidth-1:0]                     total2_q;
-  logic                                                           far_drop2_q;
+  logic                                                            valid2_q;
+  meta_t                                                           meta2_q;
+  logic      [NumRecords-1:0][  NumGroups-1:0][   RowSumWidth-1:0] record_et2_q;
+  logic      [NumRecords-1:0][  NumGroups-1:0][RowMomentWidth-1:0] record_moment2_q;
+  logic      [NumRecords-1:0]                                      record_valid2_q;
+  logic      [NumRecords-1:0]                                      record_sat2_q;
+  label_id_t [NumRecords-1:0]                                      label2_q;
+  phi_t      [NumRecords-1:0]                                      seed_phi2_q;
+  logic      [ NumGroups-1:0][RowSumWidth-1:0]                     dropped2_q;
+  logic      [ NumGroups-1:0][RowSumWidth-1:0]                     unlabelled2_q;
+  logic      [ NumGroups-1:0][RowSumWidth-1:0]                     total2_q;
+  logic                                                            far_drop2_q;
 
   always_ff @(posedge clk_i) begin
-    logic [1:0][NumEta-1:0] member;
-    member[0] = in_first1_q;
-    member[1] = in_second1_q;
-
     for (int group = 0; group < NumGroups; group++) begin
-      logic [1:0][RowSumWidth-1:0] record_et;
-      logic [1:0][RowMomentWidth-1:0] record_moment;
+      logic [NumRecords-1:0][RowSumWidth-1:0] record_et;
+      logic [NumRecords-1:0][RowMomentWidth-1:0] record_moment;
       logic [RowSumWidth-1:0] dropped;
       logic [RowSumWidth-1:0] unlabelled;
       logic [RowSumWidth-1:0] total;
@@ -168,16 +168,16 @@ module cct_props_far
       unlabelled = '0;
       total = '0;
       for (int eta = group * GroupSize; eta < (group + 1) * GroupSize && eta < NumEta; eta++) begin
-        for (int index = 0; index < 2; index++) begin
-          record_et[index] += member[index][eta] ? RowSumWidth'(et1_q[eta]) : '0;
-          record_moment[index] += member[index][eta] ?
+        for (int index = 0; index < NumRecords; index++) begin
+          record_et[index] += member1_q[index][eta] ? RowSumWidth'(et1_q[eta]) : '0;
+          record_moment[index] += member1_q[index][eta] ?
               RowMomentWidth'(et1_q[eta]) * RowMomentWidth'(eta) : '0;
         end
         dropped += dropped1_q[eta] ? RowSumWidth'(et1_q[eta]) : '0;
         unlabelled += unlabelled1_q[eta] ? RowSumWidth'(et1_q[eta]) : '0;
         total += RowSumWidth'(et1_q[eta]);
       end
-      for (int index = 0; index < 2; index++) begin
+      for (int index = 0; index < NumRecords; index++) begin
         record_et2_q[index][group]     <= record_et[index];
         record_moment2_q[index][group] <= record_moment[index];
       end
@@ -186,9 +186,9 @@ module cct_props_far
       total2_q[group]      <= total;
     end
 
-    for (int index = 0; index < 2; index++) begin
-      record_valid2_q[index] <= |member[index];
-      record_sat2_q[index]   <= |(member[index] & sat1_q);
+    for (int index = 0; index < NumRecords; index++) begin
+      record_valid2_q[index] <= |member1_q[index];
+      record_sat2_q[index]   <= |(member1_q[index] & sat1_q);
       seed_phi2_q[index]     <= seed_phi_i[meta1_q.parity][label1_q[index]];
     end
     label2_q    <= label1_q;
@@ -200,8 +200,8 @@ module cct_props_far
   logic                                     valid3_q;
   tail_t                                    meta3_q;
   logic                                     first3_q;
-  record_t [            1:0]                record3_q;
-  logic    [            1:0][DphiWidth-1:0] dphi3_q;
+  record_t [ NumRecords-1:0]                record3_q;
+  logic    [ NumRecords-1:0][DphiWidth-1:0] dphi3_q;
   logic    [RowSumWidth-1:0]                dropped3_q;
   logic    [RowSumWidth-1:0]                unlabelled3_q;
   logic    [RowSumWidth-1:0]                total3_q;
@@ -226,7 +226,7 @@ module cct_props_far
     dropped = '0;
     unlabelled = '0;
     total = '0;
-    for (int index = 0; index < 2; index++) begin
+    for (int index = 0; index < NumRecords; index++) begin
       logic [RowSumWidth-1:0] et;
       logic [RowMomentWidth-1:0] moment;
       et = '0;
@@ -258,12 +258,12 @@ module cct_props_far
   end
 
   // PHI MOMENTS
-  logic          valid4_q;
-  tail_t         meta4_q;
-  record_t [1:0] record4_q;
+  logic                     valid4_q;
+  tail_t                    meta4_q;
+  record_t [NumRecords-1:0] record4_q;
 
   always_ff @(posedge clk_i) begin
-    for (int index = 0; index < 2; index++) begin
+    for (int index = 0; index < NumRecords; index++) begin
       record4_q[index] <= record3_q[index];
       record4_q[index].phi_moment <= RecordPhiWidth'($signed(
           {1'b0, record3_q[index].et}
@@ -276,18 +276,29 @@ module cct_props_far
   end
 
   // MERGE OF RECORDS WITH ONE LABEL
-  logic          valid5_q;
-  tail_t         meta5_q;
-  record_t [1:0] record5_q;
+  // The first record of a label takes the later ones, so the pool sees each label once per row.
+  logic                     valid5_q;
+  tail_t                    meta5_q;
+  record_t [NumRecords-1:0] record5_q;
 
   always_ff @(posedge clk_i) begin
-    record5_q <= record4_q;
-    if (record4_q[0].valid && record4_q[1].valid && record4_q[0].label == record4_q[1].label) begin
-      record5_q[0].et         <= record4_q[0].et + record4_q[1].et;
-      record5_q[0].eta_moment <= record4_q[0].eta_moment + record4_q[1].eta_moment;
-      record5_q[0].phi_moment <= record4_q[0].phi_moment + record4_q[1].phi_moment;
-      record5_q[0].sat        <= record4_q[0].sat || record4_q[1].sat;
-      record5_q[1].valid      <= 1'b0;
+    for (int index = 0; index < NumRecords; index++) begin
+      record_t merged;
+      merged = record4_q[index];
+      for (int later = index + 1; later < NumRecords; later++) begin
+        if (record4_q[later].valid && record4_q[later].label == record4_q[index].label) begin
+          merged.et = merged.et + record4_q[later].et;
+          merged.eta_moment = merged.eta_moment + record4_q[later].eta_moment;
+          merged.phi_moment = merged.phi_moment + record4_q[later].phi_moment;
+          merged.sat = merged.sat || record4_q[later].sat;
+        end
+      end
+      for (int earlier = 0; earlier < index; earlier++) begin
+        if (record4_q[earlier].valid && record4_q[earlier].label == record4_q[index].label) begin
+          merged.valid = 1'b0;
+        end
+      end
+      record5_q[index] <= merged;
     end
     meta5_q <= meta4_q;
   end
@@ -297,21 +308,20 @@ module cct_props_far
   pool_t [1:0][MaxSeeds-1:0] pools_q;
 
   for (genvar label = 0; label < MaxSeeds; label++) begin : g_pool
-    logic    [1:0] hit;
-    addend_t       add;
-    pool_t         current;
-    pool_t         sum;
+    logic    [NumRecords-1:0] hit;
+    addend_t                  add;
+    pool_t                    current;
+    pool_t                    sum;
 
     always_comb begin
-      for (int index = 0; index < 2; index++) begin
+      add = '0;
+      for (int index = 0; index < NumRecords; index++) begin
         hit[index] = record5_q[index].valid && record5_q[index].label == label_id_t'(label);
+        add.et |= hit[index] ? record5_q[index].et : '0;
+        add.eta_moment |= hit[index] ? record5_q[index].eta_moment : '0;
+        add.phi_moment |= hit[index] ? record5_q[index].phi_moment : '0;
+        add.sat |= hit[index] && record5_q[index].sat;
       end
-      add.et = (hit[0] ? record5_q[0].et : '0) | (hit[1] ? record5_q[1].et : '0);
-      add.eta_moment = (hit[0] ? record5_q[0].eta_moment : '0) |
-          (hit[1] ? record5_q[1].eta_moment : '0);
-      add.phi_moment = (hit[0] ? record5_q[0].phi_moment : '0) |
-          (hit[1] ? record5_q[1].phi_moment : '0);
-      add.sat = (hit[0] && record5_q[0].sat) || (hit[1] && record5_q[1].sat);
 
       current = meta5_q.parity ? pools_q[1][label] : pools_q[0][label];
       sum.et = current.et + FullSumWidth'(add.et);
@@ -387,10 +397,14 @@ module cct_props_far
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(event_valid_i && valid5_q && event_parity_i == meta5_q.parity))
   else $error("pool bank cleared while it accumulates");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid5_q && record5_q[1].valid |-> record5_q[0].valid &&
-                   record5_q[0].label != record5_q[1].label)
-  else $error("far records not merged");
+  for (genvar index = 1; index < NumRecords; index++) begin : g_merged
+    for (genvar earlier = 0; earlier < index; earlier++) begin : g_earlier
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       valid5_q && record5_q[earlier].valid && record5_q[index].valid |->
+                       record5_q[earlier].label != record5_q[index].label)
+      else $error("far records not merged");
+    end
+  end
 `endif
 
 endmodule

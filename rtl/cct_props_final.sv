@@ -270,9 +270,12 @@ module cct_props_final
     object_t                    object3_q;
 
     always_ff @(posedge clk_i) begin
+      logic [WeightWidth-1:0] lead_weight;
+      logic [WeightWidth-1:0] own_weight;
+      lead_weight = WeightWidth'(pool_lead2_q.et) << WeightFrac;
+      own_weight  = WeightWidth'(pool_own2_q.et) << WeightFrac;
       et3_q <= FullSumWidth'(entry2_q.share_sum) + pool_lead2_q.et + pool_own2_q.et;
-      weight3_q <= WeightWidth'(entry2_q.weight_sum) + (WeightWidth'(pool_lead2_q.et) << WeightFrac) +
-          (WeightWidth'(pool_own2_q.et) << WeightFrac);
+      weight3_q <= WeightWidth'(entry2_q.weight_sum) + lead_weight + own_weight;
       eta_base3_q <= EtaBaseWidth'(entry2_q.weight_sum) * EtaBaseWidth'(entry2_q.eta);
       dphi3_q <= wrap_dphi(lead_phi2_q, entry2_q.phi);
       lead_et3_q <= pool_lead2_q.et;

@@ -12,6 +12,7 @@ SLOT = 90
 HALO = 4
 DEADLINE = 606
 FRAC = 16  # centroid weight of one ET count
+FAR_RECORDS = 3  # far records kept per row
 TAG_BITS = 125
 SEQ_SHIFT = TAG_BITS - 16
 
@@ -179,7 +180,7 @@ def model(ev, frac=FRAC):
             records.append((f, run))
         for index, (f, run) in enumerate(records):
             et = sum(ev.et[phi][e] for e in run)
-            if index >= 2:
+            if index >= FAR_RECORDS:
                 dropped_et += et
                 far_drop = True
                 continue
@@ -352,6 +353,24 @@ def ev_many_records(ne, rng):
     for phi in range(37, 39):
         ev.put(phi, 2, 22)
         ev.put(phi, half + 2, 22)
+    return ev
+
+
+def ev_three_records(ne, rng):
+    """Rows with exactly three far records, kept, and rows with four, one dropped."""
+    ev = Event(ne)
+    ev.name = "three and four far records in a row"
+    cluster(ev, 10, 1, 400, rng)
+    cluster(ev, 10, ne - 2, 300, rng)
+    for phi in range(13, 18):
+        for eta in (1, ne - 2):
+            ev.put(phi, eta, 25)
+    for eta in range(1, ne - 1):
+        ev.put(18, eta, 20)
+    for eta in (1, 3, 5):
+        ev.put(19, eta, 25 + eta)
+    for eta in (0, 2, 4, 6):
+        ev.put(20, eta, 20 + eta)
     return ev
 
 
@@ -586,8 +605,8 @@ def build_events(ne, rng):
     early = (110, 412)
     late = (112, 428)
     shapes = [ev_single, ev_equal_share, ev_seam, ev_seam_context, ev_far, ev_many_records,
-              ev_orphan_pool, ev_saturated, ev_zero_energy, ev_close_seeds, ev_low_shared,
-              ev_weight_only, ev_empty]
+              ev_three_records, ev_orphan_pool, ev_saturated, ev_zero_energy, ev_close_seeds,
+              ev_low_shared, ev_weight_only, ev_empty]
     events = []
     for shape in shapes:
         events.append((shape(ne, rng), early[0], early[1], 0))
