@@ -90,7 +90,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_csr` | +606 ps | `make synth-unit UNIT=cct_csr` |
 | `cct_seed` | +1,297 ps | `make synth-unit UNIT=cct_seed` |
 | `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
-| `cct_queue` | +948 ps (pop pipeline 1,524 ps) | `make synth-unit UNIT=cct_queue` |
+| `cct_queue` | +888 ps (pop pipeline 1,601 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
 | `cct_split` | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
 | `cct_props` | +337 ps | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |

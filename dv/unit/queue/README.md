@@ -73,9 +73,10 @@ pop count or an occupancy at the close differ.
 | check | target | result |
 |---|---|---|
 | unit test | `make test-unit-queue`, SEED 1 | TEST PASSED, 66 large and 47 small events |
-| synthesis alone, ASAP7 RVT SS, 2.5 ns | `make synth-unit UNIT=cct_queue` | worst slack 948.0 ps, 601,696 cells, 79,840 µm², 83,329 flops |
+| synthesis alone, ASAP7 RVT SS, 2.5 ns | `make synth-unit UNIT=cct_queue` | worst slack 887.8 ps, 582,841 cells, 78,380 µm², 83,329 flops |
 
-The worst path of the pop pipeline, from the bank addresses through the owner select, the frame
-read, forwarding and compare to the raise flags, arrives at 1,524.0 ps in engine 0 and 1,514.8 ps
-in engine 1. These figures come from an extra OpenSTA query on the `synth-unit` netlist, with the
-same constraints, through the nets `nb_raise` of each engine.
+The worst path of the unit is the pop pipeline, from the bank addresses through the owner
+select, the frame read, forwarding and compare to the raise flags. It arrives at 1,601.1 ps in
+engine 1 and 1,570.0 ps in engine 0 (pass 4 breaking at row 30). The per-engine figures come from
+an extra OpenSTA query on the `synth-unit` netlist, with the same constraints, through the nets
+`nb_raise` of each engine.
