@@ -69,15 +69,15 @@ Schedule
    * - each sweep
      - at most 76 from first row in to first row out
    * - queue window
-     - 90 cycles from the first pass-4 row
+     - 180 cycles (D) from the first pass-4 row
    * - final-label readout
-     - 80 rows in window cycles 91 to 170
+     - 80 rows, 181 to 260 cycles after the first pass-4 row
    * - jets valid
      - 199 (15 cycles after the last replay row, which is at 184)
    * - sums valid
      - 202
    * - clusters ready
-     - 562 to 587 in the unit test, at most 606
+     - 552 to 577 in the unit test, at most 606
    * - first output beat
      - 630 (L)
 
@@ -113,6 +113,180 @@ unit.
 The sums unit forms HT from the jets and missing ET from the subtracted replay, and joins the two
 by event number. The output unit keeps jets and sums by event number modulo 8 until the release.
 
+Sweep schedule and queue deadline
+---------------------------------
+
+The first release broke all four passes between rows 71 and 0 and gave the queue a 90-cycle
+window from the first pass-4 row. Pass 4 then delivers row 0 last, so work that has to cross the
+seam gets about 13 issue cycles, which is three steps of a pop chain. 2.66 % of the
+high-occupancy events ended unconverged although no event reached the pop budget. Moving the
+break alone does not help, because whatever row pass 4 delivers last has the same problem. We
+therefore give the queue a deadline of up to 180 cycles after the first pass-4 row and pay for
+it by starting every pass before its predecessor has finished.
+
+Overlapped passes
+~~~~~~~~~~~~~~~~~
+
+* Pass p starts at its break row ``b_p`` and runs once round the ring in its own direction. Its
+  seam lies between ``b_p`` and the row it reaches last. Pass 1 keeps ``b_1 = 0`` and streams
+  directly behind the seed unit as before.
+* A row that pass p writes in cycle t can be read by pass p+1 from cycle t+1. Pass p+1 starts
+  once its first row and its seam row are readable, and every later row must have been written
+  before the cycle in which it is read. The seam row is captured from pass p's write port as it
+  goes by, so the frame buffer keeps one read port.
+* Every stage keeps its one frame buffer. Event n+1's pass p writes its first row 90 cycles
+  after event n's, so event n's pass p+1 must have read each row before it is overwritten. The
+  write order may alternate from event to event where that is needed.
+* Both rules are checked at elaboration on the schedule constants, and the reference model
+  asserts that no row is read before it is written.
+* A buffered pass starts its readback for the next pass ``ReadStart`` cycles after it writes its
+  first row. The sweep computes ``ReadStart`` at elaboration as the earliest start at which every
+  row is read at least one cycle after its write and the next pass's seam row is written before
+  the first read, and it fails elaboration if the next event would overwrite a row before it is
+  read.
+* The break rows are 0, 30, 66 and 30, chosen from the model's figures on the high-occupancy set
+  at equal queue deadlines. ``ReadStart`` is then 41, 38 and 38, and the first rows of passes 2,
+  3 and 4 leave 44, 41 and 41 cycles after the first row of their predecessor, against 76 before.
+  That saves 102 cycles. Every row is read 9 (pass 2) or 16 (passes 3 and 4) cycles before the
+  next event overwrites it, so no stage needs a second frame buffer.
+* Of the break sets measured on the 10,000 high-occupancy events, 0, 30, 66, 30 converges 99.87 %
+  at D = 180. Sets that reached 99.88 % to 99.90 % need a second frame buffer behind pass 1 and 3
+  to 15 more cycles of latency. At D = 180 every unconverged event has used all 80 pops, so the
+  pop budget is the limit, and a budget of 90 would give 99.92 %. The budget is fixed by the
+  requirements, so the target is missed by three events in 10,000.
+* Breaks inside the detector can slow events that converged before. A one-column mask line at
+  eta 20 over rows 0 to 53 with its seed at row 53 converges in pass 4 with these breaks, but
+  needs 104 to 152 queue cycles with some of the other sets measured.
+
+Two queue engines
+~~~~~~~~~~~~~~~~~
+
+* Events alternate between two queue engines (``cct_queue_engine``). Each engine has its own
+  FIFO, side buffer, candidate staging, pop pipeline and forwarding, so the labels of one event
+  never depend on the work of another. Candidates are found once, on the pass-4 rows, and are
+  handed to the engine of the event that is being presented.
+* An engine opens on the first pass-4 row of its event and closes after window cycle D-1. Issue
+  stops at D-6, so the last frame write comes at D-4 and the last push at D-3. The close flushes
+  the FIFO, the side buffer and the staging, and the pop pipeline is empty by then. With
+  D = 180 the engine's next event opens in the cycle after the close, and an assertion checks
+  that the engine is idle in that cycle.
+* D and the pass-4 break row are package constants (``QueueDeadline`` and ``BreakRow4``) that
+  the queue takes as parameters. No register changes them, so the readout never moves.
+* The engine toggles and the frame copy steps through 0, 1 and 2 on every first pass-4 row,
+  from counters of their own. The event number is not used for the copy because 2\ :sup:`16`
+  is not a multiple of three. Assertions check that consecutive events take consecutive copies
+  and the other engine, that no event takes a copy or an engine that an earlier event still
+  holds, and that events reach the queue at least 90 cycles apart. Larger gaps only add margin.
+* The side buffer follows pass 4's break. An entry whose 3x3 neighbourhood includes the row that
+  pass 4 writes last waits there until that row is written, and the FIFO head keeps moving.
+* The readout of an event starts in its last window cycle. Its 80 rows leave the queue 181 to
+  260 cycles after the first pass-4 row reached the queue input, and the flag report follows at
+  262. Reads of the copy run in window cycles 179 to 258, and event n+3 first writes the copy
+  in window cycle 270, which leaves 11 idle cycles. An elaboration check on the constants holds
+  this margin and the engine reuse (D at most two slots).
+
+Queue frame in flops
+~~~~~~~~~~~~~~~~~~~~
+
+Every cycle a pop reads the nine towers of a 3x3 neighbourhood, one per bank, compares them
+with its own label and writes the raised towers back two cycles after its issue, while the next
+pop reads an overlapping neighbourhood and takes the pending writes through the forwarding path.
+On top of that the pass-4 row writes a whole row and the readout reads one. This needs nine
+independent read and write ports per copy with a read in the same cycle as the address. The
+platform's SRAM macros have one or two ports and a registered read, and a bank holds only 24
+words, so the frame is kept in flops.
+
+Three copies hold 3 x 72 x 40 x 8 = 69,120 flops in the large build and 27,648 in the small
+build, against 46,080 and 18,432 for the two copies of the first release. The whole large queue
+stage maps to 83,329 flops in ``make synth-unit UNIT=cct_queue``, with the FIFOs, side buffers
+and staging of both engines.
+
+Exact unconverged flag
+~~~~~~~~~~~~~~~~~~~~~~
+
+An event is unconverged exactly when a mask tower of its final labels has a mask neighbour
+(8-connected, phi wrapping) with a higher label, or with a label where it has none. The
+final-label readout (rows 68 to 71, 0 to 71, 0 to 3) presents every pair of adjacent rows, so
+the flag is computed on it. Each row is compared along eta and with the row read before it, and
+the report leaves for ``cct_sort_out`` two cycles after the last row, keyed by the event number
+modulo 8 as before, long ahead of the frame's release at T0+L. An event whose queue still held
+entries but whose labels are final now counts as converged. The flag keeps its header bit and
+its counter.
+
+Pop chain
+~~~~~~~~~
+
+A pop's pushes land at the end of the third cycle after its issue. The model measures how often
+a chain of raises is what runs out of time, and a bypass from the raise to the issue stage is
+built only if the figures show that it counts.
+
+Centroids and far records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The centroid sums used floored integer shares, which moved low-energy shared clusters by up to
+0.131 tower. The centroid moments now weight each shared tower by its share with fraction bits,
+and the divider's denominator is the matching fractional weight sum, zero case included. Cluster
+ET, the shape and the ET balance keep the integer shares. Dividing fractional moments by the
+integer ET would be wrong by most of a tower in shared clusters.
+
+The weights cost the back end the following:
+
+* The split's column dividers find the second weight ``w_b`` with four more quotient bits, 16 in
+  all because ``w_b`` is at most half of ``16 ET_t``. At two bits per stage that is eight stages
+  instead of six. The integer share is ``w_b`` shifted right by four, so it is exactly the share
+  of the Split section, and each share travels with its 17-bit weight.
+* The gather sums the weights and the weighted eta and phi offsets of each seed's 5x5 window
+  beside the integer share sum. The per-label store entry grows by the 22-bit weight sum, and
+  the two moments grow from 20 to 24 bits.
+* The pools keep integer sums. The finalize shifts every pool term left by four as it adds it
+  to the seed's sums.
+* The centroid dividers take ``2W`` (30 bits) as denominator and numerators of 40 bits (eta) and
+  42 bits (phi, offset by ``2304 W`` so that it is never negative). They keep one quotient bit
+  per stage, and the latency of the finalize does not change. The shape divider still divides by
+  the integer ET.
+* A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
+  centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
+
+The far-tower stage keeps three records per row. With two, the model dropped a record in 1 of
+20,000 shower events and in 99.55 % of the high-occupancy events. With three, no shower event
+drops one, and high-occupancy events still drop records in 80.3 % of cases because their rows
+hold up to nine. A third record costs one more set of group sums, one more seed-phi lookup and
+multiplier, and a three-way merge of records with one label ahead of the pool adders.
+
+Budget
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - step (cycles from T0)
+     - first release
+     - overlapped schedule, D = 180
+   * - pass 1 first row out
+     - 113
+     - 113
+   * - pass 2, 3, 4 first row out
+     - 189, 265, 341
+     - 157, 198, 239
+   * - queue deadline (first pass-4 row + D)
+     - 431 (window of 90)
+     - 419
+   * - final-label readout (first pass-4 row + 181 to + 260)
+     - 432 to 511
+     - about 420 to 499
+   * - unconverged flag report (first pass-4 row + 262)
+     - 432
+     - about 501
+   * - clusters ready
+     - at most 606
+     - about 580
+   * - jets and sums ready
+     - 
+     - well before 300
+   * - first output beat (L)
+     - 630
+     - 630
+
 Decisions
 ---------
 
@@ -123,7 +297,7 @@ found in review.
   then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
   are taken from this readout. No seed table has to live from seed time to finalize, so the
   per-event seed banks of the plan are gone.
-* Far-tower records are limited to two per row, accumulated as the row passes. A record beyond
+* Far-tower records are limited to three per row, accumulated as the row passes. A record beyond
   that is dropped and flagged. The result then depends only on the event's labels and never on
   a queue's timing.
 * A commit copies the shadow tables into the active ones in one cycle when the committed event's
@@ -152,7 +326,10 @@ Memories
      - one ``cct_ram_1r1w`` frame each, write direction alternating per event
    * - queue frame
      - 72 label rows
-     - nine flop banks by (eta mod 3, phi mod 3), two copies by event parity
+     - nine flop banks by (eta mod 3, phi mod 3), three copies by a modulo-3 event counter
+   * - queue FIFO, side buffer and staging
+     - 256 and 16 tower addresses and 8 candidate rows, per engine
+     - flops
    * - delay line
      - subtracted ET and own label per tower
      - circular ``cct_ram_1r1w`` over several events

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import ndimage
 
-from .build import MAX_SEEDS, NUM_PHI, wrap_phi
+from .build import FAR_RECORDS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
 from .event import NO_LABEL, mask_runs, sweep
 
 STRUCTURE = np.ones((3, 3), dtype=bool)
@@ -168,7 +168,7 @@ def float_centroids(result):
                 towers.append(eta)
                 eta += 1
             records.append((label, towers))
-        for label, towers in records[:2]:
+        for label, towers in records[:FAR_RECORDS_PER_ROW]:
             carriers = [s for s in range(len(seeds)) if seed_final[s] == label]
             receiver = min(carriers, key=lambda s: (-seed_et[s], s)) if carriers else label
             shift = wrap_phi(seeds[label][0] - seeds[receiver][0])
@@ -218,18 +218,23 @@ def check_event(tag, result, report):
         if not is_fixed_point(mask, result.final):
             report.fail(tag, "converged event is not a fixed point")
         runs = mask_runs(mask)
-        for extra in (5, 6):
-            if not np.array_equal(sweep(result.final, runs, extra), result.final):
-                report.fail(tag, f"extra sweep {extra} changes a converged event")
+        for extra, start in ((5, SWEEP_BREAKS[2]), (6, SWEEP_BREAKS[3]), (5, 0), (6, NUM_PHI - 1)):
+            if not np.array_equal(sweep(result.final, runs, extra, start), result.final):
+                report.fail(tag, f"an extra {'forward' if extra % 2 else 'reverse'} sweep from "
+                            f"row {start} changes a converged event")
+    else:
+        _, by_components = expected_by_components(mask, result.initial)
+        if np.array_equal(by_components, result.final):
+            report.fail(tag, "flagged unconverged with the labels of the seam-merged components")
 
     # Rounding of the integer sums, then the float split against the 1/16 tower target
     floats = float_centroids(result)
     for cluster in result.clusters:
         report.clusters += 1
-        if cluster.energy == 0:
+        if cluster.weight == 0:
             continue
-        eta_exact = 16 * cluster.meta / cluster.energy
-        phi_exact = 16 * cluster.phi + 16 * cluster.mphi / cluster.energy
+        eta_exact = 16 * cluster.meta / cluster.weight
+        phi_exact = 16 * cluster.phi + 16 * cluster.mphi / cluster.weight
         if abs(cluster.eta16 - eta_exact) > 0.5 or circular(cluster.phi16 - phi_exact) > 0.5:
             report.fail(tag, f"cluster {cluster.label} centroid ({cluster.eta16}, "
                         f"{cluster.phi16}) is not the rounded ({eta_exact:.3f}, {phi_exact:.3f})")

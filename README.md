@@ -30,7 +30,8 @@ shares the RTL and the schedule.
 - Per-ring pile-up density from the event's own soft towers, subtracted per tower.
 - Seeds as 3x3 local maxima with an asymmetric tie rule, raster labels, up to 64 seeds.
 - Four sweep passes with a one-cycle thermometer-coded label loop, and a hybrid queue of 80 pops
-  in a 90-cycle window that flags unfinished events.
+  per event on two alternating engines with a 180-cycle deadline. An event is flagged
+  unconverged exactly when its final labels are not a fixed point.
 - Energy sharing between the two leading seeds within two towers, far-tower pools, cluster ET,
   centroids in 1/16 tower, shape and isolation.
 - Jets from full-width 9x9 window sums of the unsubtracted towers (row sums over nine towers,
@@ -121,7 +122,8 @@ Each line is an open item of this release, with its reason.
 - Centroids miss 1/16 tower for 0.034% of high-occupancy clusters (1 of 52,942 shower clusters)
   when compared with a float split of the shared towers. The misses are low-energy clusters with
   several shared towers, where the floored integer shares move the centroid.
-- `cct_split` and `cct_props` have not been synthesized, so their timing at 2.5 ns is not shown.
+- `cct_split_delay` has not been synthesized on its own. Its delay line holds five events and
+  would be flops in a unit run, so it waits for the RAM macros of the layout flow.
 - No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
   `make pnr` do not exist yet).
 - Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
