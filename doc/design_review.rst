@@ -2,9 +2,12 @@ Design review
 =============
 
 The plan was reviewed twice before design work, by reviewers who had no part in it and worked
-from the requirements and the plan alone. Each row below is a fault they showed with a concrete
-case, the fix now in the design or the specification, and the test or run that covers it. A row
-whose covering test does not exist yet says so.
+from the requirements and the plan alone. The convergence redesign (overlapped sweeps, two queue
+engines, the exact unconverged flag and weighted centroids) was reviewed the same way twice more.
+Rows 16 to 19 come from the review of its first proposal, and rows 20 to 29 from the review of
+the architecture notes that describe it. Each row below is a fault a reviewer showed with a
+concrete case, the fix now in the design or the specification, and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -19,64 +22,64 @@ whose covering test does not exist yet says so.
      - A shower centred at phi 70 came out as two jets because a 4-row replay halo hid the equal
        window sums at centres 68 to 71 from the test at centre 0.
      - high
-     - Pile-up replays 88 rows (64 to 71, 0 to 71, 0 to 7), with rows 0 to 7 copied aside during
-       the main replay. The clustering path starts at row 71.
-     - The replay order across back-to-back events in the front-end unit test
-       (``make test-unit-front``). Jet unit test (``make test-unit-jet``), both builds against a
-       NumPy implementation of the jet rules: showers centred on every phi from 68 to 4, single
-       towers whose equal window sums form plateaus across the seam, and back-to-back events
-       with no idle cycle between replays. The top-level cases ``jets_seam_centres`` and
-       ``jets_seam_plateaus`` (``make test-top``) compare the whole frame with the model.
+     - Pile-up replays 88 rows (64 to 71, 0 to 71, 0 to 7), with rows 0 to 7 copied aside during the
+       main replay. The clustering path starts at row 71.
+     - The replay order across back-to-back events in the front-end unit test (``make
+       test-unit-front``). Jet unit test (``make test-unit-jet``), both builds against a NumPy
+       implementation of the jet rules: showers centred on every phi from 68 to 4, single towers
+       whose equal window sums form plateaus across the seam, and back-to-back events with no idle
+       cycle between replays. The top-level cases ``jets_seam_centres`` and ``jets_seam_plateaus``
+       (``make test-top``) compare the whole frame with the model.
    * - 2
-     - With lane 0 down during lock, lane 1 supplied the first header and T0 came 4 cycles late,
-       so lane 0 failed for good on its return. One spurious start strobe after the quiet gap did
-       the same to every lane.
+     - With lane 0 down during lock, lane 1 supplied the first header and T0 came 4 cycles late, so
+       lane 0 failed for good on its return. One spurious start strobe after the quiet gap did the
+       same to every lane.
      - high
-     - Lock only on an event in which every enabled lane shows one header within 17 cycles with
-       the same crossing ID, its own lane number and a good CRC, with retry. Lock state and
-       phase are readable.
+     - Lock only on an event in which every enabled lane shows one header within 17 cycles with the
+       same crossing ID, its own lane number and a good CRC, with retry. Lock state and phase are
+       readable.
      - Ingest unit test (``make test-unit-ingest``): lock with a lane disabled, spurious start
        strobe, reset released in the middle of an event's headers, T0 checked in each.
    * - 3
      - A serpentine mask was reported converged with a raise still in the pop pipeline, and late
        pushes landed in the next event's FIFO.
      - high
-     - Issue stops six cycles before the deadline so every push lands inside the window, and
-       queue state belongs to one event on one engine. The flag is the fixed-point test on the
-       final labels (row 16).
-     - Queue unit test (``make test-unit-queue``) with walks whose last raising pop issues in
-       each of the last four issue cycles, converged and not, and the assertion that compares
-       every flag with a fixed-point check of the whole frame copy.
+     - Issue stops six cycles before the deadline so every push lands inside the window, and queue
+       state belongs to one event on one engine. The flag is the fixed-point test on the final
+       labels (row 16).
+     - Queue unit test (``make test-unit-queue``) with walks whose last raising pop issues in each
+       of the last four issue cycles, converged and not, and the assertion that compares every flag
+       with a fixed-point check of the whole frame copy.
    * - 4
-     - A candidate in row 70 raised a row-71 tower whose neighbourhood needs row 0, written
-       last, and the head waited about 65 cycles.
+     - A candidate in row 70 raised a row-71 tower whose neighbourhood needs row 0, written last,
+       and the head waited about 65 cycles.
      - high
-     - Pushes into pass 4's break row made before its last row is written go to a side buffer
-       served from cycle 72.
+     - Pushes into pass 4's break row made before its last row is written go to a side buffer served
+       from cycle 72.
      - Queue unit test cases ``break_snake``, ``side_full`` and ``last_over_first``, and the
        convergence run on the high-occupancy set (``make test-convergence``).
    * - 5
-     - A resync with a 50-cycle phase shift put two events 50 cycles apart, so they met in the
-       first sweep and shared the queue.
+     - A resync with a 50-cycle phase shift put two events 50 cycles apart, so they met in the first
+       sweep and shared the queue.
      - high
      - The old timer runs until the verdict. The new one takes over at its first T0 at least 90
        cycles after the last old T0, and the slots between give empty resync frames.
      - Ingest unit test, resync with phase shifts of 1, 45 and 89 cycles.
    * - 6
-     - Single copies of the seed table and pool accumulators let event n+1 overwrite seed
-       positions and pools that event n still needed.
+     - Single copies of the seed table and pool accumulators let event n+1 overwrite seed positions
+       and pools that event n still needed.
      - high
      - The seed table is no longer kept from seed time. Seed positions, ET and box sums are taken
-       from the final-label readout, and all per-event state of the split and properties is
-       banked by event parity.
+       from the final-label readout, and all per-event state of the split and properties is banked
+       by event parity.
      - Cluster unit test (``make test-unit-cluster``), back-to-back dense events with different
        seeds under the same labels.
    * - 7
      - A commit at T0 of event n+1 changed the table while row 71 of event n was still in
        calibration.
      - medium
-     - Calibration copies the shadow tables when the first row of the committed event reaches
-       it, using the bank bit in the event tag.
+     - Calibration copies the shadow tables when the first row of the committed event reaches it,
+       using the bank bit in the event tag.
      - Front-end unit test, copy on the bank change, and the top-level ``commits`` case with a
        commit at every cycle of the slot period (``make test-top``).
    * - 8
@@ -89,40 +92,40 @@ whose covering test does not exist yet says so.
      - Two parity copies of the queue frame left under ten cycles between the end of event n's
        readout and event n+2's first write.
      - medium
-     - Superseded by three copies (rows 16 and 22). Reads of a copy run in window cycles 179 to
-       258 and event n+3 writes it at 270, 11 cycles later. An elaboration check in the queue
-       holds the margin.
+     - Superseded by three copies (rows 16 and 22). Reads of a copy run in window cycles 179 to 258
+       and event n+3 writes it at 270, 11 cycles later. An elaboration check in the queue holds the
+       margin.
      - Elaboration check in the queue, and the back-to-back events of the queue unit test.
    * - 10
-     - A saturated tower made 81 window sums equal at full scale, so the tie rule moved the jet
-       four towers and deleted a neighbouring jet.
+     - A saturated tower made 81 window sums equal at full scale, so the tie rule moved the jet four
+       towers and deleted a neighbouring jet.
      - high
      - Window sums stay at full width for the local-maximum test and the area subtraction.
        Saturation applies only to the reported ET and its flag.
-     - Jet unit test (``make test-unit-jet``): saturated towers at phi 20 and 28 give both jets
-       on their own towers with the sat bit set and J above 65535, in both builds, and a band of
+     - Jet unit test (``make test-unit-jet``): saturated towers at phi 20 and 28 give both jets on
+       their own towers with the sat bit set and J above 65535, in both builds, and a band of
        saturated rows gives full-scale window sums of 663,471. The top-level case
        ``jets_saturation`` (``make test-top``) compares the whole frame with the model.
    * - 11
-     - A commit described both as a copy and as a bank switch gave different tables after a
-       partial update.
+     - A commit described both as a copy and as a bank switch gave different tables after a partial
+       update.
      - high
      - A commit copies shadow to active and the shadow keeps its contents, so a partial update
        changes only what was written.
      - Front-end unit test, and the top-level ``commits`` case, in which every commit changes one
        gain and one mask row on top of the earlier ones (``make test-top``).
    * - 12
-     - In an unconverged event, far towers could carry a label no seed carries, so their ET
-       reached no cluster and was not unclustered either.
+     - In an unconverged event, far towers could carry a label no seed carries, so their ET reached
+       no cluster and was not unclustered either.
      - high
      - A pool whose label no seed carries goes to the seed with that own label.
      - Cluster unit test, orphan pool, with the ET balance assertion.
    * - 13
-     - A readout with two halo rows computed shares at the seam without all competing seeds, so
-       a 30-count tower gave 50 counts.
+     - A readout with two halo rows computed shares at the seam without all competing seeds, so a
+       30-count tower gave 50 counts.
      - high
-     - The readout is rows 68 to 71, 0 to 71 and 0 to 3 (80 rows), and shares are computed for
-       rows 70 to 1 with full context.
+     - The readout is rows 68 to 71, 0 to 71 and 0 to 3 (80 rows), and shares are computed for rows
+       70 to 1 with full context.
      - Cluster unit test, seeds at rows 68 and 0 sharing a tower at row 70.
    * - 14
      - A commit made before the first lock never completed, since no T0 ever came.
@@ -136,72 +139,116 @@ whose covering test does not exist yet says so.
      - Box sums are taken from the 80-row readout, which holds rows r-4 to r+4 for every seed.
      - Cluster unit test, seeds in rows 0 to 2 and 69 to 71 with deposits across the seam.
    * - 16
-     - A 150-cycle queue window with one queue engine: event n pops until cycle 144 while event n+1's candidates arrive from cycle 91, so they enter event n's FIFO or use event n's issue cycles, and event n+1's labels depend on event n's work. Two frame copies also fail past a 100-cycle window.
+     - A 150-cycle queue window with one queue engine: event n pops until cycle 144 while event
+       n+1's candidates arrive from cycle 91, so they enter event n's FIFO or use event n's issue
+       cycles, and event n+1's labels depend on event n's work. Two frame copies also fail past a
+       100-cycle window.
      - high
-     - Two queue engines alternating by event parity, each with its own FIFO, side buffer, staging, pop pipeline and forwarding, three frame copies by event modulo three, and a deadline of at most 180 cycles.
-     - Queue unit test (``make test-unit-queue``), eight back-to-back events that run to the deadline on both engines in turn, the check of the closing engine per event, and the elaboration check on the frame lifetimes.
+     - Two queue engines alternating by event parity, each with its own FIFO, side buffer, staging,
+       pop pipeline and forwarding, three frame copies by event modulo three, and a deadline of at
+       most 180 cycles.
+     - Queue unit test (``make test-unit-queue``), eight deadline events back to back on both
+       engines, the ``deadline`` top-level case (``make test-top``), the elaboration check on the
+       frame lifetimes, and the ``queue_copies`` proof (``make formal``).
    * - 17
-     - Moving the break alone only moves the problem, and breaks inside the detector can slow events that converge today (a one-column mask line with its only seed at one end).
+     - Moving the break alone only moves the problem, and breaks inside the detector can slow events
+       that converge today (a one-column mask line with its only seed at one end).
      - high
-     - The overlap pays for a longer deadline, and the break rows are chosen from the model's figures at equal deadlines with unconverged towers histogrammed by distance from each break.
-     - The one-column line as a directed top-level case, and the convergence run (``make test-convergence``).
+     - The overlap pays for a longer deadline, and the break rows are chosen from the model's
+       figures at equal deadlines with unconverged towers histogrammed by distance from each break.
+     - The ``convergence`` top-level case (one-column lines at eta 0, 20 and 39, components across
+       every seam) and the convergence run (``make test-convergence``).
    * - 18
-     - Fractional shares in the centroid numerator divided by the integer cluster ET: seeds of ET 99 and 100 two towers apart with thirteen towers of ET 1 give 11.84 against 11.00 in float.
+     - Fractional shares in the centroid numerator divided by the integer cluster ET: seeds of ET 99
+       and 100 two towers apart with thirteen towers of ET 1 give 11.84 against 11.00 in float.
      - high
-     - The fractional weight sum is accumulated beside the moments and is the divider's denominator, zero case included. Integer ET stays for ET, shape and the balance.
-     - The centroid comparison against the float split on the shower and high-occupancy sets.
+     - The fractional weight sum is accumulated beside the moments and is the divider's denominator,
+       zero case included. Integer ET stays for ET, shape and the balance.
+     - The centroid comparison with the float split, 0 of 289,562 high-occupancy and 0 of 52,942
+       shower clusters beyond 1/16 tower (``make test-convergence``, ``make test-showers``), and the
+       cluster unit test (``make test-unit-cluster``) with the 99 and 100 seed pair.
    * - 19
-     - The first overlapped schedule read each pass's start row and wrap row in or before the cycle in which they are written, so the break row read the previous event's data.
+     - The first overlapped schedule read each pass's start row and wrap row in or before the cycle
+       in which they are written, so the break row read the previous event's data.
      - medium
-     - A row is readable from the cycle after its write, the wrap row is captured from the predecessor's write port, and the reference model asserts that no row is read before it is written.
-     - The model's assertion on every case, and a component straddling each break row.
+     - A row is readable from the cycle after its write, the wrap row is captured from the
+       predecessor's write port, and the reference model asserts that no row is read before it is
+       written.
+     - The model's schedule check on every case, the ``convergence`` case, and the sweep unit test
+       (``make test-unit-sweep``), whose frame buffers assert that no row is read before it is
+       written.
    * - 20
-     - The pass offsets 37, 55 and 37 were compared with 76, which includes the pass's read-to-write delay. Taken as first-row-out offsets, passes 2 and 4 read rows 35 and 36 two cycles before they are written and use the previous event's rows.
+     - The pass offsets 37, 55 and 37 were compared with 76, which includes the pass's read-to-write
+       delay. Taken as first-row-out offsets, passes 2 and 4 read rows 35 and 36 two cycles before
+       they are written and use the previous event's rows.
      - high
-     - Offsets are counted from read to read and include the sweep's own read-to-write delay, and an elaboration check on the sweep constants enforces read after write.
-     - Sweep unit test with back-to-back events that differ on the break rows, and the elaboration check.
+     - Offsets are counted from read to read and include the sweep's own read-to-write delay, and an
+       elaboration check on the sweep constants enforces read after write.
+     - Sweep unit test with back-to-back events (``make test-unit-sweep``), the read start computed
+       at elaboration from the break rows, and the unread-row assertions of every frame buffer.
    * - 21
-     - With pass 3 starting 55 cycles after pass 2 and the write direction alternating per event, event n reads rows 35 and 71 of buffer 2 in the cycles in which event n+1 writes them.
+     - With pass 3 starting 55 cycles after pass 2 and the write direction alternating per event,
+       event n reads rows 35 and 71 of buffer 2 in the cycles in which event n+1 writes them.
      - high
-     - Every pass keeps one write order, the offsets leave margin before the next event's write, and the elaboration check requires each read strictly before the overwrite.
-     - Sweep unit test with back-to-back events, and an assertion in the sweep that no row is overwritten before it is read.
+     - Every pass keeps one write order, the offsets leave margin before the next event's write, and
+       the elaboration check requires each read strictly before the overwrite.
+     - Sweep unit test with back-to-back events and gaps, the elaboration check on the overwrite
+       margin, and the assertion that a write never overtakes a pending readback.
    * - 22
-     - The memory table still listed two queue-frame copies, which the new lifetime of about 260 cycles cannot support.
+     - The memory table still listed two queue-frame copies, which the new lifetime of about 260
+       cycles cannot support.
      - low
      - Three copies, as the plan states.
-     - Elaboration check of the copy reuse in the queue, and an assertion that no event takes a copy whose previous holder is still being read out.
+     - Elaboration check of the copy reuse in the queue, and an assertion that no event takes a copy
+       whose previous holder is still being read out.
    * - 23
-     - Copies picked by event number modulo three fail at the 16-bit wrap of the event number (65535 and 0 both select copy 0), and crossing IDs step by 9.
+     - Copies picked by event number modulo three fail at the 16-bit wrap of the event number (65535
+       and 0 both select copy 0), and crossing IDs step by 9.
      - medium
      - A dedicated modulo-3 counter advanced once per event picks the copy.
-     - Queue unit test (``make test-unit-queue``), whose event number starts at 0xfffa and wraps, and an assertion that consecutive events take consecutive copies.
+     - Queue unit test (``make test-unit-queue``), whose event number starts at 0xfffa and wraps,
+       and an assertion that consecutive events take consecutive copies.
    * - 24
-     - An engine's next event opens in the cycle after the deadline, so an entry left in the FIFO could be popped into the next event's frame.
+     - An engine's next event opens in the cycle after the deadline, so an entry left in the FIFO
+       could be popped into the next event's frame.
      - medium
-     - The engine flushes its FIFO, side buffer and staging when its window closes, one cycle before its next event can open, and its pop pipeline is empty by then. An assertion checks that the engine is idle when the next event opens.
-     - Queue unit test, deadline events that end with entries left followed by events with full FIFOs on the same engine, and the occupancy check at every close.
+     - The engine flushes its FIFO, side buffer and staging when its window closes, one cycle before
+       its next event can open, and its pop pipeline is empty by then. An assertion checks that the
+       engine is idle when the next event opens.
+     - Queue unit test, deadline events that end with entries left followed by events with full
+       FIFOs on the same engine, and the occupancy check at every close.
    * - 25
-     - All margins assume events exactly 90 cycles apart. A resync that brought an event in after 81 cycles would break the frame buffers and the copy reuse.
+     - All margins assume events exactly 90 cycles apart. A resync that brought an event in after 81
+       cycles would break the frame buffers and the copy reuse.
      - medium
-     - No change. The slot timer and the resync takeover never start two slots closer than 90 cycles (Event timing and lock in the specification). Larger gaps only add margin. An assertion at the queue input holds the rule.
-     - The ``resync`` top-level case with shifts of 1, 45 and 89 cycles, the assertion, and queue unit test gaps of 91 to 451 cycles.
+     - No change. The slot timer and the resync takeover never start two slots closer than 90 cycles
+       (Event timing and lock in the specification). Larger gaps only add margin. An assertion at
+       the queue input holds the rule.
+     - The ``resync`` and ``resync_corners`` top-level cases, the spacing assertion at the queue
+       input and the event-order assertions in the top level.
    * - 26
-     - Jets and sums are ready near T0+300 but leave at T0+L, so they must be held over four or five later events, and the memory table had no store for them.
+     - Jets and sums are ready near T0+300 but leave at T0+L, so they must be held over four or five
+       later events, and the memory table had no store for them.
      - medium
-     - The sort and output unit keeps jets and sums per event number modulo 8, as it does for the flags.
-     - Every top-level case compares jets and sums per frame against the model.
+     - The sort and output unit keeps jets and sums per event number modulo 8, as it does for the
+       flags.
+     - Every top-level case compares the jets and sums of every frame against the model, and the
+       output unit asserts that they arrive before T0+L-24.
    * - 27
      - A deadline held in a register and changed between events would make two readouts overlap.
      - low
      - No change. The deadline is a package constant.
      - Not applicable.
    * - 28
-     - The example of the one-column line was wrong for a pass-4 break at 35 or 36, which converge it in pass 4 without pops.
+     - The example of the one-column line was wrong for a pass-4 break at 35 or 36, which converge
+       it in pass 4 without pops.
      - low
      - The example and the break rows are taken from the model's figures.
-     - The one-column line as a directed case at the chosen breaks.
+     - The one-column lines of the ``convergence`` case converge in pass 4 with the chosen breaks.
    * - 29
-     - A row loop with six registered prefix levels cannot keep one row per cycle, since each row needs the previous row's output.
+     - A row loop with six registered prefix levels cannot keep one row per cycle, since each row
+       needs the previous row's output.
      - medium
-     - No change. The loop carries labels as thermometer codes and closes dilate, merge and the six-level segmented scan in one cycle (877 ps in unit synthesis).
+     - No change. The loop carries labels as thermometer codes and closes dilate, merge and the
+       six-level segmented scan in one cycle (877 ps in unit synthesis).
      - Sweep unit test at one row per cycle, and ``make synth-unit UNIT=cct_sweep``.

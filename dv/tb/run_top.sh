@@ -93,6 +93,12 @@ for name in "${cases[@]}"; do
   summary+=("$(printf '%-6s %-32s %-6s %6ss  %s' "$result" "$name" "${build:-?}" "$seconds" "$reason")")
   if [ $result = PASS ]; then
     grep '^MEASURE ' "$log" | tee -a "$logs/measure.txt"
+    # Every frame header matched the model, so the model's convergence figure and list hold for
+    # the design too.
+    if [ "$target" = test-convergence ]; then
+      grep -E '^(convergence|unconverged events)' "$out/summary.txt" | tee -a "$logs/measure.txt" \
+        | grep -q '^convergence' || { echo "$target: $name has no convergence figure"; failed=$((failed + 1)); }
+    fi
   elif [ $result = KNOWN ]; then
     known=$((known + 1))
     echo "$target: $name failed as a known issue: $issue"
