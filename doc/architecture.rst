@@ -205,11 +205,14 @@ The weights cost the back end the following:
 * A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
   centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
 
-The far-tower stage keeps three records per row. With two, the model dropped a record in 1 of
-20,000 shower events and in 99.55 % of the high-occupancy events. With three, no shower event
-drops one, and high-occupancy events still drop records in 80.3 % of cases because their rows
+The far-tower stage keeps three records per row. On the final labels of the first release's
+schedule, the model dropped a record in 1 of 20,000 shower events and in 99.55 % of the
+high-occupancy events with two. With three, no shower event drops one, and high-occupancy events still drop records in 80.3 % of cases because their rows
 hold up to nine. A third record costs one more set of group sums, one more seed-phi lookup and
-multiplier, and a three-way merge of records with one label ahead of the pool adders.
+multiplier, and a three-way merge of records with one label ahead of the pool adders. In
+``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv`` that is 12,058 cells, 453 flops and
+1,680 um\ :sup:`2` more (1.0 % of the unit with its RAMs as flops), and the worst slack goes from
++337 ps to +328 ps on a path outside the far stage.
 
 Budget
 ~~~~~~

@@ -93,7 +93,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_queue` | +888 ps (pop pipeline 1,601 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
 | `cct_split` | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_props` | +337 ps | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
+| `cct_props` | +328 ps | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
 
 The RAM wrappers are synthesized as flops in these runs, so areas and memory paths are
 approximate. The whole design has not been synthesized, placed or routed.
