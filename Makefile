@@ -99,6 +99,32 @@ synth-unit:
 clean:
 	rm -rf $(BUILD)
 
+# FORMAL
+# Each proof in dv/formal must end in PASS. A failed, undecided, timed-out or broken proof fails
+# the target. Proofs run one after another, each on two solver processes.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+.PHONY: formal
+formal:
+	@$(call need,sby)
+	@$(call need,yosys-smtbmc)
+	@$(call need,yices-smt2)
+	@$(call need,bitwuzla)
+	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in dv/formal" >&2; exit 1; }
+	rm -rf $(BUILD)/formal
+	mkdir -p $(BUILD)/formal
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$proof.sby); \
+	  (cd dv/formal && sby -f -d ../../$(BUILD)/formal/$$proof $$proof.sby) \
+	    >$(BUILD)/formal/$$proof.log 2>&1 || true; \
+	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$$proof.log | tail -n 1); \
+	  time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$$proof.log | tail -n 1); \
+	  echo "formal $$proof: $${result:-ERROR}, unbounded by k-induction of depth $${depth:-?}, $${time:-?} s"; \
+	  [[ "$$result" == PASS ]] || failed=1; \
+	done; \
+	exit $$failed
+
 # MUTANTS
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
 # must be caught by the test named in its row.

@@ -469,6 +469,33 @@ module cct_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flag_valid_o |-> flag_o.flags.unconverged == !settled_q)
   else $error("unconverged flag disagrees with the frame");
+
+  // Final labels of every event leave D cycles after its window opens, in event order
+  logic [Deadline-1:0] start_history_q;
+  logic                out_seen_q;
+  seq_t                out_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_history_q <= '0;
+      out_seen_q      <= 1'b0;
+      out_seq_q       <= '0;
+    end else begin
+      start_history_q <= {start_history_q[Deadline-2:0], start};
+      if (out_valid_o && out_row_o.first) begin
+        out_seen_q <= 1'b1;
+        out_seq_q  <= out_tag_o.seq;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o && out_row_o.first) == start_history_q[Deadline-1])
+  else $error("final labels not released at window cycle %0d", Deadline);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_row_o.first && out_seen_q |-> out_tag_o.seq == out_seq_q + 1'b1)
+  else $error("final labels of event %0d follow event %0d", out_tag_o.seq, out_seq_q);
 `endif
 
 endmodule

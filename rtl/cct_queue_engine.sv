@@ -522,6 +522,19 @@ module cct_queue_engine
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |-> w_we_q == '0)
   else $error("frame write from an idle engine");
+
+  // Same properties as the proof harness of the engine
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> in_window)
+  else $error("pop issued outside the window");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_we_q != '0 |-> active_q && cycle_q <= cycle_t'(Deadline - 4))
+  else $error("frame write after window cycle %0d", Deadline - 4);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !active_q |-> fifo_count == '0 && side_count == '0 && !stage_busy && pops_q == '0 &&
+      !rx_valid_q && !w_valid_q && w_raise_q == '0 && push_valid_q == '0)
+  else $error("queue engine holds work outside its window");
 `endif
 
 endmodule

@@ -548,6 +548,66 @@ module cct_sort_out
           flag_i[source].slot
       );
   end
+
+  // Same properties as the proof harness of the unit. Frames are released at T0 + L - 1 in
+  // T0 order, pushed whole when 40 beats are free and dropped whole otherwise.
+  logic [  BeatWidth-1:0] push_beat_q;  // beats of the current frame pushed so far
+  logic                   last_dropped_q;
+  logic [Cfg.latency-2:0] t0_history_q;
+  logic                   released_q;
+  seq_t                   released_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_beat_q    <= '0;
+      last_dropped_q <= 1'b0;
+      t0_history_q   <= '0;
+      released_q     <= 1'b0;
+      released_seq_q <= '0;
+    end else begin
+      t0_history_q <= {t0_history_q[Cfg.latency-3:0], t0_i};
+      if (release_now) begin
+        released_q     <= 1'b1;
+        released_seq_q <= release_entry.seq;
+      end
+      if (release_now) begin
+        last_dropped_q <= !release_accept;
+      end
+      if (push) begin
+        push_beat_q <= push_data[OutWidth] ? '0 : push_beat_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_now == t0_history_q[Cfg.latency-2])
+  else $error("frame release not at T0 + L - 1");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_now && released_q |-> release_entry.seq == released_seq_q + 1'b1)
+  else $error("frame of event %0d released after event %0d", release_entry.seq, released_seq_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_now |-> push == (32'(fifo_level) + FrameBeats <= FifoDepth) && push_beat_q == '0)
+  else $error("release does not follow the output FIFO rule");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_now && push |-> push_data[127:120] == FrameMarker && push_data[43] == last_dropped_q)
+  else $error("released header without marker or dropped bit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_beat_q != '0 |-> push && !release_now)
+  else $error("frame cut after %0d beats", push_beat_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> push_data[OutWidth] == (push_beat_q == BeatWidth'(FrameBeats - 1)))
+  else $error("frame end not on beat %0d", FrameBeats - 1);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_now && push && fifo_level == '0 |=> out_tvalid_o && out_tdata_o[127:120] == FrameMarker)
+  else $error("header not on the stream at T0 + L with the output FIFO empty");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_now |=> frame_report_valid_o)
+  else $error("no counter update for a released frame");
 `endif
 
 endmodule

@@ -432,6 +432,63 @@ module cct_top
   initial
     assert (cfg_ok(Cfg))
     else $fatal(1, "configuration out of range");
+
+  // Event order at the unit boundaries: ingest, calibration, pile-up, seed, the four sweeps,
+  // queue, cluster, and the T0 pulse to the sort and output unit
+  localparam int unsigned NumStreams = 11;
+  localparam int unsigned GapWidth = $clog2(Cfg.slot_cycles + 1);
+
+  logic [NumStreams-1:0] stream_first;
+  seq_t [NumStreams-1:0] stream_seq;
+
+  always_comb begin
+    stream_first[0] = lane_row_valid && lane_row.first;
+    stream_seq[0]   = lane_row_tag.seq;
+    stream_first[1] = cal_valid && cal_row.first;
+    stream_seq[1]   = cal_tag.seq;
+    stream_first[2] = replay_valid && replay_row.first;
+    stream_seq[2]   = replay_tag.seq;
+    stream_first[3] = seed_valid && seed_row.first;
+    stream_seq[3]   = seed_tag.seq;
+    for (int pass = 1; pass <= int'(NumPasses); pass++) begin
+      stream_first[3+pass] = pass_valid[pass] && pass_row[pass].first;
+      stream_seq[3+pass]   = pass_tag[pass].seq;
+    end
+    stream_first[8]  = final_valid && final_row.first;
+    stream_seq[8]    = final_tag.seq;
+    stream_first[9]  = clusters_valid;
+    stream_seq[9]    = clusters_tag.seq;
+    stream_first[10] = t0;
+    stream_seq[10]   = t0_tag.seq;
+  end
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_order
+    logic                seen_q;
+    seq_t                seq_q;
+    logic [GapWidth-1:0] gap_q;  // cycles since the last first row, saturating at one slot
+
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        seen_q <= 1'b0;
+        seq_q  <= '0;
+        gap_q  <= GapWidth'(Cfg.slot_cycles);
+      end else if (stream_first[stream]) begin
+        seen_q <= 1'b1;
+        seq_q  <= stream_seq[stream];
+        gap_q  <= GapWidth'(1);
+      end else if (gap_q < GapWidth'(Cfg.slot_cycles)) begin
+        gap_q <= gap_q + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        stream_first[stream] && seen_q |-> stream_seq[stream] == seq_q + 1'b1)
+    else $error("stream %0d: event %0d follows event %0d", stream, stream_seq[stream], seq_q);
+
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        stream_first[stream] |-> gap_q == GapWidth'(Cfg.slot_cycles))
+    else $error("stream %0d: first rows %0d cycles apart", stream, gap_q);
+  end
 `endif
 
 endmodule
