@@ -483,6 +483,152 @@ now caught by a new check that a sweep's row markers come only with a valid row.
 survive and are waived as equivalent, each with its reason in the table. The run takes about
 20 minutes on this machine with four jobs, so it is not part of CI yet.
 
+Formal
+------
+
+``make formal`` runs every proof in ``dv/formal`` with SymbiYosys and prints each result with its
+depth. The target fails if a proof fails, is undecided, times out (240 s per proof) or does not
+build. Yosys reads the RTL through ``read_slang`` with ``SYNTHESIS`` defined, so the units'
+concurrent assertions are left out there. Each proof has a harness module that drives the unit,
+states its environment as assumptions and checks the properties as immediate assertions over
+registers of its own, such as a window cycle or the age of every T0 pulse. Every property is
+also written as concurrent SVA in the assertion section of the unit, and these run in Verilator
+in the unit and top-level tests.
+
+All three proofs are unbounded. Each closes by k-induction at the depth given below. Helper
+invariants that tie the harness's registers to the unit's state are asserted as well, so they are
+proved along with the properties. The three proofs take about 30 s on two cores.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - properties
+     - depth, engine
+   * - ``queue_engine``
+     - ``cct_queue_engine`` at eta 4 with a 32-entry FIFO, candidate rows and frame words free
+     - at most 80 pops per event, no pop after window cycle D-6 and none outside the window, no
+       frame write after D-4, the window closes at D-1, and outside its window the engine holds
+       nothing (FIFO, side buffer, staging, pop pipeline, pushes, pop count), so it is empty when
+       its next event opens
+     - 12, smtbmc with Yices
+   * - ``queue_copies``
+     - ``cct_queue`` at eta 4 with a 32-entry FIFO, label rows free, events at least one slot
+       apart
+     - events alternate engines and take the three frame copies in turn, no event takes a copy
+       or an engine that an earlier event still holds, two busy engines never share a copy, each
+       window closes at its cycle D-1, the readout reads only a closed copy that no pass-4 row
+       writes, and the final labels leave at window cycle D in event order with their own event
+       number
+     - 4, smtbmc with Yices
+   * - ``sort_out``
+     - ``cct_sort_out`` of the small build (L = 630), clusters, flags and ready free, cluster
+       beats cut away
+     - every frame is released exactly at T0+L-1 in T0 order with its event number, is pushed
+       whole when 40 beats are free and dropped whole otherwise, carries the marker and the
+       dropped bit, ends with ``TLAST`` on beat 39, is never pushed into a full FIFO, and reaches
+       the stream at T0+L when the FIFO is empty
+     - 4, smtbmc with Bitwuzla
+
+The queue proofs run at eta 4 with a 32-entry FIFO to keep the models small. Eta and the FIFO
+depth change only how many pushes are made and dropped, and the harnesses leave both free, but
+the shipped sizes are not proved. The cluster beats of the output frame are
+replaced by free values (a Yosys cut point on the frame RAM's read data), because they do not
+steer the release. Yices did not finish the sort and output induction within 10 minutes, while
+Bitwuzla closes it in about 15 s.
+
+Event order across the stages is checked in simulation. The assertion section of
+``cct_top`` follows the first row of every event at eleven boundaries: ingest to calibration,
+calibration to pile-up, the replay, the seed labels, the outputs of the four sweeps, the final
+labels, the clusters and the T0 pulse to the sort and output unit. At each one the event number
+must be the previous one plus one, and first rows must be at least one slot (90 cycles) apart.
+Of these boundaries only the queue's output is also proved, in ``queue_copies``.
+
+Every formal property has its concurrent SVA in the unit it is proved on.
+
+.. list-table:: Assertions run in simulation
+   :header-rows: 1
+
+   * - proof
+     - assertion section
+     - run by
+   * - ``queue_engine``
+     - ``cct_queue_engine``
+     - ``make test-unit-queue``, ``make test-top``
+   * - ``queue_copies``
+     - ``cct_queue``
+     - ``make test-unit-queue``, ``make test-top``
+   * - ``sort_out``
+     - ``cct_sort_out``
+     - ``make test-top`` (the sort and output unit test does not build on this branch)
+   * - event order
+     - ``cct_top``
+     - ``make test-top``
+
+We ran ``make formal`` (all three proofs pass), ``make test-unit-queue`` (passes with the new
+assertions) and the small top-level cases small_links, small_registers and small_showers. The
+first two pass. small_showers stops on a centroid one sixteenth of a tower off in frame 121,
+without any assertion, and fails the same way on the tree before these assertions were added.
+The large top-level cases were not run with the new assertions.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+These are deliberate test bugs. Each was applied to a copy of the tree, never to the product,
+and run against its proof and its simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - fault
+     - proof
+     - simulation
+   * - ``cct_queue_engine``
+     - the side buffer is not flushed when the window closes
+     - ``queue_engine`` undecided (the induction fails on an empty FIFO and side buffer outside
+       the window)
+     - ``make test-unit-queue`` stops on "queue engine holds work outside its window"
+   * - ``cct_queue``
+     - the copy counter wraps after copy 1
+     - ``queue_copies`` undecided (the induction fails on the copy of the next event)
+     - ``make test-unit-queue`` stops on "event does not take the next frame copy and the other
+       engine"
+   * - ``cct_queue``
+     - the readout takes the tag of the other engine
+     - ``queue_copies`` undecided (the induction fails on the event number of the final
+       labels)
+     - ``make test-unit-queue`` stops on its own tag check. In ``make test-top`` (small_links)
+       ``cct_sort_out`` stops on "clusters of event 0 not sorted by its release". The order
+       check of ``cct_top`` does not fire, because every event then carries the number of the
+       next one and the numbers stay consecutive.
+   * - ``cct_sort_out``
+     - the release is due one cycle early (T0+L-2)
+     - ``sort_out`` fails with a counterexample at step 2
+     - ``make test-top`` (small_links) stops on "frame release not at T0 + L - 1"
+   * - ``cct_ingest``
+     - the event number steps by two
+     - none
+     - ``make test-top`` (small_links) stops on the order check of the T0 pulse in ``cct_top``
+       ("stream 10: event 2 follows event 0")
+
+A proof that is undecided fails ``make formal`` like a failed one. The base cases of depth 4 and
+12 are too short to reach these faults from reset, so only the induction step finds them.
+
+Not proved
+~~~~~~~~~~
+
+* Labels, candidates and pushes of the queue are not proved against the specification's
+  cycle-by-cycle rules. The unit test compares them with the reference model.
+* The output FIFO is proved to take whole frames and to keep its count, but the order of the
+  beats through its RAM is not proved. Simulation checks every beat against the model.
+* Event order is not proved across the units in front of the queue (ingest to sweep 4), and the
+  sweeps, the pile-up and the cluster unit have no proof. Their RAM frames make a whole-unit
+  proof large, and no harness was written for them.
+* The proofs cover one reset at the start. Reset under traffic is left to simulation.
+* Sizes other than the ones in the table are not proved.
+
 Test plan for later units
 -------------------------
 
