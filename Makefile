@@ -120,7 +120,7 @@ formal:
 	    >$(BUILD)/formal/$$proof.log 2>&1 || true; \
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$$proof.log | tail -n 1); \
 	  time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$$proof.log | tail -n 1); \
-	  echo "formal $$proof: $${result:-ERROR}, unbounded by k-induction of depth $${depth:-?}, $${time:-?} s"; \
+	  echo "formal $$proof: $${result:-ERROR}, k-induction of depth $${depth:-?}, $${time:-?} s"; \
 	  [[ "$$result" == PASS ]] || failed=1; \
 	done; \
 	exit $$failed
