@@ -329,6 +329,21 @@ module cct_seed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flag_valid_o |-> out_valid_o && out_row_o.last)
   else $error("overflow report away from the last row");
+
+  // Plateau corner case
+  logic [NumEta-1:0] plateau_seed;
+
+  always_comb begin
+    for (int e = 0; e < NumEta; e++) begin
+      plateau_seed[e] = seed[e] &&
+          (row_centre[e].et == et_at(row_centre, e + 1) || row_centre[e].et ==
+           et_at(in_row_i.tower, e - 1) || row_centre[e].et == et_at(in_row_i.tower, e) ||
+           row_centre[e].et == et_at(in_row_i.tower, e + 1));
+    end
+  end
+
+  cover_plateau_seed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) centre_valid && |plateau_seed);
 `endif
 
 endmodule

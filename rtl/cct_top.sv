@@ -491,6 +491,69 @@ module cct_top
   initial
     assert (cfg_ok(Cfg))
     else $fatal(1, "configuration out of range");
+
+  // Test plan corner cases
+  function automatic bit row_saturated(cct_tower_t [NumEta-1:0] row);
+    for (int e = 0; e < NumEta; e++) begin
+      if (row[e].sat) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A label that reaches from phi 71 to the adjacent tower in phi 0 belongs to a cluster that
+  // wraps the seam. The queue readout sends the halo row 71 just before row 0.
+  function automatic bit labels_meet(cct_label_t [NumEta-1:0] above, cct_label_t [NumEta-1:0] row);
+    for (int e = 0; e < NumEta; e++) begin
+      for (int d = -1; d <= 1; d++) begin
+        if (e + d >= 0 && e + d < int'(NumEta) && above[e].valid && row[e+d].valid &&
+            above[e].id == row[e+d].id) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic                    prev_final_valid;
+  phi_t                    prev_final_phi;
+  cct_label_t [NumEta-1:0] prev_final_labels;
+
+  always_ff @(posedge clk) begin
+    prev_final_valid  <= final_valid;
+    prev_final_phi    <= final_row.phi;
+    prev_final_labels <= final_row.tower;
+  end
+
+  logic seam_meet;
+  logic seam_labels_meet;
+  logic cal_saturated;
+
+  assign seam_meet = labels_meet(prev_final_labels, final_row.tower);
+  assign seam_labels_meet = final_valid && prev_final_valid && final_row.phi == '0 &&
+      prev_final_phi == phi_t'(NumPhi - 1) && seam_meet;
+  assign cal_saturated = cal_valid && row_saturated(cal_row.tower);
+
+  cover_seam_cluster :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) seam_labels_meet);
+  cover_budget_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      flag_valid[3] && flag[3].flags.unconverged);
+  cover_seed_overflow :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      flag_valid[2] && flag[2].flags.seed_overflow);
+  cover_saturated_tower :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) cal_saturated);
+  cover_lane_failure :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) lane_fail_valid && |lane_fail);
+  cover_frame_dropped :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      frame_report_valid && frame_report.dropped);
+  cover_spy_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) spy_tvalid_o && !spy_tready_i);
+  cover_commit_at_boundary :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) commit_apply && t0);
 `endif
 
 endmodule
