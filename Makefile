@@ -114,3 +114,43 @@ clean:
 .PHONY: mutants
 mutants:
 	JOBS=$(JOBS) dv/mutants/run.sh
+
+# COVERAGE
+# Instrumented copies of the unit testbenches and of the top-level testbench (dv/tb/top.mk) run
+# the CI tests, each into its own data file. The report fails below 90 % of lines or branches,
+# on a cover point never hit, and on a data file missing or unreadable.
+COV_DIR ?= $(BUILD)/coverage
+COV_MIN ?= 90
+COV_UNIT_DATA := $(foreach unit,$(UNITS),$(COV_DIR)/data/unit_$(unit).dat)
+
+.PHONY: coverage coverage-units coverage-report
+
+coverage: coverage-report
+
+$(COV_DIR)/data/unit_%.dat: check-unit-list
+	@$(call need,verilator)
+	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
+	rm -rf $(COV_DIR)/unit/$*/out $@
+	mkdir -p $(COV_DIR)/unit/$*/out $(@D)
+	if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(COV_DIR)/unit/$*/out; fi
+	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	  --coverage-line --coverage-user -f dv/unit/$*/files.f --top-module tb_$* \
+	  -Mdir $(COV_DIR)/unit/$*/obj -j $(JOBS) $(SPLIT) \
+	  >$(COV_DIR)/unit/$*/build.log 2>&1 || { tail -n 40 $(COV_DIR)/unit/$*/build.log; exit 1; }
+	$(COV_DIR)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +outdir=$(COV_DIR)/unit/$*/out +verilator+coverage+file+$@ >$(COV_DIR)/unit/$*/run.log 2>&1 \
+	  || { tail -n 40 $(COV_DIR)/unit/$*/run.log; exit 1; }
+	grep -q "TEST PASSED" $(COV_DIR)/unit/$*/run.log \
+	  || { tail -n 40 $(COV_DIR)/unit/$*/run.log; exit 1; }
+	@test -s $@ || { echo "coverage: unit $* left no data file $@" >&2; exit 1; }
+
+coverage-units: $(COV_UNIT_DATA)
+
+coverage-report: coverage-units coverage-top
+	@$(call need,verilator_coverage)
+	verilator_coverage -write $(COV_DIR)/merged.dat $(COV_UNIT_DATA) $(COV_TOP_DATA)
+	rm -rf $(COV_DIR)/annotated
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat >/dev/null
+	python3 dv/coverage/report.py --min $(COV_MIN) --exclusions dv/coverage/exclusions.txt \
+	  --uncovered $(COV_DIR)/uncovered.txt \
+	  $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt

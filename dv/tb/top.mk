@@ -56,3 +56,44 @@ test-showers: tb-build
 test-convergence: tb-build
 	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE); status=$$?; \
 	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
+
+# COVERAGE BUILDS
+# Line, branch and cover-point counters, in folders of their own so that the normal binaries are
+# never replaced by instrumented ones. Each CI case writes its own data file.
+COV_DIR ?= build/coverage
+COV_TB_DIR := $(COV_DIR)/tb
+COV_TB_CASES := $(COV_DIR)/cases
+COV_FLAGS := --coverage-line --coverage-user
+COV_TOP_CASES := $(shell python3 -c 'import glob, json; \
+	print(" ".join(p.split("/")[-1][:-5] for p in sorted(glob.glob("dv/tests/cases/*.json")) \
+	if json.load(open(p)).get("ci") is True))')
+
+.PHONY: coverage-top coverage-tb-build
+
+$(COV_TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
+	rm -f $@
+	mkdir -p $(@D)
+	verilator $(TB_FLAGS) $(COV_FLAGS) -j $(JOBS) -f rtl/large.f $(TB_SOURCES) --Mdir $(@D) \
+	  -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f
+	rm -f $@
+	mkdir -p $(@D)
+	verilator $(TB_FLAGS) $(COV_FLAGS) -j $(JOBS) -DCCT_SMALL -f rtl/small.f $(TB_SOURCES) \
+	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+coverage-tb-build: $(COV_TB_DIR)/large/Vtb_top $(COV_TB_DIR)/small/Vtb_top
+
+# A stale data file must not stand in for a failed run, so it is removed before the case runs.
+$(COV_DIR)/data/top_%.dat: coverage-tb-build
+	@test -f dv/tests/cases/$*.json || { echo "no case file dv/tests/cases/$*.json" >&2; exit 1; }
+	rm -f $@
+	mkdir -p $(@D)
+	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
+	  TB_DIR=$(COV_TB_DIR) TB_CASES=$(COV_TB_CASES) dv/tb/run_top.sh coverage-$* \
+	  +verilator+coverage+file+$@ $*
+	@test -s $@ || { echo "coverage-top: case $* left no data file $@" >&2; exit 1; }
+
+COV_TOP_DATA := $(addprefix $(COV_DIR)/data/top_,$(addsuffix .dat,$(COV_TOP_CASES)))
+
+coverage-top: $(COV_TOP_DATA)
