@@ -169,11 +169,20 @@ def main():
     print(f"{'total':32} "
           + " ".join(f"{h:5d}/{c:<5d} {percent(h, c):5.1f}%" for h, c in total.values()))
 
-    unsimulated = [path for path, text in sources.items()
-                   if re.search(r"^\s*module\s", text, re.M)
-                   and not any(key[0] == path for key in merged)]
-    for path in unsimulated:
-        problems.append(f"{path} holds a module that no test simulated")
+    # A module that another RTL file instantiates must have been simulated. One that nothing
+    # instantiates is outside both builds and is only listed.
+    simulated = {key[0] for key in merged}
+    for path, text in sources.items():
+        declared_modules = re.findall(r"^\s*module\s+(\w+)", text, re.M)
+        if not declared_modules or path in simulated:
+            continue
+        used = any(re.search(rf"\b{name}\b", other)
+                   for name in declared_modules
+                   for other_path, other in sources.items() if other_path != path)
+        if used:
+            problems.append(f"{path} holds a module that no test simulated")
+        else:
+            print(f"{os.path.basename(path):32} not instantiated in either build, not counted")
     for kind, (hit, count) in total.items():
         if count == 0:
             problems.append(f"no {kind} points in the data")

@@ -59,7 +59,8 @@ test-convergence: tb-build
 
 # COVERAGE BUILDS
 # Line, branch and cover-point counters, in folders of their own so that the normal binaries are
-# never replaced by instrumented ones. Each CI case writes its own data file.
+# never replaced by instrumented ones. Each CI case writes its own data file. The generated code
+# is split because the unsplit large build spends over 20 minutes compiling one file.
 COV_DIR ?= build/coverage
 COV_TB_DIR := $(COV_DIR)/tb
 COV_TB_CASES := $(COV_DIR)/cases
@@ -73,13 +74,13 @@ COV_TOP_CASES := $(shell python3 -c 'import glob, json; \
 $(COV_TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
 	rm -f $@
 	mkdir -p $(@D)
-	verilator $(TB_FLAGS) $(COV_FLAGS) -j $(JOBS) -f rtl/large.f $(TB_SOURCES) --Mdir $(@D) \
-	  -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	verilator $(TB_FLAGS) $(COV_FLAGS) $(SPLIT) -j $(JOBS) -f rtl/large.f $(TB_SOURCES) \
+	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(COV_TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f
 	rm -f $@
 	mkdir -p $(@D)
-	verilator $(TB_FLAGS) $(COV_FLAGS) -j $(JOBS) -DCCT_SMALL -f rtl/small.f $(TB_SOURCES) \
+	verilator $(TB_FLAGS) $(COV_FLAGS) $(SPLIT) -j $(JOBS) -DCCT_SMALL -f rtl/small.f $(TB_SOURCES) \
 	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 coverage-tb-build: $(COV_TB_DIR)/large/Vtb_top $(COV_TB_DIR)/small/Vtb_top
