@@ -169,20 +169,24 @@ def main():
     print(f"{'total':32} "
           + " ".join(f"{h:5d}/{c:<5d} {percent(h, c):5.1f}%" for h, c in total.values()))
 
-    # A module that another RTL file instantiates must have been simulated. One that nothing
-    # instantiates is outside both builds and is only listed.
+    # A file with procedural logic must have points. Structural files have none, and a module
+    # that no other file instantiates is outside both builds unless it is a top.
     simulated = {key[0] for key in merged}
     for path, text in sources.items():
-        declared_modules = re.findall(r"^\s*module\s+(\w+)", text, re.M)
-        if not declared_modules or path in simulated:
+        names = re.findall(r"^\s*module\s+(\w+)", text, re.M)
+        if not names or path in simulated:
             continue
-        used = any(re.search(rf"\b{name}\b", other)
-                   for name in declared_modules
+        synthesized = [line for number, line in enumerate(text.splitlines(), 1)
+                       if not any((path, number) in rule["lines"] for rule in rules)]
+        logic = any(re.search(r"\balways(_ff|_comb|_latch)?\b", line) for line in synthesized)
+        used = any(re.search(rf"\b{name}\b", other) for name in names
                    for other_path, other in sources.items() if other_path != path)
-        if used:
-            problems.append(f"{path} holds a module that no test simulated")
-        else:
+        if logic and used:
+            problems.append(f"{path} holds logic that no test simulated")
+        elif logic:
             print(f"{os.path.basename(path):32} not instantiated in either build, not counted")
+        else:
+            print(f"{os.path.basename(path):32} structure only, no line or branch points")
     for kind, (hit, count) in total.items():
         if count == 0:
             problems.append(f"no {kind} points in the data")
