@@ -649,6 +649,10 @@ slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` wi
    * - ``format-check``
      - ``verible-verilog-format --verify`` on the SystemVerilog in ``rtl`` and ``dv``
      - no file would change (not part of CI)
+   * - ``coverage``
+     - the unit tests and the CI top-level cases on instrumented builds, then
+       ``verilator_coverage`` and ``dv/coverage/report.py`` (see Coverage below)
+     - lines and branches reach 90 % in total and every cover point is hit (not part of CI)
    * - ``synth-unit UNIT=<module>``
      - Yosys synthesis to the ASAP7 RVT slow-corner cells, then OpenSTA at ``PERIOD`` ps
        (default 2500)
@@ -681,6 +685,185 @@ high-fanout nets for a ``BUFx2`` driver and a 3.898 fF load. The clock is on ``c
 ``rst_ni`` has zero input delay and every output zero output delay, and paths from ``rst_ni`` are
 not timed. RAM wrappers are synthesized as flops, so the area of a unit with large memories is
 overstated. The reports are in ``build/synth/<module>``.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under the CI tests and checks the
+test plan's cover points. It builds instrumented copies of every unit testbench and of both
+top-level testbenches under ``build/coverage``, so the binaries of ``make test`` are never
+replaced. The unit tests run with the same seed and plusargs as in ``make test``, and each CI
+top-level case runs through ``dv/tb/run_top.sh`` on its own build. Every run must pass and must
+leave its own data file. The files are merged with ``verilator_coverage -write``, annotated
+sources go to ``build/coverage/annotated``, and ``dv/coverage/report.py`` prints the report.
+
+We use Verilator's ``--coverage-line`` and ``--coverage-user``. Toggle coverage is off.
+
+* A line point is a block of statements. Every arm of an ``if``, ``else``, ``case`` item and
+  ``default`` is a point of its own, so the line figure also counts the arms of every decision.
+* A branch point is one side of a conditional operator (``?:``), as Verilator counts it.
+* A cover point is a ``cover property``. It is hit when its expression holds at a clock edge
+  outside reset.
+
+A source point counts as hit when any instance hit it in any test, so one module used by several
+units or by both builds is counted once. Only files in ``rtl/`` are counted. The testbench, the
+model and the unit benches are not RTL and are left out.
+
+The target fails if lines or branches are below 90 % in total, if a cover point in the RTL was
+never hit or is missing from the data, if an instantiated file with ``always`` blocks has no
+points, or if a build, a run or a data file is missing or cannot be parsed. Files with only
+instances and assignments have no points and are listed as such, and a file that no other file
+instantiates is listed as outside both builds (``cct_ram_1p.sv``). The report lists every RTL file
+with its line and branch figures, then the totals, the exclusions with the number of points each
+one removed, and the cover points with their hit counts. ``build/coverage/uncovered.txt`` lists
+the lines of every point that was not hit.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, with the kind, the files,
+a pattern and the reason, separated by tabs. A ``block`` exclusion removes the lines from a
+matching directive to its ``endif`` and a ``line`` exclusion removes the matching lines. An
+exclusion that removes no point fails the target, so a stale entry cannot hide in the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - exclusion
+     - reason
+   * - ```ifndef SYNTHESIS`` blocks in ``rtl/*.sv``
+     - assertion and cover code, which is checked in simulation and never synthesized
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points sit in the assertion sections of ``cct_seed`` and ``cct_top`` and change no
+logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - corner case
+     - holds when
+   * - ``cover_seam_cluster`` (``cct_top``)
+     - a cluster wrapping the phi seam
+     - a label of the queue readout in row 71 is also found in an adjacent tower of row 0
+   * - ``cover_plateau_seed`` (``cct_seed``)
+     - equal-ET plateaus
+     - a seed is found whose ET equals one of the neighbours that the tie rule compares with
+       greater-or-equal
+   * - ``cover_budget_exhausted`` (``cct_top``)
+     - a serpentine mask that exhausts the budget
+     - the queue reports an unconverged event
+   * - ``cover_seed_overflow`` (``cct_top``)
+     - more than 64 seeds
+     - the seed finder reports the seed overflow flag
+   * - ``cover_saturated_tower`` (``cct_top``)
+     - saturated towers
+     - a calibrated row carries a saturated tower
+   * - ``cover_lane_failure`` (``cct_top``)
+     - a lane failure
+     - the ingest reports a failed lane for an event
+   * - ``cover_frame_dropped`` (``cct_top``)
+     - a dropped output frame
+     - the output reports a frame dropped for want of room
+   * - ``cover_spy_backpressure`` (``cct_top``)
+     - a spy readout under backpressure
+     - ``spy_tvalid_o`` is high while ``spy_tready_i`` is low
+   * - ``cover_commit_at_boundary`` (``cct_top``)
+     - a commit applied at an event boundary
+     - a pending commit is applied at T0
+
+Results
+~~~~~~~
+
+We ran ``make coverage`` with seed 1 on the RTL of this branch. All eight unit testbenches and
+all 37 CI top-level cases passed on the instrumented builds, and every cover point was hit. A
+point is Verilator's, so a line figure counts blocks and decision arms rather than source lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - requirement
+     - measured
+   * - lines
+     - 90 %
+     - 97.3 % (767 of 788 points)
+   * - branches
+     - 90 %
+     - 98.3 % (971 of 988 points)
+   * - cover points
+     - every one hit
+     - 9 of 9 hit
+   * - excluded
+     - a reason for each
+     - 131 points in ```ifndef SYNTHESIS`` blocks
+
+.. list-table:: Cover point hits
+   :header-rows: 1
+
+   * - cover point
+     - hits
+   * - ``cover_seam_cluster``
+     - 1,462
+   * - ``cover_plateau_seed``
+     - 875
+   * - ``cover_budget_exhausted``
+     - 94
+   * - ``cover_seed_overflow``
+     - 35
+   * - ``cover_saturated_tower``
+     - 1,046
+   * - ``cover_lane_failure``
+     - 312
+   * - ``cover_frame_dropped``
+     - 7
+   * - ``cover_spy_backpressure``
+     - 2,233
+   * - ``cover_commit_at_boundary``
+     - 94
+
+Every file reaches 100 % of its lines except these. Most of the misses are measurement limits
+rather than untested logic, and we left them counted as misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+     - what is missed
+   * - ``cct_sort_out_bitonic.sv``
+     - 50.0 %
+     - 71.4 %
+     - the layer geometry functions, which give local parameters and run only at elaboration
+   * - ``cct_ingest_lane.sv``
+     - 80.0 %
+     - 100 %
+     - the loops of the CRC tap functions, which give local parameters and run only at
+       elaboration
+   * - ``cct_csr_spy_regs.sv``
+     - 86.2 %
+     - 100 %
+     - the arms of ``setting_word``. The function is entered 323 times and every index 0 to 6
+       is written through ``setting_write``, but Verilator counts none of its arms, which all
+       end in ``return``. The ``default`` arms of both functions (indices above 6) are not
+       reached
+   * - ``cct_pileup.sv``
+     - 93.5 %
+     - 100 %
+     - the loop of the reciprocal table, which runs only at elaboration
+
+The 17 missed branch points are mostly bounds guards at the eta edges inside functions
+(``cct_jet``, ``cct_jet_peak``, ``cct_jet_window``, ``cct_props_gather``, ``cct_seed``), a
+width test in ``cct_div`` and a tree guard in ``cct_sums`` that are constant for the built
+sizes, and the side of ``sums_present`` in ``cct_sort_out`` that releases a frame without the
+sums of its event, which no test reaches.
+
+The instrumented large top-level build compiles in about 7 minutes on two cores, the 37 cases
+run in about 3.5 minutes, and merging and the report take seconds.
 
 Mutants
 -------

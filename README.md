@@ -68,6 +68,7 @@ Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and 
 | `make test-convergence` | the 10,000-event high-occupancy run |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` |
+| `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
 
 ## Measured results
 
@@ -87,6 +88,7 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | jet ET | bit-exact against the model | every jet beat of the 31 CI cases (4,061 frames, eleven of them jet and missing-ET cases) bit-exact, both builds | `make test-top` |
 | jet ET, unit | bit-exact against the model | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds, bit-exact against a NumPy implementation of the jet rules | `make test-unit-jet` |
 | missing-ET accuracy | 2 LSB, one table step | not built | |
+| coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | lines 97.3%, branches 98.3%, 9 of 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -125,7 +127,8 @@ Each line is an open item of this release, with its reason.
 - `cct_split` and `cct_props` have not been synthesized, so their timing at 2.5 ns is not shown.
 - No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
   `make pnr` do not exist yet).
-- Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
+- The formal target is not set up. `make coverage` runs outside CI until it is timed against the
+  half-hour aim.
 - The 30 mutants of `dv/mutants/mutants.tsv` run under `make mutants` but not in CI, because a
   full run takes about 15 minutes here with four jobs and would add roughly an hour to CI on two
   cores. Each row rebuilds its unit testbench from scratch. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
