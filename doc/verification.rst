@@ -862,8 +862,10 @@ width test in ``cct_div`` and a tree guard in ``cct_sums`` that are constant for
 sizes, and the side of ``sums_present`` in ``cct_sort_out`` that releases a frame without the
 sums of its event, which no test reaches.
 
-The instrumented large top-level build compiles in about 7 minutes on two cores, the 37 cases
-run in about 3.5 minutes, and merging and the report take seconds.
+A full run from an empty ``build/coverage`` took 11 minutes 32 seconds with ``make -j2`` on two
+cores (``taskset -c 0,1``), builds included, and gave the same figures as above. Splitting the
+generated code matters here: without it, one file of the large build compiled for over 20
+minutes on its own.
 
 Mutants
 -------

@@ -127,8 +127,8 @@ Each line is an open item of this release, with its reason.
 - `cct_split` and `cct_props` have not been synthesized, so their timing at 2.5 ns is not shown.
 - No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
   `make pnr` do not exist yet).
-- The formal target is not set up. `make coverage` runs outside CI until it is timed against the
-  half-hour aim.
+- The formal target is not set up. `make coverage` (11.5 minutes on two cores from a clean
+  build) is not yet part of CI.
 - The 30 mutants of `dv/mutants/mutants.tsv` run under `make mutants` but not in CI, because a
   full run takes about 15 minutes here with four jobs and would add roughly an hour to CI on two
   cores. Each row rebuilds its unit testbench from scratch. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
