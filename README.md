@@ -69,6 +69,7 @@ Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and 
 | `make test-convergence` | the 10,000-event high-occupancy run |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` |
+| `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
 
 ## Measured results
 
@@ -126,7 +127,8 @@ Each line is an open item of this release, with its reason.
   would be flops in a unit run, so it waits for the RAM macros of the layout flow.
 - No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
   `make pnr` do not exist yet).
-- Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
+- The formal target is not set up. `make coverage` (11.5 minutes on two cores from a clean
+  build) is not yet part of CI.
 - The 30 mutants of `dv/mutants/mutants.tsv` run under `make mutants` but not in CI, because a
   full run takes about 15 minutes here with four jobs and would add roughly an hour to CI on two
   cores. Each row rebuilds its unit testbench from scratch. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
