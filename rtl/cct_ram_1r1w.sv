@@ -14,21 +14,143 @@ module cct_ram_1r1w #(
     output logic [    Width-1:0] rd_data_o
 );
 
-  // STORAGE
-  // Behavioural model. A synthesis flow maps instances over 4,096 bits to macros by name.
-  logic [Width-1:0] mem[Depth];
+  // MACRO SELECTION
+  // Only the synthesis flow defines CCT_RAM_MACROS, so simulation and lint always see the
+  // behavioural array below.
+`ifdef CCT_RAM_MACROS
+  localparam int unsigned MacroMinBits = 4096;
+  localparam bit UseMacro = Depth * Width > MacroMinBits;
 
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem[wr_addr_i] <= wr_data_i;
+  // ASAP7 fakeregfile sizes and areas in 0.001 um2
+  localparam int unsigned NumMacros = 3;
+  localparam int unsigned MacroDepth[NumMacros] = '{32, 64, 128};
+  localparam int unsigned MacroWidth[NumMacros] = '{46, 64, 64};
+  localparam int unsigned MacroArea[NumMacros] = '{82413, 229324, 275188};
+
+  // The tiling with the least macro area wins.
+  function automatic int unsigned best_macro();
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int unsigned m = 0; m < NumMacros; m++) begin
+      longint unsigned area = longint'((Depth + MacroDepth[m] - 1) / MacroDepth[m]) *
+          longint'((Width + MacroWidth[m] - 1) / MacroWidth[m]) * longint'(MacroArea[m]);
+      if (area < best_area) begin
+        best_area = area;
+        best = m;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  // READ
-  // A read of the address being written returns the old contents.
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_data_o <= mem[rd_addr_i];
+  localparam int unsigned Macro = best_macro();
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef CCT_RAM_MACROS
+    localparam int unsigned TileDepth = MacroDepth[Macro];
+    localparam int unsigned TileWidth = MacroWidth[Macro];
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedWidth = Columns * TileWidth;
+
+    // ADDRESS SPLIT
+    logic [TileAddrWidth-1:0] wr_tile_addr;
+    logic [TileAddrWidth-1:0] rd_tile_addr;
+    logic [     RowWidth-1:0] wr_row;
+    logic [     RowWidth-1:0] rd_row;
+    logic [     RowWidth-1:0] rd_row_q;
+    logic [  PaddedWidth-1:0] wr_data_padded;
+    logic [  PaddedWidth-1:0] rd_data_rows   [Rows];
+
+    assign wr_tile_addr   = TileAddrWidth'(wr_addr_i);
+    assign rd_tile_addr   = TileAddrWidth'(rd_addr_i);
+    assign wr_data_padded = PaddedWidth'(wr_data_i);
+
+    if (Rows > 1) begin : g_rows
+      assign wr_row = RowWidth'(wr_addr_i >> TileAddrWidth);
+      assign rd_row = RowWidth'(rd_addr_i >> TileAddrWidth);
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    assign rd_data_o = Width'(rd_data_rows[rd_row_q]);
+
+    // TILES
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic tile_wr_en;
+      logic tile_rd_en;
+
+      assign tile_wr_en = wr_en_i && wr_row == RowWidth'(row);
+      assign tile_rd_en = rd_en_i && rd_row == RowWidth'(row);
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        if (Macro == 0) begin : g_32x46
+          fakeregfile_32x46 u_tile (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (tile_rd_en),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(rd_data_rows[row][column*TileWidth+:TileWidth]),
+              .wen_in   (tile_wr_en),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wr_data_padded[column*TileWidth+:TileWidth]),
+              .wmask_in ('1)
+          );
+        end else if (Macro == 1) begin : g_64x64
+          fakeregfile_64x64 u_tile (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (tile_rd_en),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(rd_data_rows[row][column*TileWidth+:TileWidth]),
+              .wen_in   (tile_wr_en),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wr_data_padded[column*TileWidth+:TileWidth]),
+              .wmask_in ('1)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_tile (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (tile_rd_en),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(rd_data_rows[row][column*TileWidth+:TileWidth]),
+              .wen_in   (tile_wr_en),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wr_data_padded[column*TileWidth+:TileWidth]),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+`endif
+  end else begin : g_flops
+    // STORAGE
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= wr_data_i;
+      end
+    end
+
+    // READ
+    // A read of the address being written returns the old contents.
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_o <= mem[rd_addr_i];
+      end
     end
   end
 
