@@ -60,7 +60,8 @@ pick() {
   done < <(shuf --random-source=<(yes "$seed") "$candidates") | head -n "$filter" || true
 }
 
-next=$(grep -vc "^#" "$table")
+# Ids are never reused, also after a row has left the table.
+next=$(awk -F'\t' '!/^#/ && $1 != "id" && $1 + 0 > max {max = $1 + 0} END {print max + 1}' "$table")
 {
   pick control "$per_class"
   pick data "$per_class"

@@ -1,24 +1,45 @@
 #!/usr/bin/env bash
-# Applies each listed fault to a copy of the tree and runs the test named in its row.
+# Applies each listed fault to a copy of the tree and runs the unit testbench named in its row.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 work=build/mutants
 ids=${IDS:-all}
-jobs=${JOBS:-2}
+jobs=${JOBS:-$(nproc)}
+seed=${SEED:-1}
+limit=${MUTANT_TIMEOUT:-900}
+max_waived=2
+
+for tool in verilator python3 timeout make tar; do
+  command -v "$tool" >/dev/null || { echo "mutants: $tool not found" >&2; exit 1; }
+done
+
+# A line that reports a failed check, from an assertion, the watchdog or the bench. Lines about
+# unreadable stimulus and a simulation that does not settle are no kill, because no check ran.
+fail_lines='%Error|%Fatal|FAIL|[Mm]ismatch|expected|[Ww]atchdog'
+setup_lines='cannot open|outdir|stimulus|vector file|unreadable|unknown .*record|bad .* (line|header|count)|bad (delay|readout) row|short .* rows|missing seam|too many (events|cases)|end(s)? early'
+settle_lines='DIDNOTCONVERGE|converge'
+
+# Standalone runs share the tree's compiler cache.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=${OBJCACHE:-ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_NOHASHDIR=${CCACHE_NOHASHDIR:-1}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+fi
+
 mkdir -p "$work"
-results=$work/results.tsv
+results=$work/results.txt
 : >"$results"
 
-run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
-  local copy=$work/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
+# LINES
+# Rows whose line moved are run at the line where their text now stands.
+locations=$work/lines.tsv
+python3 dv/mutants/relocate.py >"$locations"
 
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+apply_fault='
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
@@ -26,32 +47,120 @@ if lines[line - 1] != old:
     sys.exit(f"line {line} of {path} no longer reads as drawn")
 lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
-PY
+'
 
-  local verdict
-  if make -C "$copy" "$test" >"$copy/log.txt" 2>&1; then
-    verdict=survived
-  elif grep -q "TEST FAILED\|%Error: .*Assertion\|Assertion failed\|watchdog\|MISMATCH\|\$fatal\|%Fatal\|ERROR: Found [0-9]* problems\|ERROR: Assertion failed: selection" "$copy/log.txt"; then
-    verdict=killed
-  else
-    verdict=error
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
+  local unit=${test#test-unit-}
+  local copy=$work/$id
+  local log=$work/$id.log
+  local build_log=$work/$id.build.log
+  local verdict detail
+
+  report() {
+    printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "$id" "$test" "$verdict" "$waiver" "$detail" >>"$results"
+  }
+
+  if [[ "$test" != test-unit-* ]] || [ ! -d "dv/unit/$unit" ]; then
+    verdict=error detail="no unit testbench $test"
+    report
+    return
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$test" "$verdict" "$waiver" >>"$results"
-  echo "mutant $id ($test): $verdict"
+  stimulus=$(pwd)/build/unit/$unit/out
+  if ! grep -q "TEST PASSED" "build/unit/$unit/run.log" 2>/dev/null; then
+    verdict=error detail="$test has not passed on the unmodified tree"
+    report
+    return
+  fi
+
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
+  if ! python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"; then
+    verdict=error detail="fault not applied"
+    report
+    return
+  fi
+
+  # BUILD
+  # The copy is built outside the calling make's job server.
+  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory \
+    "unit-bin-$unit" JOBS=1 >"$build_log" 2>&1; then
+    verdict=error detail="did not build (log in $build_log)"
+    report
+    rm -rf "$copy"
+    return
+  fi
+
+  # RUN
+  # The simulation is stopped at the first failed check. A wall-clock time-out is not a kill,
+  # while the testbench's own cycle watchdog is.
+  timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" +outdir="$stimulus" >"$log" 2>&1 &
+  local pid=$!
+  local first
+  first=$(grep -E -m1 "$fail_lines" < <(tail -n +1 -f --pid="$pid" "$log") || true)
+  [ -n "$first" ] && kill "$pid" 2>/dev/null || true
+  local status=0
+  wait "$pid" || status=$?
+
+  if [ -n "$first" ]; then
+    if grep -Eq "$settle_lines" <<<"$first"; then
+      verdict=survived detail="the simulation stopped before any check: $first"
+    elif grep -Eq "$setup_lines" <<<"$first"; then
+      verdict=error detail="stimulus not read: $first"
+    else
+      verdict=killed detail=$first
+    fi
+  elif [ "$status" -eq 124 ]; then
+    verdict=error detail="wall-clock time-out after $limit s"
+  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    verdict=survived detail=""
+  else
+    verdict=error detail="simulation ended with status $status and no failed check"
+  fi
+  report
+  rm -rf "$copy"
 }
 export -f run_one
-export work results
+export work results limit seed fail_lines setup_lines settle_lines apply_fault
+
+# The table's comment lines and header are skipped; the line comes from the relocation step.
+selected=0
+while IFS=$'\t' read -r id _; do
+  if [[ "$ids" == all || " $ids " == *" $id "* ]]; then selected=$((selected + 1)); fi
+done <"$locations"
 
 grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit class file line old new test waiver; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
+    line=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$locations")
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
   fi
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
+# REPORT
 sort -n -o "$results" "$results"
-survivors=$(awk -F'\t' '$3 == "survived" && $4 == ""' "$results" | wc -l)
-errors=$(awk -F'\t' '$3 == "error"' "$results" | wc -l)
-waived=$(awk -F'\t' '$3 == "survived" && $4 != ""' "$results" | wc -l)
-echo "mutants: $(wc -l <"$results") run, $(grep -c killed "$results" || true) killed," \
-  "$survivors survived, $waived waived, $errors did not build or run"
-[ "$waived" -le 2 ] && [ "$survivors" -eq 0 ] && [ "$errors" -eq 0 ]
+while IFS=$'\x1f' read -r id test verdict waiver detail; do
+  case $verdict in
+    killed) echo "mutant $id ($test): caught: ${detail:0:120}" ;;
+    survived)
+      if [ -n "$waiver" ]; then
+        echo "mutant $id ($test): survived, waived: $waiver"
+      else
+        echo "mutant $id ($test): SURVIVED${detail:+, $detail}"
+      fi
+      ;;
+    *) echo "mutant $id ($test): NOT RUN: $detail (log in $work/$id.log)" ;;
+  esac
+done <"$results"
+
+total=$(wc -l <"$results")
+killed=$(awk -F'\x1f' '$3 == "killed"' "$results" | wc -l)
+survivors=$(awk -F'\x1f' '$3 == "survived" && $4 == ""' "$results" | wc -l)
+waived=$(awk -F'\x1f' '$3 == "survived" && $4 != ""' "$results" | wc -l)
+errors=$(awk -F'\x1f' '$3 != "killed" && $3 != "survived"' "$results" | wc -l)
+[ "$total" -eq "$selected" ] || echo "mutants: $selected rows selected but $total results" >&2
+echo "mutants: $total run, $killed caught, $survivors survived, $waived waived," \
+  "$errors did not build or run"
+[ "$total" -gt 0 ] && [ "$total" -eq "$selected" ] && [ "$waived" -le "$max_waived" ] && [ "$survivors" -eq 0 ] &&
+  [ "$errors" -eq 0 ]
