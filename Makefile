@@ -12,7 +12,7 @@ TOP_small := cct_top_small
 UNITS := cluster front ingest queue sort_out sweep
 
 SEED ?= 1
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 PERIOD ?= 2500
 UNIT ?=
 SYNTH_FILES ?=
@@ -23,11 +23,22 @@ SYNTH_BASE := rtl/cct_pkg.sv rtl/cct_ram_1r1w.sv rtl/cct_ram_1p.sv rtl/cct_rst_s
 
 need = command -v $(1) >/dev/null || { echo "$(1) not found" >&2; exit 1; }
 
+# Verilator compiles through ccache where it is installed. The base folder makes the mutant
+# copies under build/ hit the same cache entries as the tree itself.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 .PHONY: help lint elab test test-units check-unit-list format-check synth-unit clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-unit-,$(UNITS))
+.PHONY: $(addprefix unit-bin-,$(UNITS))
 
 help:
-	@echo "targets: lint elab test format-check synth-unit UNIT=<module> [PERIOD=2500] clean"
+	@echo "targets: lint elab test mutants synth synth-unit UNIT=<module> [PERIOD=2500] format-check clean"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -66,15 +77,19 @@ check-unit-list:
 	  [[ " $(UNITS) " == *" $$name "* ]] || { echo "dv/unit/$$name is not in UNITS" >&2; exit 1; }; \
 	done
 
-$(addprefix test-unit-,$(UNITS)): test-unit-%:
+# The mutant runner builds its copies with unit-bin-<name>, so both share one set of flags.
+$(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 	@$(call need,verilator)
 	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
-	rm -rf $(BUILD)/unit/$*/out
-	mkdir -p $(BUILD)/unit/$*/out
-	if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
+	mkdir -p $(BUILD)/unit/$*
 	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
 	  >$(BUILD)/unit/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/build.log; exit 1; }
+
+$(addprefix test-unit-,$(UNITS)): test-unit-%: unit-bin-%
+	rm -rf $(BUILD)/unit/$*/out
+	mkdir -p $(BUILD)/unit/$*/out
+	if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
 	$(BUILD)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +outdir=$(BUILD)/unit/$*/out | tee $(BUILD)/unit/$*/run.log
 	grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log
@@ -96,12 +111,35 @@ synth-unit:
 	SYNTH_PARAMS="$(SYNTH_PARAMS)" syn/synth_unit.sh $(UNIT) $(PERIOD) $(BUILD)/synth/$(UNIT) \
 	  $(SYNTH_BASE) $(filter-out $(SYNTH_BASE),$(wildcard rtl/$(UNIT)*.sv)) $(SYNTH_FILES)
 
+# WHOLE-DESIGN SYNTHESIS
+# Both builds run one after the other to bound memory. Each build writes its summary; the target
+# prints both and fails if either misses the period.
+SYNTH_KEEP := cct_ingest cct_calib cct_pileup cct_csr cct_csr_spy cct_seed cct_sweep cct_queue \
+	cct_queue_frame cct_split cct_split_delay cct_props cct_jet cct_sums cct_sort_out
+
+.PHONY: synth $(addprefix synth-,$(BUILDS))
+
+synth:
+	status=0; \
+	for build in $(BUILDS); do $(MAKE) --no-print-directory synth-$$build || status=1; done; \
+	for build in $(BUILDS); do cat $(BUILD)/synth/$$build/summary.txt || status=1; done; \
+	exit $$status
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	syn/synth_top.sh $(TOP_$*) $(PERIOD) $(BUILD)/synth/$* rtl/$*.f $(SYNTH_KEEP)
+
 clean:
 	rm -rf $(BUILD)
 
 # MUTANTS
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
-# must be caught by the test named in its row.
-.PHONY: mutants
-mutants:
-	JOBS=$(JOBS) dv/mutants/run.sh
+# must be caught by the unit testbench named in its row. The unit tests run first on the
+# unmodified tree, which also gives the mutants their stimulus.
+MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$8}' dv/mutants/mutants.tsv))
+
+.PHONY: mutants mutants-relocate
+mutants: $(filter $(addprefix test-unit-,$(UNITS)),$(MUTANT_TESTS))
+	JOBS=$(JOBS) SEED=$(SEED) dv/mutants/run.sh
+
+mutants-relocate:
+	dv/mutants/relocate.py --write
