@@ -133,12 +133,10 @@ clean:
 
 # MUTANTS
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
-# must be caught by the unit testbench named in its row. The unit tests run first on the
-# unmodified tree, which also gives the mutants their stimulus.
-MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$8}' dv/mutants/mutants.tsv))
-
+# must be caught by the unit testbench named in its row. The runner first makes sure that each
+# of these tests passes on the unmodified tree, which also gives the mutants their stimulus.
 .PHONY: mutants mutants-relocate
-mutants: $(filter $(addprefix test-unit-,$(UNITS)),$(MUTANT_TESTS))
+mutants:
 	JOBS=$(JOBS) SEED=$(SEED) dv/mutants/run.sh
 
 mutants-relocate:

@@ -34,6 +34,23 @@ mkdir -p "$work"
 results=$work/results.txt
 : >"$results"
 
+# BASELINE
+# Each unit test named in the table must pass on the unmodified tree. A passing log newer than
+# the RTL, the testbench and the Makefile is reused, and any other test runs here.
+for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
+  [[ "$test" == test-unit-* ]] || continue
+  unit=${test#test-unit-}
+  log=build/unit/$unit/run.log
+  if [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
+    [ -z "$(find rtl "dv/unit/$unit" Makefile -type f -newer "$log" | head -n 1)" ]; then
+    continue
+  fi
+  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory "$test" JOBS="$jobs" \
+    >"$work/baseline-$unit.log" 2>&1; then
+    echo "mutants: $test fails on the unmodified tree (log in $work/baseline-$unit.log)" >&2
+  fi
+done
+
 # LINES
 # Rows whose line moved are run at the line where their text now stands.
 locations=$work/lines.tsv
