@@ -97,6 +97,9 @@ def main():
         elif base == "cct_calib" and CALIB_TABLES.search(cell):
             table_flops += 1
 
+    if frame_flops == 0 or table_flops == 0:
+        fail("no queue frame or calibration table flops found in flops.txt")
+
     # SLACK PER UNIT
     timing = read(out / "timing.rpt")
     wns = re.search(r"^wns (?:max )?(-?[\d.]+)", timing, re.M)
