@@ -52,8 +52,11 @@ spy buffers. Their frame beats and sums fields are zero and the spy port stays i
 
 ## Building and testing
 
-The test command is `make lint elab test`, which `.ci/run` calls on a clean checkout. It needs
-Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and GNU make.
+The test command is `.ci/run`, which installs its Debian and Python packages and then runs
+`make lint`, `make elab`, `make test` and `make mutants` on a clean checkout with as many jobs as
+the machine has cores. It needs Verilator 5, slang, Yosys with `read_slang` and Verible on the
+path, and installs GNU make, ccache, Python 3, NumPy and SciPy. Verilator compiles through ccache,
+whose cache is kept in `build/ccache`.
 
 | target | what it does |
 | --- | --- |
@@ -62,8 +65,10 @@ Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and 
 | `make test` | every unit testbench and the top-level CI cases against the reference model |
 | `make test-latency` | the 20,000-event shower run, latency and throughput |
 | `make test-convergence` | the 10,000-event high-occupancy run |
+| `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
-| `make mutants` | the mutant table in `dv/mutants/mutants.tsv` |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its unit testbench |
+| `make mutants-relocate` | moves rows whose line moved and takes out rows whose text is gone |
 
 ## Measured results
 
@@ -91,10 +96,32 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
 | `cct_queue` | +927 ps (pop pipeline 1,452 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_sort_out` | +1,164 ps | `make synth-unit UNIT=cct_sort_out` |
-| `cct_cluster` (split and properties) | not run | |
+| `cct_cluster` (split and properties) | not run alone, timed in the whole design below | |
 
-The RAM wrappers are synthesized as flops in these runs, so areas and memory paths are
-approximate. The whole design has not been synthesized, placed or routed.
+The unit runs synthesize the RAM wrappers as flops, so their areas and memory paths are
+approximate.
+
+`make synth` synthesizes both whole builds, one after the other, and times them before
+placement. The units keep their own hierarchy, so the summary it prints (and keeps in
+`build/synth/<build>/summary.txt`) gives cells, flops, macros and worst slack per unit, the macro
+list, the worst paths and the two large flop arrays. Every RAM wrapper over 4,096 bits is tiled
+onto the platform's `fakeregfile` (one read and one write port) or `fakeram7` (one port) macros,
+by width and depth, choosing the size with the least macro area. OpenSTA reads the macros'
+Liberty. The wrappers switch to the macros only under `CCT_RAM_MACROS`, which the synthesis
+script alone defines, so lint and simulation always see the behavioural arrays. `cct_split`,
+`cct_props` and the dividers are timed as part of the whole.
+
+| build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| large | not measured | | | | more than 80 min | `make synth` |
+| small | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
+
+The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
+build) and the calibration tables of `cct_calib` (18,688). In the large build the tables hold
+46,720 flops by their declarations. Timing covers data pins only. The reset, the paths that start at its synchronizer
+and the recovery and removal checks are left to layout, because the synchronized reset is one
+unbuffered net of about 20,000 loads (small build) until the reset tree is built. The times
+were taken on a shared machine with a load of about two per core.
 
 ## Known issues
 
@@ -111,16 +138,24 @@ Each line is an open item of this release, with its reason.
 - Centroids miss 1/16 tower for 0.034% of high-occupancy clusters (1 of 52,942 shower clusters)
   when compared with a float split of the shared towers. The misses are low-energy clusters with
   several shared towers, where the floored integer shares move the centroid.
-- `cct_split` and `cct_props` have not been synthesized, so their timing at 2.5 ns is not shown.
-- No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
-  `make pnr` do not exist yet).
+- The whole-design synthesis of the large build has not finished here, so its cells, flops and
+  timing are not shown. `make synth` runs it after the small build.
+- No layout or gate-level simulation has been run (`make pnr` does not exist yet). The
+  whole-design timing of `make synth` is before placement, with the reset tree left to layout.
 - Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
-- The 30 mutants of `dv/mutants/mutants.tsv` run under `make mutants` but not in CI, because a
-  full run takes about 15 minutes here with four jobs and would add roughly an hour to CI on two
-  cores. Each row rebuilds its unit testbench from scratch. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
-  waived as equivalent, each with its reason in the table.
-- CI took 25 minutes on a clean checkout here (`make -j2` on a loaded machine), against an aim
-  of ten minutes.
+- Mutant row 26 (an empty loop in `cct_queue` that leaves a prefix sum unassigned) survives. The
+  fault closes a combinational loop, so Verilator stops at its first settle, before any check of
+  the queue unit testbench runs, and only `make elab` sees it, which is no test. It fails
+  `make mutants` until it is caught or waived. In the last CI run the other rows that ran were
+  caught (22) or are waived as equivalent (rows 4 and 22, each with its reason in the table).
+- `test-unit-sort_out` does not build, because its frame report pattern lacks the `jets` field
+  of the package type. `make test` fails on it, and the five `cct_sort_out` rows of the mutant
+  table (6, 11, 14, 15 and 28) do not run.
+- CI takes about 48 minutes on two cores against an aim of half an hour. `.ci/run` on a clean
+  clone, limited to two cores with `taskset -c 0,1` on a shared machine, took 2,851 s: lint 39 s,
+  elab 145 s, test 684 s and mutants 1,983 s. The mutants take most of it, one Verilator build of
+  a unit testbench per row at about 80 s each, although ccache served 58% of the compiles. The
+  five `cct_sort_out` rows would add about 7 minutes once they run.
 - Not exercised: a lane-enable change inside a lock window, a resync in a verdict cycle, a reset
   during a resync, AW and W presented in different cycles, BREADY or RREADY held low, and the
   event-number and 64-bit counter wraps at the top level. Staging and FIFO overflow are reached
