@@ -113,7 +113,7 @@ script alone defines, so lint and simulation always see the behavioural arrays. 
 
 | build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| large | not measured | | | | more than 80 min | `make synth` |
+| large | not finished | | | | | `make synth` |
 | small | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
 
 The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
