@@ -118,10 +118,10 @@ script alone defines, so lint and simulation always see the behavioural arrays. 
 
 The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
 build) and the calibration tables of `cct_calib` (18,688). In the large build the tables hold
-46,720 flops by their declarations. Timing covers data pins only. The reset, the paths that start at its synchronizer
-and the recovery and removal checks are left to layout, because the synchronized reset is one
-unbuffered net of about 20,000 loads (small build) until the reset tree is built. The times
-were taken on a shared machine with a load of about two per core.
+46,720 flops by their declarations. Timing covers data pins only. The reset, the paths that
+start at its synchronizer and the recovery and removal checks are left to layout, because the
+synchronized reset is one unbuffered net of about 20,000 loads (small build) until the reset
+tree is built. The times were taken on a shared machine with a load of about two per core.
 
 ## Known issues
 
@@ -139,7 +139,8 @@ Each line is an open item of this release, with its reason.
   when compared with a float split of the shared towers. The misses are low-energy clusters with
   several shared towers, where the floored integer shares move the centroid.
 - The whole-design synthesis of the large build has not finished here, so its cells, flops and
-  timing are not shown. `make synth` runs it after the small build.
+  timing are not shown. `make synth` runs it after the small build. Its Yosys run passed 9 GB
+  before technology mapping, about twice the small build.
 - No layout or gate-level simulation has been run (`make pnr` does not exist yet). The
   whole-design timing of `make synth` is before placement, with the reset tree left to layout.
 - Coverage and formal targets are not set up. They join CI once every unit runs at the top level.
