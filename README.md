@@ -113,12 +113,12 @@ script alone defines, so lint and simulation always see the behavioural arrays. 
 
 | build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| large | not finished | | | | | `make synth` |
+| large | not finished | 292,092 before cell mapping | | not timed | more than 9 GB | `make synth` |
 | small | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
 
 The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
-build) and the calibration tables of `cct_calib` (18,688). In the large build the tables hold
-46,720 flops by their declarations. Timing covers data pins only. The reset, the paths that
+build) and the calibration tables of `cct_calib` (18,688). In the large build they hold 46,080
+and 46,720 flops, counted on the generic netlist before cell mapping. Timing covers data pins only. The reset, the paths that
 start at its synchronizer and the recovery and removal checks are left to layout, because the
 synchronized reset is one unbuffered net of about 20,000 loads (small build) until the reset
 tree is built. The times were taken on a shared machine with a load of about two per core.
