@@ -118,10 +118,12 @@ script alone defines, so lint and simulation always see the behavioural arrays. 
 
 The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
 build) and the calibration tables of `cct_calib` (18,688). In the large build they hold 46,080
-and 46,720 flops, counted on the generic netlist before cell mapping. Timing covers data pins only. The reset, the paths that
-start at its synchronizer and the recovery and removal checks are left to layout, because the
-synchronized reset is one unbuffered net of about 20,000 loads (small build) until the reset
-tree is built. The times were taken on a shared machine with a load of about two per core.
+and 46,720 flops, counted on the generic netlist before cell mapping.
+
+Timing covers data pins only. The reset, the paths that start at its synchronizer and the
+recovery and removal checks are left to layout, because the synchronized reset is one
+unbuffered net of about 20,000 loads (small build) until the reset tree is built. The times
+were taken on a shared machine with a load of about two per core.
 
 ## Known issues
 
@@ -138,7 +140,7 @@ Each line is an open item of this release, with its reason.
 - Centroids miss 1/16 tower for 0.034% of high-occupancy clusters (1 of 52,942 shower clusters)
   when compared with a float split of the shared towers. The misses are low-energy clusters with
   several shared towers, where the floored integer shares move the centroid.
-- The whole-design synthesis of the large build has not finished here, so its cells, flops and
+- The whole-design synthesis of the large build has not finished here, so its cells, macros and
   timing are not shown. `make synth` runs it after the small build. Its Yosys run passed 9 GB
   before technology mapping, about twice the small build.
 - No layout or gate-level simulation has been run (`make pnr` does not exist yet). The
