@@ -12,7 +12,7 @@ TOP_small := cct_top_small
 UNITS := cluster front ingest jet queue sort_out sums sweep
 
 SEED ?= 1
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 PERIOD ?= 2500
 UNIT ?=
 SYNTH_FILES ?=
@@ -23,11 +23,22 @@ SYNTH_BASE := rtl/cct_pkg.sv rtl/cct_ram_1r1w.sv rtl/cct_ram_1p.sv rtl/cct_rst_s
 
 need = command -v $(1) >/dev/null || { echo "$(1) not found" >&2; exit 1; }
 
+# Verilator compiles through ccache where it is installed. The base folder makes the mutant
+# copies under build/ hit the same cache entries as the tree itself.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 .PHONY: help lint elab test test-units check-unit-list format-check synth-unit clean tables check-tables
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-unit-,$(UNITS))
+.PHONY: $(addprefix unit-bin-,$(UNITS))
 
 help:
-	@echo "targets: lint elab test format-check tables synth-unit UNIT=<module> [PERIOD=2500] clean"
+	@echo "targets: lint elab test mutants formal coverage synth synth-unit UNIT=<module> [PERIOD=2500] tables format-check clean"
 
 # GENERATED TABLES
 tables:
@@ -75,15 +86,23 @@ check-unit-list:
 	  [[ " $(UNITS) " == *" $$name "* ]] || { echo "dv/unit/$$name is not in UNITS" >&2; exit 1; }; \
 	done
 
-$(addprefix test-unit-,$(UNITS)): test-unit-%:
+# The mutant runner builds its copies with unit-bin-<name>, so both share one set of flags.
+# UNIT_OPT sets the C++ optimization of the build; the mutant runner lowers it because its copies
+# are built once and run briefly.
+UNIT_OPT ?=
+$(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 	@$(call need,verilator)
 	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
+	mkdir -p $(BUILD)/unit/$*
+	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
+	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
+	  >$(BUILD)/unit/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/build.log; exit 1; }
+
+$(addprefix test-unit-,$(UNITS)): test-unit-%: unit-bin-%
 	rm -rf $(BUILD)/unit/$*/out
 	mkdir -p $(BUILD)/unit/$*/out
 	if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
-	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
-	  >$(BUILD)/unit/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +outdir=$(BUILD)/unit/$*/out | tee $(BUILD)/unit/$*/run.log
 	grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log
@@ -104,6 +123,23 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [PERIOD=2500]" >&2; exit 1; }
 	SYNTH_PARAMS="$(SYNTH_PARAMS)" syn/synth_unit.sh $(UNIT) $(PERIOD) $(BUILD)/synth/$(UNIT) \
 	  $(SYNTH_BASE) $(filter-out $(SYNTH_BASE),$(wildcard rtl/$(UNIT)*.sv)) $(SYNTH_FILES)
+
+# WHOLE-DESIGN SYNTHESIS
+# Both builds run one after the other to bound memory. Each build writes its summary; the target
+# prints both and fails if either misses the period.
+SYNTH_KEEP := cct_ingest cct_calib cct_pileup cct_csr cct_csr_spy cct_seed cct_sweep cct_queue \
+	cct_queue_frame cct_split cct_split_delay cct_props cct_jet cct_sums cct_sort_out
+
+.PHONY: synth $(addprefix synth-,$(BUILDS))
+
+synth:
+	status=0; \
+	for build in $(BUILDS); do $(MAKE) --no-print-directory synth-$$build || status=1; done; \
+	for build in $(BUILDS); do cat $(BUILD)/synth/$$build/summary.txt || status=1; done; \
+	exit $$status
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	syn/synth_top.sh $(TOP_$*) $(PERIOD) $(BUILD)/synth/$* rtl/$*.f $(SYNTH_KEEP)
 
 clean:
 	rm -rf $(BUILD)
@@ -136,10 +172,15 @@ formal:
 
 # MUTANTS
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
-# must be caught by the test named in its row.
-.PHONY: mutants
+# must be caught by the unit testbench named in its row. The runner first makes sure that each
+# of these tests passes on the unmodified tree, which also gives the mutants their stimulus.
+.PHONY: mutants mutants-relocate
 mutants:
-	JOBS=$(JOBS) dv/mutants/run.sh
+	JOBS=$(JOBS) SEED=$(SEED) dv/mutants/run.sh
+
+mutants-relocate:
+	dv/mutants/relocate.py --write
+
 
 # COVERAGE
 # Instrumented copies of the unit testbenches and of the top-level testbench (dv/tb/top.mk) run

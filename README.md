@@ -56,8 +56,11 @@ Not in this release: the spy buffers. The spy port stays idle.
 
 ## Building and testing
 
-The test command is `make lint elab test`, which `.ci/run` calls on a clean checkout. It needs
-Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and GNU make.
+The test command is `.ci/run`, which installs its Debian and Python packages and then runs
+`make lint`, `make elab`, `make test` and `make mutants` on a clean checkout with as many jobs as
+the machine has cores. It needs Verilator 5, slang, Yosys with `read_slang` and Verible on the
+path, and installs GNU make, ccache, Python 3, NumPy and SciPy. Verilator compiles through ccache,
+whose cache is kept in `build/ccache`.
 
 | target | what it does |
 | --- | --- |
@@ -67,6 +70,7 @@ Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and 
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits), latency and throughput |
 | `make test-showers` | the 20,000-event shower run of use case 1 |
 | `make test-convergence` | the 10,000-event high-occupancy run |
+| `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` |
 | `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
@@ -104,8 +108,32 @@ figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pi
 | `cct_sort_out` (with the jet and sums store) | +1,130 ps | `make synth-unit UNIT=cct_sort_out` |
 | `cct_cluster` (split and properties) | not run | |
 
-The RAM wrappers are synthesized as flops in these runs, so areas and memory paths are
-approximate. The whole design has not been synthesized, placed or routed.
+The unit runs synthesize the RAM wrappers as flops, so their areas and memory paths are
+approximate.
+
+`make synth` synthesizes both whole builds, one after the other, and times them before
+placement. The units keep their own hierarchy, so the summary it prints (and keeps in
+`build/synth/<build>/summary.txt`) gives cells, flops, macros and worst slack per unit, the macro
+list, the worst paths and the two large flop arrays. Every RAM wrapper over 4,096 bits is tiled
+onto the platform's `fakeregfile` (one read and one write port) or `fakeram7` (one port) macros,
+by width and depth, choosing the size with the least macro area. OpenSTA reads the macros'
+Liberty. The wrappers switch to the macros only under `CCT_RAM_MACROS`, which the synthesis
+script alone defines, so lint and simulation always see the behavioural arrays. `cct_split`,
+`cct_props` and the dividers are timed as part of the whole.
+
+| build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| large | not finished | 292,092 before cell mapping | | not timed | more than 9 GB | `make synth` |
+| small | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
+
+The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
+build) and the calibration tables of `cct_calib` (18,688). In the large build they hold 46,080
+and 46,720 flops, counted on the generic netlist before cell mapping.
+
+Timing covers data pins only. The reset, the paths that start at its synchronizer and the
+recovery and removal checks are left to layout, because the synchronized reset is one
+unbuffered net of about 20,000 loads (small build) until the reset tree is built. The times
+were taken on a shared machine with a load of about two per core.
 
 ## Known issues
 
