@@ -127,7 +127,8 @@ synth-unit:
 # WHOLE-DESIGN SYNTHESIS
 # Both builds run one after the other to bound memory. Each build writes its summary; the target
 # prints both and fails if either misses the period.
-SYNTH_KEEP := cct_ingest cct_calib cct_pileup cct_csr cct_csr_spy cct_seed cct_sweep cct_queue \
+SYNTH_KEEP := cct_ingest cct_calib cct_pileup cct_csr_spy cct_seed cct_sweep cct_queue \
+	cct_queue_engine cct_queue_readout \
 	cct_queue_frame cct_split cct_split_delay cct_props cct_jet cct_sums cct_sort_out
 
 .PHONY: synth $(addprefix synth-,$(BUILDS))

@@ -66,18 +66,20 @@ Schedule
      - from at most 100
    * - seed label rows
      - from at most 112
-   * - each sweep
-     - at most 76 from first row in to first row out
+   * - sweep passes 2, 3 and 4, first row out
+     - 44, 41 and 41 after the first row of the previous pass
+   * - first pass-4 row at the queue
+     - 238
    * - queue window
      - 180 cycles (D) from the first pass-4 row
    * - final-label readout
-     - 80 rows, 181 to 260 cycles after the first pass-4 row
+     - 80 rows, 181 to 260 cycles after the first pass-4 row (419 to 498)
    * - jets valid
      - 199 (15 cycles after the last replay row, which is at 184)
    * - sums valid
      - 202
    * - clusters ready
-     - 552 to 577 in the unit test, at most 606
+     - 559 at the top level (552 to 577 in the unit test), at most 606
    * - first output beat
      - 630 (L)
 
@@ -134,9 +136,9 @@ Overlapped passes
   once its first row and its seam row are readable, and every later row must have been written
   before the cycle in which it is read. The seam row is captured from pass p's write port as it
   goes by, so the frame buffer keeps one read port.
-* Every stage keeps its one frame buffer. Event n+1's pass p writes its first row 90 cycles
-  after event n's, so event n's pass p+1 must have read each row before it is overwritten. The
-  write order may alternate from event to event where that is needed.
+* Every stage keeps its one frame buffer, and rows are stored at their phi. Event n+1's pass p
+  writes its first row 90 cycles after event n's, so event n's pass p+1 must have read each row
+  before it is overwritten.
 * Both rules are checked at elaboration on the schedule constants, and the reference model
   asserts that no row is read before it is written.
 * A buffered pass starts its readback for the next pass ``ReadStart`` cycles after it writes its
@@ -216,9 +218,10 @@ its counter.
 Pop chain
 ~~~~~~~~~
 
-A pop's pushes land at the end of the third cycle after its issue. The model measures how often
-a chain of raises is what runs out of time, and a bypass from the raise to the issue stage is
-built only if the figures show that it counts.
+A pop's pushes land at the end of the third cycle after its issue. In the model, pushes landing
+one or two cycles after the issue give the same convergence at D = 180, because the pop budget
+and not the chain length limits the events that do not finish. No bypass from the raise to the
+issue stage is built.
 
 Centroids and far records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -270,22 +273,22 @@ Budget
      - 113
    * - pass 2, 3, 4 first row out
      - 189, 265, 341
-     - 157, 198, 239
+     - 157, 198, 238
    * - queue deadline (first pass-4 row + D)
      - 431 (window of 90)
-     - 419
+     - 418
    * - final-label readout (first pass-4 row + 181 to + 260)
      - 432 to 511
-     - about 420 to 499
+     - 419 to 498
    * - unconverged flag report (first pass-4 row + 262)
      - 432
-     - about 501
+     - 500
    * - clusters ready
      - at most 606
-     - about 580
+     - 559
    * - jets and sums ready
      - 
-     - well before 300
+     - 199 and 202
    * - first output beat (L)
      - 630
      - 630
@@ -293,7 +296,7 @@ Budget
 Decisions
 ---------
 
-We changed four points of the original plan. Each makes the design simpler or closes a fault
+We changed five points of the original plan. Each makes the design simpler or closes a fault
 found in review.
 
 * The readout of the final labels covers rows 68 to 71, 0 to 71 and 0 to 3. Shares at the seam
@@ -308,6 +311,9 @@ found in review.
   every cycle, so the copy costs nothing and the shadow always starts from the active contents.
 * The queue is specified cycle by cycle in the specification, so the reference model reproduces
   unconverged events exactly.
+* The sweeps overlap and the queue runs on two engines with a 180-cycle deadline, as described
+  under "Sweep schedule and queue deadline", because a 90-cycle window cannot finish the work
+  that crosses the last pass's seam.
 
 Memories
 --------
@@ -326,7 +332,7 @@ Memories
      - one ``cct_ram_1r1w`` frame and an 8-row copy of rows 0 to 7
    * - sweep buffers (3)
      - 72 label rows
-     - one ``cct_ram_1r1w`` frame each, write direction alternating per event
+     - one ``cct_ram_1r1w`` frame each, rows at their phi
    * - queue frame
      - 72 label rows
      - nine flop banks by (eta mod 3, phi mod 3), three copies by a modulo-3 event counter

@@ -932,19 +932,26 @@ Mutants
 
 The table ``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row is a one-line fault in a
 unit's RTL, with the old and new text and the test that must catch it. ``dv/mutants/draw.sh``
-drew the 30 lines once with ``shuf`` over the units' RTL outside the assertion sections, 15 of them
-on lines that name control state, and took each fault from a fixed list of operators.
-``make mutants`` (``dv/mutants/run.sh``) applies every row to a copy of the tree, never to the
-product, and runs its test. A fault counts as caught only when the test reports a check, an
-assertion or the watchdog, or when the elaboration check reports a problem. A build error does
-not count.
+drew 30 lines once with ``shuf`` over the units' RTL outside the assertion sections, 15 of them
+on lines that name control state, and took each fault from a fixed list of operators. A later
+draw added 30 rows for the jet finder and the sums (rows 31 to 60). Each table was committed
+before any of its rows ran.
 
-We ran the table on the release RTL. Of the 30 rows, 26 are caught by the named unit test. Row 26
-(an empty loop that leaves a queue sum unassigned) is caught by ``make elab``, which finds the
-latch, and the unit test stops on a simulation that does not settle. Row 13 first survived and is
-now caught by a new check that a sweep's row markers come only with a valid row. Rows 4 and 22
-survive and are waived as equivalent, each with its reason in the table. The run takes about
-20 minutes on this machine with four jobs, so it is not part of CI yet.
+``make mutants`` (``dv/mutants/run.sh``) first checks that the unit tests pass on the unchanged
+tree, then applies every row to a copy of the tree, never to the product, builds only the unit
+testbench named in the row (through ccache, at a lower C++ optimization level) and runs it until
+its first failed check. A failed check, an assertion or the testbench's cycle watchdog counts as
+a kill. A build error, an elaboration error or a wall-clock time-out does not, and the target
+fails on it. It prints one line per row and fails on any survivor without a waiver. It runs in
+CI.
+
+``make mutants-relocate`` (``dv/mutants/relocate.py``) moves a row whose unchanged text now
+stands on another line and takes out a row whose text is gone, recording both in the table's
+history note. After the rework of the sweeps, the queue and the properties, 18 rows moved and
+eight left the table (rows 1, 2, 5, 18, 19, 22, 23 and 25), so it holds 52 rows. Two are waived:
+row 4 as equivalent, and row 26, whose fault leaves a combinational sum unassigned so that
+Verilator cannot settle the model before any check runs and ``make elab`` rejects the latch. Both
+reasons are in the table. @@MUTRESULT@@
 
 Formal
 ------
@@ -1006,6 +1013,9 @@ Event order across the stages is checked in simulation. The assertion section of
 calibration to pile-up, the replay, the seed labels, the outputs of the four sweeps, the final
 labels, the clusters and the T0 pulse to the sort and output unit. At each one the event number
 must be the previous one plus one, and first rows must be at least one slot (90 cycles) apart.
+The clusters are checked for order only, because the properties finish an event after a number
+of cycles that depends on its data (two events' clusters were once 89 cycles apart in the
+high-occupancy run).
 Of these boundaries only the queue's output is also proved, in ``queue_copies``.
 
 Every formal property has its concurrent SVA in the unit it is proved on.
@@ -1091,16 +1101,3 @@ Not proved
   proof large, and no harness was written for them.
 * The proofs cover one reset at the start. Reset under traffic is left to simulation.
 * Sizes other than the ones in the table are not proved.
-
-Test plan for later units
--------------------------
-
-These cases wait for the units that they test.
-
-* Jets centred on every phi within four rows of the seam, and a plateau across the seam, against
-  the model.
-* Two saturated towers eight rows apart (phi 20 and 28 at eta 20). Both jets must be found at the
-  towers' own positions, with their sat bits set.
-* Missing-ET magnitude within 2 LSB and angle within one table step of a NumPy float computation.
-* Spy capture of the next event and of a given crossing ID, readout under random backpressure,
-  and an arm refused while a readout is in progress.

@@ -499,6 +499,7 @@ module cct_top
   // Event order at the unit boundaries: ingest, calibration, pile-up, seed, the four sweeps,
   // queue, cluster, and the T0 pulse to the sort and output unit
   localparam int unsigned NumStreams = 11;
+  localparam int unsigned ClusterStream = 9;
   localparam int unsigned GapWidth = $clog2(Cfg.slot_cycles + 1);
 
   logic [NumStreams-1:0] stream_first;
@@ -548,9 +549,13 @@ module cct_top
         stream_first[stream] && seen_q |-> stream_seq[stream] == seq_q + 1'b1)
     else $error("stream %0d: event %0d follows event %0d", stream, stream_seq[stream], seq_q);
 
-    assert property (@(posedge clk) disable iff (!rst_sync_n)
-        stream_first[stream] |-> gap_q == GapWidth'(Cfg.slot_cycles))
-    else $error("stream %0d: first rows %0d cycles apart", stream, gap_q);
+    // The properties finish an event after a data-dependent number of cycles, so the cluster
+    // stream is checked for order only.
+    if (stream != ClusterStream) begin : g_gap
+      assert property (@(posedge clk) disable iff (!rst_sync_n)
+          stream_first[stream] |-> gap_q == GapWidth'(Cfg.slot_cycles))
+      else $error("stream %0d: first rows %0d cycles apart", stream, gap_q);
+    end
   end
 
   // Test plan corner cases

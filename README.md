@@ -1,23 +1,25 @@
 # Corundumite-CT
 
-Corundumite-CT is a level-1 calorimeter clustering trigger processor in SystemVerilog. It takes a
-72 (phi) by 40 (eta) tower image every 90 cycles of one 400 MHz clock on ten 64-bit input lanes,
-grows topological clusters from seeds by four sweeps and a bounded queue, splits and measures
-them, and sends up to 64 clusters with the event's energy sums to the global trigger exactly
-L = 630 cycles after the event's first input row. A small build (72 by 16 towers, four lanes)
-shares the RTL and the schedule.
+Corundumite-CT is a level-1 calorimeter clustering and jet trigger processor in SystemVerilog. It
+takes a 72 (phi) by 40 (eta) tower image every 90 cycles of one 400 MHz clock on ten 64-bit input
+lanes, grows topological clusters from seeds by four sweeps and a bounded queue, splits and
+measures them, finds jets and the energy sums, and sends up to 64 clusters, 12 jets, HT and
+missing ET to the global trigger exactly L = 630 cycles after the event's first input row. A
+small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 
 ```
- lanes x10 ─► cct_ingest ─► cct_calib ─► cct_pileup ─► cct_seed ─► cct_sweep x4 ─► cct_queue
-  (64 bit)   deskew, lock,   16-segment   density,      3x3 maxima,   fwd, rev,      256-entry
-             CRC-32, tag     gain/offset  88-row replay  labels       fwd, rev       FIFO, 9 banks
-                                                            │                            │
-                                                            └── delay line ──► cct_cluster ◄┘
-                                                                              split, properties
-                                                                                     │
- AXI4-Lite ◄─► cct_csr (registers, tables, counters)            cct_sort_out ◄───────┘
-                                                          bitonic sort, frame at T0+L ─► AXI4-Stream
-                                                                                         (128 bit)
+ lanes x10 ─► cct_ingest ─► cct_calib ─► cct_pileup ─┬─► cct_seed ─► cct_sweep x4 ─► cct_queue
+  (64 bit)   deskew, lock,   16-segment   density,   │   3x3 maxima   fwd, rev,      two engines,
+             CRC-32, tag     gain/offset  88-row     │   labels       fwd, rev       9 banks, flag
+                 │                        replay     │      │                            │
+                 │                                   │      └─ delay line ─► cct_cluster ◄┘
+                 │                                   │                    split, properties
+                 │                                   ├─► cct_jet ──────────────┐     │
+                 │                                   └─► cct_sums ◄── jets     │     │
+                 │                                          │                  ▼     ▼
+ AXI4-Lite ◄─► cct_csr_spy ◄── lanes, frames ───────────────┴──────────► cct_sort_out
+   spy (64 bit) ◄─┘  registers, tables, counters, spy        bitonic sort, frame at T0+L
+                                                                       ─► AXI4-Stream (128 bit)
 ```
 
 ## Features
@@ -27,140 +29,153 @@ shares the RTL and the schedule.
   parallel CRC-32. A failed lane is zeroed for its event only and timing never moves.
 - Per-ring piecewise-linear calibration (16 segments of gain and offset) with a tower mask,
   shadow tables and commits that change results from exactly the next event.
-- Per-ring pile-up density from the event's own soft towers, subtracted per tower.
+- Per-ring pile-up density from the event's own soft towers, subtracted per tower and per jet
+  area.
 - Seeds as 3x3 local maxima with an asymmetric tie rule, raster labels, up to 64 seeds.
-- Four sweep passes with a one-cycle thermometer-coded label loop, and a hybrid queue of 80 pops
-  per event on two alternating engines with a 180-cycle deadline. An event is flagged
+- Four overlapped sweep passes (forward, reverse, forward, reverse, breaking at rows 0, 30, 66 and
+  30) with a one-cycle thermometer-coded label loop, each starting 41 or 38 cycles after its
+  predecessor's first write.
+- A hybrid queue of 80 pops per event on two alternating engines with a 180-cycle deadline,
+  three frame copies in nine (eta mod 3, phi mod 3) banks with forwarding. An event is flagged
   unconverged exactly when its final labels are not a fixed point.
-- Energy sharing between the two leading seeds within two towers, far-tower pools, cluster ET,
-  centroids in 1/16 tower, shape and isolation.
+- Energy sharing between the two leading seeds within two towers, three far-tower records per
+  row into label pools, cluster ET, centroids in 1/16 tower weighted by shares with four fraction
+  bits, shape and isolation.
 - Jets from full-width 9x9 window sums of the unsubtracted towers (row sums over nine towers,
   column sums over nine line buffers), a separable 9x9 local-maximum test with the seed tie rule,
-  per-ring area subtraction with the event's density and a pipelined top 12, valid 15 cycles
-  after the last replay row.
+  area subtraction with the event's density and a pipelined top 12, valid at T0+199.
+- HT from the jets, and missing ET from per-row sums and 72-entry cosine and sine tables (a
+  generated constant table, `rtl/gen/trig_table.py`) with magnitude and angle by a pipelined
+  12-step CORDIC, valid at T0+202.
 - Bitonic sort and a fixed 40-beat output frame at exactly T0+L, with a two-frame output FIFO.
-- AXI4-Lite register block with snapshot counters. The register map is in
+- AXI4-Lite register block with snapshot counters (per-object rates for clusters and jets), and
+  spy buffers of one event's input lane frames and output frame, armed for the next event or a
+  given crossing ID and read out on the 64-bit spy stream. The register map is in
   [doc/interface.rst](doc/interface.rst) and the C header in `sw/include/cct_regs.h`.
-
-Not in this release: the spy buffers. The spy port stays idle.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | RTL, `large.f` and `small.f` file lists |
-| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), case descriptions (`dv/tests/cases`), mutants (`dv/mutants`) |
+| `rtl/` | RTL, `large.f` and `small.f` file lists, the trig table generator in `rtl/gen` |
+| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), case descriptions (`dv/tests/cases`), proofs (`dv/formal`), coverage report (`dv/coverage`), mutants (`dv/mutants`) |
 | `doc/` | specification (`interface.rst`), architecture notes, design review, verification |
-| `syn/` | unit synthesis and timing scripts for ASAP7 |
+| `syn/` | unit and whole-design synthesis and timing scripts for ASAP7 |
 | `sw/include/` | register header |
 
 ## Building and testing
 
-The test command is `.ci/run`, which installs its Debian and Python packages and then runs
-`make lint`, `make elab`, `make test` and `make mutants` on a clean checkout with as many jobs as
-the machine has cores. It needs Verilator 5, slang, Yosys with `read_slang` and Verible on the
-path, and installs GNU make, ccache, Python 3, NumPy and SciPy. Verilator compiles through ccache,
-whose cache is kept in `build/ccache`.
+The test command is `.ci/run`. It installs its Debian and Python packages (GNU make, ccache,
+Python 3, NumPy, SciPy) and runs `make lint`, `make elab`, `make test`, `make formal`,
+`make coverage` and `make mutants` on a clean checkout with as many jobs as the machine has
+cores, printing the time of each. Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
+Yices and Bitwuzla, and Verible must be on the path. Verilator compiles through ccache, whose
+cache is kept in `build/ccache`.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and the generated table against its generator |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every unit testbench and the top-level CI cases against the reference model |
+| `make test` | the model's self-tests, every unit testbench and the top-level CI cases against the reference model |
+| `make formal` | SymbiYosys proofs of the queue budget and deadline, the queue's engine and copy ownership, and the fixed release |
+| `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its unit testbench |
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits), latency and throughput |
 | `make test-showers` | the 20,000-event shower run of use case 1 |
-| `make test-convergence` | the 10,000-event high-occupancy run |
+| `make test-convergence` | the 10,000-event high-occupancy run, with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
-| `make mutants` | the mutant table in `dv/mutants/mutants.tsv` |
-| `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
 
 ## Measured results
 
-All figures below come from the make target named beside them. Targets are the requirements'
-figures. Timing is pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
+All figures below come from the make target named beside them, run with seed 1 on the RTL of
+this release unless the row says otherwise. Targets are the requirements' figures. Timing is
+pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 on every exact frame of the 26 CI cases (3,612 of 3,630 frames), variation 0 | `make test-top` |
-| latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact | `make test-latency` |
-| throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
-| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0 | `make test-showers` |
-| cluster ET | bit-exact against the model | every cluster of every CI case bit-exact, both builds | `make test-top` |
-| convergence | at least 99.9% on the high-occupancy set | 97.34% (9,734 of 10,000), not met | `make test-convergence` |
-| centroids | within 1/16 tower of a float model | 98 of 289,562 clusters beyond 1/16 tower (largest 0.131) against a float split of the shares, not met | `make test-convergence` |
-| independent clustering check | SciPy labels and iterated `grey_dilation` agree | 0 failures on 9,734 converged high-occupancy events and 20,000 shower events | `make test-convergence`, `make test-showers` |
-| jet ET | bit-exact against the model | every jet beat of the 31 CI cases (4,061 frames, eleven of them jet and missing-ET cases) bit-exact, both builds | `make test-top` |
-| jet ET, unit | bit-exact against the model | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds, bit-exact against a NumPy implementation of the jet rules | `make test-unit-jet` |
-| missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.585 angle units (one step is 14.2) over 20,000 shower events, 0.501 counts and 0.582 units over 10,000 high-occupancy events, none beyond either target, against NumPy float sums with exact cosines | `make test-latency`, `make test-convergence` |
-| jets and sums, long runs | bit-exact against the model | all 20,000 shower and 10,000 high-occupancy frames bit-exact with jets, HT and missing ET, and 160,164 jets of the model checked against a brute-force finder | `make test-latency`, `make test-convergence` |
+| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 40 CI cases, variation 0 | `make test-top` |
+| latency, long run | 20,000 events of empty, dense, error and register-write traffic | @@LAT@@ | `make test-latency` |
+| throughput | one event per 90 cycles | @@THR@@ | `make test-latency` |
+| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | @@SHOW@@ | `make test-showers` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every CI frame bit-exact, both builds | `make test-top` |
+| convergence | at least 99.9 % on the high-occupancy set | @@CONV@@, not met | `make test-convergence` |
+| centroids | within 1/16 tower of a float model | @@CENT@@ | `make test-convergence`, `make test-showers` |
+| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | @@SCIPY@@ | `make test-convergence`, `make test-showers` |
+| missing-ET accuracy | 2 LSB, one table step | @@MET@@ | `make test-showers`, `make test-convergence` |
+| jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
+| coverage | 90 % of lines and branches, cover points hit | 96.7 % of lines (783 of 810) and 97.7 % of branches (991 of 1,014), all 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
+| formal | ordering, ownership, nothing lost, progress within a bound | three unbounded proofs (k-induction at depths 12, 4 and 4) pass in about 30 s | `make formal` |
+| mutants | every row caught or waived with a reason | @@MUT@@ | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
 | `cct_ingest` | +1,291 ps | `make synth-unit UNIT=cct_ingest` |
 | `cct_calib` | +646 ps | `make synth-unit UNIT=cct_calib` |
 | `cct_pileup` | +861 ps | `make synth-unit UNIT=cct_pileup` |
-| `cct_csr` | +606 ps | `make synth-unit UNIT=cct_csr` |
+| `cct_csr_spy` | +660 ps | `make synth-unit UNIT=cct_csr_spy` |
 | `cct_seed` | +1,297 ps | `make synth-unit UNIT=cct_seed` |
-| `cct_sweep` | +1,542 ps (label loop 877 ps) | `make synth-unit UNIT=cct_sweep` |
-| `cct_queue` | +927 ps (pop pipeline 1,452 ps) | `make synth-unit UNIT=cct_queue` |
+| `cct_sweep` (pass 2 of the overlapped schedule) | +1,514 ps | `make synth-unit UNIT=cct_sweep SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"` |
+| `cct_queue` (two engines, three copies) | +888 ps (pop pipeline 1,601 ps) | `make synth-unit UNIT=cct_queue` |
+| `cct_split` (with the divider) | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
+| `cct_props` | +328 ps | `make synth-unit UNIT=cct_props` |
 | `cct_jet` | +938 ps | `make synth-unit UNIT=cct_jet` |
+| `cct_sums` | +194 ps | `make synth-unit UNIT=cct_sums` |
 | `cct_sort_out` (with the jet and sums store) | +1,130 ps | `make synth-unit UNIT=cct_sort_out` |
-| `cct_cluster` (split and properties) | not run | |
 
 The unit runs synthesize the RAM wrappers as flops, so their areas and memory paths are
-approximate.
+approximate. `make synth` synthesizes both whole builds one after the other and keeps each unit
+as its own hierarchy, so its summary (`build/synth/<build>/summary.txt`) gives cells, flops,
+macros and worst slack per unit, the macro list, the worst paths and the two large flop arrays.
+Every RAM wrapper over 4,096 bits is tiled onto the platform's `fakeregfile` (one read and one
+write port) or `fakeram7` (one port) macros, and OpenSTA reads their Liberty. The wrappers switch
+to the macros only under `CCT_RAM_MACROS`, which the synthesis script alone defines, so lint and
+simulation see the behavioural arrays.
 
-`make synth` synthesizes both whole builds, one after the other, and times them before
-placement. The units keep their own hierarchy, so the summary it prints (and keeps in
-`build/synth/<build>/summary.txt`) gives cells, flops, macros and worst slack per unit, the macro
-list, the worst paths and the two large flop arrays. Every RAM wrapper over 4,096 bits is tiled
-onto the platform's `fakeregfile` (one read and one write port) or `fakeram7` (one port) macros,
-by width and depth, choosing the size with the least macro area. OpenSTA reads the macros'
-Liberty. The wrappers switch to the macros only under `CCT_RAM_MACROS`, which the synthesis
-script alone defines, so lint and simulation always see the behavioural arrays. `cct_split`,
-`cct_props` and the dividers are timed as part of the whole.
+@@SYNTH@@
 
-| build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
-| --- | --- | --- | --- | --- | --- | --- |
-| large | not finished | 292,092 before cell mapping | | not timed | more than 9 GB | `make synth` |
-| small | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
-
-The two largest flop arrays are the queue frame (`cct_queue_frame`, 18,432 flops in the small
-build) and the calibration tables of `cct_calib` (18,688). In the large build they hold 46,080
-and 46,720 flops, counted on the generic netlist before cell mapping.
-
-Timing covers data pins only. The reset, the paths that start at its synchronizer and the
-recovery and removal checks are left to layout, because the synchronized reset is one
-unbuffered net of about 20,000 loads (small build) until the reset tree is built. The times
-were taken on a shared machine with a load of about two per core.
+The two largest flop arrays are the queue frame and the calibration tables. They are flops
+because every pop reads and writes a 3x3 neighbourhood in nine banks each cycle with forwarding,
+and every tower reads its ring's table every cycle (see the architecture notes). Timing covers
+data pins only. The reset, the paths from its synchronizer and the recovery and removal checks
+are left to layout, because the synchronized reset is one unbuffered net of about 20,000 loads
+until the reset tree is built.
 
 ## Known issues
 
 Each line is an open item of this release, with its reason.
 
-- `CNT_JETS` (0x0138) answers `SLVERR` on this branch, because the register unit does not have it
-  yet. The case `jets_counter` checks it and stays out of CI until the register unit counts jets,
-  and the other cases skip that one counter.
-- The spy buffers are not built, so the spy port is idle.
-- Convergence is 97.34% on the high-occupancy set against 99.9%. Unfinished events are almost all
-  components near the phi seam, where pass 4 ends and the queue has about 13 issue cycles left.
-  Two changes were measured on 2,000 events in the model and neither reaches the target: a
-  fixed-point check as the unconverged flag (97.5%) and starting pass 4 at row 35 (99.15%).
-  Neither is built.
-- Centroids miss 1/16 tower for 0.034% of high-occupancy clusters (1 of 52,942 shower clusters)
-  when compared with a float split of the shared towers. The misses are low-energy clusters with
-  several shared towers, where the floored integer shares move the centroid.
-- `cct_split_delay` has not been synthesized on its own. Its delay line holds five events and
-  would be flops in a unit run, so it waits for the RAM macros of the layout flow.
-- No full-design synthesis, layout or gate-level simulation has been run (`make synth`,
-  `make pnr` do not exist yet).
-- The formal target is not set up. `make coverage` (11.5 minutes on two cores from a clean
-  build) is not yet part of CI.
-- The 30 mutants of `dv/mutants/mutants.tsv` run under `make mutants` but not in CI, because a
-  full run takes about 15 minutes here with four jobs and would add roughly an hour to CI on two
-  cores. Each row rebuilds its unit testbench from scratch. In the last run 28 rows were caught (one by `make elab`) and rows 4 and 22 are
-  waived as equivalent, each with its reason in the table.
-- CI took 25 minutes on a clean checkout here (`make -j2` on a loaded machine), against an aim
-  of ten minutes.
+- Convergence is @@CONVSHORT@@ on the high-occupancy set against the required 99.9 %. This is the
+  best figure of the break-row sets that fit the latency with one frame buffer per sweep. At the
+  180-cycle deadline every unconverged event has used all 80 pops, so the pop budget of the
+  requirements is now the limit. In the model, 90 pops would give 99.92 % and 100 pops 99.94 %.
+  Earlier attempts (a fixed-point flag alone, 97.5 %, and a moved pass-4 break, 99.15 %) were
+  measured in the model only.
+- High-occupancy events drop far-tower records in most events, because their rows hold up to nine
+  runs of far towers and the properties keep three per row. The dropped ET goes to unclustered ET
+  and the event carries the far-drop flag. No shower event drops a record.
+- A jet follows the specification's tie rule on window sums, so an isolated tower gives 81 equal
+  sums and its jet sits at the first of them, four rows and four rings before the tower, and no
+  centre within four rings of the upper eta edge can win. The rule is kept as specified in this
+  release.
+- The missing-ET angle is compared with float only where the float magnitude is at least one
+  count, because below that the angle is rounding noise. The magnitude is compared on every
+  event.
+- The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
+  new `ARM`.
+- @@SYNTHISSUE@@
+- No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
+  `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
+  be flops in a unit run.
+- CI takes @@CITIME@@ against the half-hour aim, most of it in `make mutants` (one Verilator build
+  of a unit testbench per row) and `make coverage`.
+- Mutant rows 4 and 26 are waived with their reasons in the table. Eight rows left the table
+  because the queue, sweep and properties rework removed their lines, and no rows have been drawn
+  on the new queue and readout files yet.
+- The queue proofs run at eta 4 with a 32-entry FIFO, and event order before the queue is checked
+  in simulation only. The reference model checks the sweep schedule with a read-to-write depth of
+  four cycles, while the RTL's is three and is checked at elaboration by the sweep itself.
+- Coverage counts the functions that run only at elaboration (bitonic layer geometry, CRC taps,
+  the density reciprocal table) as missed lines, and no test reaches the release of a frame whose
+  sums are missing.
 - Staging and FIFO overflow of the queue are reached only in the queue unit test.
