@@ -96,8 +96,10 @@ for name in "${cases[@]}"; do
     # Every frame header matched the model, so the model's convergence figure and list hold for
     # the design too.
     if [ "$target" = test-convergence ]; then
-      grep -E '^(convergence|unconverged events)' "$out/summary.txt" | tee -a "$logs/measure.txt" \
-        | grep -q '^convergence' || { echo "$target: $name has no convergence figure"; failed=$((failed + 1)); }
+      figure=$(grep -E '^(convergence|unconverged events)' "$out/summary.txt" || true)
+      echo "$figure" | tee -a "$logs/measure.txt"
+      grep -q '^convergence' <<<"$figure" \
+        || { echo "$target: $name has no convergence figure"; failed=$((failed + 1)); }
     fi
   elif [ $result = KNOWN ]; then
     known=$((known + 1))
