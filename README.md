@@ -95,18 +95,18 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
 | latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 40 CI cases, variation 0 | `make test-top` |
-| latency, long run | 20,000 events of empty, dense, error and register-write traffic | @@LAT@@ | `make test-latency` |
-| throughput | one event per 90 cycles | @@THR@@ | `make test-latency` |
-| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | @@SHOW@@ | `make test-showers` |
+| latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
+| throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
+| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every CI frame bit-exact, both builds | `make test-top` |
-| convergence | at least 99.9 % on the high-occupancy set | @@CONV@@, not met | `make test-convergence` |
-| centroids | within 1/16 tower of a float model | @@CENT@@ | `make test-convergence`, `make test-showers` |
-| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | @@SCIPY@@ | `make test-convergence`, `make test-showers` |
-| missing-ET accuracy | 2 LSB, one table step | @@MET@@ | `make test-showers`, `make test-convergence` |
+| convergence | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
+| centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) against a float split of the shares, and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
+| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
+| missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
 | coverage | 90 % of lines and branches, cover points hit | 96.7 % of lines (783 of 810) and 97.7 % of branches (991 of 1,014), all 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | three unbounded proofs (k-induction at depths 12, 4 and 4) pass in about 30 s | `make formal` |
-| mutants | every row caught or waived with a reason | @@MUT@@ | `make mutants` |
+| mutants | every row caught or waived with a reason | 52 rows: 50 caught by their unit test, 2 waived with reasons, none survived | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -132,7 +132,11 @@ write port) or `fakeram7` (one port) macros, and OpenSTA reads their Liberty. Th
 to the macros only under `CCT_RAM_MACROS`, which the synthesis script alone defines, so lint and
 simulation see the behavioural arrays.
 
-@@SYNTH@@
+| build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| small, RTL before the queue and centroid rework | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
+| small, this release | not finished here (still mapping after 40 minutes and 6 GB) | | | | | `make synth` |
+| large | not finished here (292,092 flops before mapping, RTL before the rework) | | | not timed | more than 9 GB before mapping | `make synth` |
 
 The two largest flop arrays are the queue frame and the calibration tables. They are flops
 because every pop reads and writes a 3x3 neighbourhood in nine banks each cycle with forwarding,
@@ -145,15 +149,16 @@ until the reset tree is built.
 
 Each line is an open item of this release, with its reason.
 
-- Convergence is @@CONVSHORT@@ on the high-occupancy set against the required 99.9 %. This is the
+- Convergence is 99.87 % (9,987 of 10,000, `make test-convergence`) on the high-occupancy set against the required 99.9 %. This is the
   best figure of the break-row sets that fit the latency with one frame buffer per sweep. At the
   180-cycle deadline every unconverged event has used all 80 pops, so the pop budget of the
   requirements is now the limit. In the model, 90 pops would give 99.92 % and 100 pops 99.94 %.
   Earlier attempts (a fixed-point flag alone, 97.5 %, and a moved pass-4 break, 99.15 %) were
   measured in the model only.
-- High-occupancy events drop far-tower records in most events, because their rows hold up to nine
-  runs of far towers and the properties keep three per row. The dropped ET goes to unclustered ET
-  and the event carries the far-drop flag. No shower event drops a record.
+- 8,028 of the 10,000 high-occupancy events drop at least one far-tower record
+  (`make test-convergence`), because their rows hold up to nine runs of far towers and the
+  properties keep three per row. The dropped ET goes to unclustered ET and the event carries the
+  far-drop flag. No shower event drops a record.
 - A jet follows the specification's tie rule on window sums, so an isolated tower gives 81 equal
   sums and its jet sits at the first of them, four rows and four rings before the tower, and no
   centre within four rings of the upper eta edge can win. The rule is kept as specified in this
@@ -163,7 +168,10 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- @@SYNTHISSUE@@
+- Whole-design synthesis of this release has not finished here for either build. The small build
+  of the RTL before the queue and centroid rework met 2.5 ns (+744 ps), and the large build passed
+  9 GB before technology mapping and was stopped. Every unit meets 2.5 ns in its own synthesis
+  (table above).
 - No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
   `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
   be flops in a unit run.
