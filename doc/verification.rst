@@ -667,15 +667,17 @@ jets, HT and missing ET, so "bit-exact" includes them.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 4,321 in 37 cases (4,303 exact), every one bit-exact, and the spy packets of ``spy``,
+     - 4,377 in 40 cases (4,356 exact), every one bit-exact, and the spy packets of ``spy``,
        ``small_spy`` and ``lock_corners``
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
 
-``make test-showers`` (``showers_20k``) also passed with the spy RTL: 20,000 of 20,000 frames,
+``make test-showers`` (``showers_20k``) passed on the release RTL: 20,000 of 20,000 frames,
 every one bit-exact and exact in time, none missing or repeated, L = 630 with variation 0 and 90
-cycles between all 19,999 pairs. ``make test-convergence`` was last run on the RTL before the spy
-(10,000 frames, every one bit-exact, L = 630 with variation 0, 90 cycles between every pair).
+cycles between all 19,999 pairs. ``make test-convergence`` passed on the release RTL: 10,000
+frames, every one bit-exact, L = 630 with variation 0 and 90 cycles between every pair. An
+earlier run of it stopped on an event-order assertion that asked the cluster stream for 90 cycles
+between events, which the properties do not give. That assertion now checks order only.
 
 Build flow
 ----------

@@ -134,11 +134,12 @@ simulation see the behavioural arrays.
 
 | build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| small, RTL before the queue and centroid rework | 1,194,506 | 169,241 | 60 `fakeregfile` | +744 ps (`cct_props` seed FIFO read pointer) | 28 min, 4.7 GB | `make synth` |
-| small, this release | not finished here (still mapping after 40 minutes and 6 GB) | | | | | `make synth` |
-| large | not finished here (292,092 flops before mapping, RTL before the rework) | | | not timed | more than 9 GB before mapping | `make synth` |
+| small | 1,433,160 | 203,111 | 103 `fakeregfile` | +439 ps (`cct_props` seed FIFO read pointer) | 39 min, 6.1 GB | `make synth` |
+| large | not finished here (292,092 flops before mapping, on the RTL before the queue rework) | | | not timed | more than 9 GB before mapping | `make synth` |
 
-The two largest flop arrays are the queue frame and the calibration tables. They are flops
+The two largest flop arrays are the queue frame (27,648 flops in the small build, 69,120 in the
+large one by its three copies of 72 x 40 x 8 bits) and the calibration tables (18,688 in the small
+build, 46,720 in the large one by their declarations). They are flops
 because every pop reads and writes a 3x3 neighbourhood in nine banks each cycle with forwarding,
 and every tower reads its ring's table every cycle (see the architecture notes). Timing covers
 data pins only. The reset, the paths from its synchronizer and the recovery and removal checks
@@ -168,10 +169,10 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- Whole-design synthesis of this release has not finished here for either build. The small build
-  of the RTL before the queue and centroid rework met 2.5 ns (+744 ps), and the large build passed
-  9 GB before technology mapping and was stopped. Every unit meets 2.5 ns in its own synthesis
-  (table above).
+- Whole-design synthesis of the large build has not finished here. It passed 9 GB before
+  technology mapping and was stopped, so its cells and timing are not shown. The small build meets
+  2.5 ns (+439 ps), and every unit of the large build meets it in its own synthesis (table
+  above).
 - No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
   `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
   be flops in a unit run.
