@@ -176,8 +176,9 @@ Each line is an open item of this release, with its reason.
 - No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
   `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
   be flops in a unit run.
-- CI takes @@CITIME@@ against the half-hour aim, most of it in `make mutants` (one Verilator build
-  of a unit testbench per row) and `make coverage`.
+- CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
+  to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
+  528 s) and 15 minutes on eight (900 s).
 - Mutant rows 4 and 26 are waived with their reasons in the table. Eight rows left the table
   because the queue, sweep and properties rework removed their lines, and no rows have been drawn
   on the new queue and readout files yet.
