@@ -204,8 +204,9 @@ class ScheduleError(AssertionError):
     pass
 
 
-def sweep_schedule(breaks=SWEEP_BREAKS, starts=SWEEP_STARTS):
-    """Write cycle of every row of every pass, relative to the first seed row.
+def sweep_schedule(breaks=SWEEP_BREAKS, starts=SWEEP_STARTS, depth=SWEEP_DEPTH):
+    """Write cycle of every row of every pass, relative to the first seed row, and the number of
+    cycles by which each pass reads its input ahead of the next event's overwrite.
 
     Every read is checked against the write of the same event (the row must have been written in
     an earlier cycle) and against the next event's write 90 cycles later (the read must come
@@ -214,9 +215,11 @@ def sweep_schedule(breaks=SWEEP_BREAKS, starts=SWEEP_STARTS):
     written = list(range(NUM_PHI))
     first_write = 0
     schedule = []
+    margins = []
     for p, (start_row, offset) in enumerate(zip(breaks, starts), 1):
         order = pass_order(p, start_row)
         read_start = first_write + offset
+        margin = SLOT_CYCLES
         for k, r in enumerate(order):
             read = read_start + k
             if written[r] >= read:
@@ -225,18 +228,20 @@ def sweep_schedule(breaks=SWEEP_BREAKS, starts=SWEEP_STARTS):
             if written[r] + SLOT_CYCLES <= read:
                 raise ScheduleError(f"pass {p} reads row {r} in cycle {read}, after the next "
                                     f"event writes it in {written[r] + SLOT_CYCLES}")
+            margin = min(margin, written[r] + SLOT_CYCLES - read)
         if p > 1 and written[order[-1]] >= read_start:
             raise ScheduleError(f"pass {p} needs seam row {order[-1]} in cycle {read_start}, "
                                 f"written in {written[order[-1]]}")
         written = [0] * NUM_PHI
         for k, r in enumerate(order):
-            written[r] = read_start + k + SWEEP_DEPTH
-        first_write = read_start + SWEEP_DEPTH
+            written[r] = read_start + k + depth
+        first_write = read_start + depth
         schedule.append(list(written))
-    return schedule
+        margins.append(margin)
+    return schedule, margins
 
 
-SCHEDULE = sweep_schedule()
+SCHEDULE, READ_MARGINS = sweep_schedule()
 
 
 # QUEUE

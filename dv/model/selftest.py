@@ -185,7 +185,13 @@ def test_queue_drops():
 
 
 def test_sweep_schedule():
-    sweep_schedule()
+    writes, margins = sweep_schedule()
+    firsts = [min(rows) for rows in writes]
+    assert [b - a for a, b in zip(firsts, firsts[1:])] == [44, 41, 41], firsts
+    assert margins[1:] == [9, 16, 16], margins
+    # Read starts count from the first write of the input, so the depth moves writes, not margins
+    writes, deeper = sweep_schedule(depth=4)
+    assert [min(rows) for rows in writes] == [5, 50, 92, 134] and deeper == margins
     # Passes 2, 3 and 4 one cycle too early, then pass 2 reading after the next event's write
     for starts in ((1, 40, 38, 38), (1, 41, 37, 38), (1, 41, 38, 37), (1, 50, 38, 38)):
         try:
