@@ -9,7 +9,7 @@ from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, NUM_PHI, PRELOCK_COM
                     WINDOW_CYCLES)
 from .check import CheckReport, check_event
 from .jet_check import check_jets_and_sums, jet_statistics
-from .event import frame_beats, process_event
+from .event import QUEUE_BUFFERS, frame_beats, process_event
 from .link import build_timelines, crc32_words, header_fields, towers_from_words
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, SpyAmbiguity, \
     SpyModel
@@ -63,6 +63,8 @@ def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
         "zero_clusters": sum(c.energy == 0 for c in result.clusters),
         "max_fifo": result.stats["max_fifo"],
         "side": result.stats["side"],
+        "max_staging": result.stats["max_staging"],
+        "queue_drops": {kind: result.stats[f"{kind}_drops"] for kind in QUEUE_BUFFERS},
     }
     stats.update(jet_statistics(result))
     return EventSummary(result.clusters, result.seed_overflow, result.unconverged,

@@ -16,6 +16,7 @@ JET_FIRST_BEAT = 34
 ISSUE_STOP = POP_PUSH_DELAY + 3  # the last pop's pushes land three cycles before the deadline
 RECIPROCAL = [0] + [65536 // n for n in range(1, NUM_PHI + 1)]
 NEIGHBOUR_ORDER = ((-1, -1), (-1, 0), (-1, 1), (0, -1), (0, 1), (1, -1), (1, 0), (1, 1))
+QUEUE_BUFFERS = ("staging", "fifo", "side")
 
 
 @dataclass
@@ -267,7 +268,9 @@ class QueueTrace:
         self.issued = []  # (cycle, tower)
         self.drop = False
         self.max_fifo = 0
+        self.max_staging = 0
         self.side_used = 0
+        self.dropped = dict.fromkeys(QUEUE_BUFFERS, 0)  # rows for the staging, else pushes
         self.left = 0
 
 
@@ -292,12 +295,14 @@ def run_queue(p4, mask, first_row=SWEEP_BREAKS[3], deadline=QUEUE_DEADLINE):
         if tower[0] == first_row and c < SIDE_RELEASE_CYCLE:
             if len(side) >= SIDE_DEPTH:
                 trace.drop = True
+                trace.dropped["side"] += 1
             else:
                 side.append(tower)
                 trace.side_used += 1
         else:
             if len(fifo) - fifo_head >= QUEUE_DEPTH:
                 trace.drop = True
+                trace.dropped["fifo"] += 1
             else:
                 fifo.append(tower)
                 trace.max_fifo = max(trace.max_fifo, len(fifo) - fifo_head)
@@ -348,8 +353,10 @@ def run_queue(p4, mask, first_row=SWEEP_BREAKS[3], deadline=QUEUE_DEADLINE):
             if candidates[r]:
                 if len(staging) >= STAGING_ROWS:
                     trace.drop = True
+                    trace.dropped["staging"] += 1
                 else:
                     staging.append((r, list(candidates[r])))
+                    trace.max_staging = max(trace.max_staging, len(staging))
 
     final = np.array(frame, dtype=np.int64)
     trace.left = len(fifo) - fifo_head + len(side) + sum(len(etas) for _, etas in staging)
@@ -539,7 +546,8 @@ def process_event(raw, lane_fail, settings):
                          final, unconverged, trace.pops, trace.drop, clusters, far_drop,
                          int(sub_et.sum()), unclustered, bool(sub_sat.any()), orphan, records,
                          shared, {"max_fifo": trace.max_fifo, "side": trace.side_used,
-                                  "left": trace.left})
+                                  "max_staging": trace.max_staging, "left": trace.left,
+                                  **{f"{k}_drops": v for k, v in trace.dropped.items()}})
 
     # Jets on the unsubtracted stream, sums on the subtracted one
     result.raw_et = np.where(failed[None, :], 0, cal_et)
