@@ -3,7 +3,7 @@ import numpy as np
 from . import registers as reg
 from .build import BUILDS, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
 from .events import (GENERATORS, convergence_images, deadline_images, occupancy_event,
-                     random_calibration, tower_words)
+                     overflow_ladders, random_calibration, random_ladder, tower_words)
 from .jet_cases import JET_CASES
 from .jet_events import JET_GENERATORS
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
@@ -28,6 +28,7 @@ class Scenario:
         self.step = 9
         self.orbit = 3564
         self.intended = {}  # T0 -> lane-failure mask the case is built to produce
+        self.queue_plan = {}  # T0 -> (queue buffers that must overflow, unconverged flag)
         self.generator = options.get("generator_event", "showers")
         self.event_options = options.get("event_options", {})
         self.masks = {}
@@ -186,6 +187,55 @@ def deadline_case(sc, count):
     words = [tower_words(sc.rng, image) for image in deadline_images(ne, count - 2)]
     words += [occupancy_event(sc.rng, ne) for _ in range(2)]
     directed_case(sc, words)
+
+
+# QUEUE OVERFLOW
+
+# Ladder, the queue buffers it must overflow and its unconverged flag. The ladders come in pairs
+# so that each queue engine takes one, and the next pair puts an event that needs most of the
+# pop budget (or the last issue cycle) on the same engines.
+OVERFLOW_PLANS = {
+    "large": [
+        ("ladder", ("fifo", "staging"), True), ("two_bands", ("fifo", "staging"), True),
+        ("deadline", (), False), ("one_unit", (), False),
+        ("ladder_up", ("fifo", "side", "staging"), True), ("ladder_8", ("fifo",), True),
+        ("one_unit", (), False), ("deadline", (), False),
+        ("ladder_12", ("fifo",), True), ("ladder_down", ("fifo", "staging"), True),
+        ("two_units", (), False), ("deadline", (), False),
+    ],
+    "small": [
+        ("ladder", ("fifo",), True), ("ladder_up", ("fifo",), True),
+        ("deadline", (), False), ("four_units", (), False),
+        ("ladder_down", ("fifo",), True), ("ladder_20", (), True),
+        ("one_unit", (), False), ("two_units", (), False),
+        ("ladder", ("fifo",), True), ("ladder_down", ("fifo",), True),
+        ("four_units", (), False), ("deadline", (), False),
+    ],
+}
+OVERFLOW_PROBES = ("one_unit", "two_units", "deadline")
+
+
+def queue_overflow_case(sc, count):
+    """The planned ladders, then random ladders and probes, two of each in turn."""
+    ne = sc.build.num_eta
+    named = overflow_ladders(ne)
+    plan = OVERFLOW_PLANS[sc.build.name]
+    images = []
+    for i in range(count):
+        if i < len(plan):
+            images.append(named[plan[i][0]])
+        elif i // 2 % 2 == 0:
+            images.append(random_ladder(sc.rng, ne))
+        else:
+            images.append(named[OVERFLOW_PROBES[int(sc.rng.integers(len(OVERFLOW_PROBES)))]])
+    words = [tower_words(sc.rng, image) for image in images]
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3500), images=words)
+    for i, t0 in enumerate(t0s):
+        sc.intended[t0] = 0
+        if i < len(plan):
+            sc.queue_plan[t0] = plan[i][1:]
+    sc.finish(t0s[-1])
 
 
 # LINK FAULTS
@@ -1040,6 +1090,7 @@ CASES = {
     "wraps": wraps_case,
     "convergence": convergence_case,
     "deadline": deadline_case,
+    "queue_overflow": queue_overflow_case,
 }
 GENERATORS = {**GENERATORS, **JET_GENERATORS}
 

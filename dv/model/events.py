@@ -363,6 +363,62 @@ def far_event(rng, ne):
     return tower_words(rng, image)
 
 
+# QUEUE OVERFLOW
+
+def turn_unit(image, row, first_eta, last_eta, level=20, seed=100):
+    """Seed above a short run, a one-tower bridge beside the seed and an upper run beyond it,
+    over a wide lower run.
+
+    The seed's label reaches the short run in pass 2, the bridge in pass 3 and the wide run in
+    pass 4, so every tower of the wide run under the upper run is a queue candidate, and the upper
+    run takes the label only through pops."""
+    upper = (row + 1) % NUM_PHI
+    image[upper, first_eta] = seed
+    image[upper, first_eta + 2] = level
+    image[upper, first_eta + 4:last_eta + 1] = level
+    image[row, first_eta + 1] = level
+    image[row, first_eta + 3:last_eta + 1] = level
+
+
+def candidate_ladder(ne, units, first_row=1, bands=None):
+    """Turn units every third row, in eta bands given as (first eta, last eta, row offset)."""
+    image = np.zeros((NUM_PHI, ne))
+    for first_eta, last_eta, offset in bands or [(0, ne - 1, 0)]:
+        for k in range(units):
+            row = first_row + offset + 3 * k
+            if row + 1 < NUM_PHI:
+                turn_unit(image, row, first_eta, last_eta)
+    return image
+
+
+def overflow_ladders(ne):
+    half = ne // 2
+    return {
+        "ladder": candidate_ladder(ne, 24),
+        "ladder_up": candidate_ladder(ne, 24, first_row=2),
+        "ladder_down": candidate_ladder(ne, 24, first_row=0),
+        "two_bands": candidate_ladder(ne, 24, bands=[(0, half - 1, 0), (half + 1, ne - 1, 1)]),
+        "ladder_8": candidate_ladder(ne, 8),
+        "ladder_12": candidate_ladder(ne, 12),
+        "ladder_20": candidate_ladder(ne, 20),
+        "one_unit": candidate_ladder(ne, 1),
+        "two_units": candidate_ladder(ne, 2),
+        "four_units": candidate_ladder(ne, 4),
+        "deadline": deadline_snake(ne),
+    }
+
+
+def random_ladder(rng, ne):
+    if ne >= 24 and rng.random() < 0.5:
+        split = int(rng.integers(8, ne - 8))
+        bands = [(0, split - 1, 0), (split + 1, ne - 1, int(rng.integers(0, 3)))]
+    else:
+        bands = [(int(rng.integers(0, 2)), ne - 1 - int(rng.integers(0, 2)), 0)]
+    units = int(rng.integers(6 if ne >= 24 else 18, 25))
+    image = candidate_ladder(ne, units, int(rng.integers(0, 3)), bands)
+    return np.maximum(image, np.minimum(carpet(rng, ne, mean=0.3, forward=0.0), 4))
+
+
 def random_calibration(rng, ne, spread=24, offsets=(-3, 2)):
     gain = rng.integers(0x100 - spread, 0x100 + spread + 1, size=(ne, 16))
     offset = rng.integers(offsets[0], offsets[1] + 1, size=(ne, 16))

@@ -7,7 +7,7 @@ from pathlib import Path
 import numpy as np
 
 from .block import AmbiguousStimulus, BlockModel, evaluate_event
-from .event import frame_beats
+from .event import QUEUE_BUFFERS, frame_beats
 from .cases import build_case
 from .check import CheckReport
 from .jet_check import ANGLE_TOLERANCE, DEFINED_MAGNITUDE, MET_TOLERANCE, SEAM_ROWS
@@ -87,6 +87,14 @@ def summarise(name, spec, build, model, scenario, frames):
             f"{total('orphan_pools')}, far records {total('far_records')}, shared towers "
             f"{total('shared')}, sat clusters {total('sat_clusters')}, clusters above 65535 "
             f"{total('big_clusters')}, clusters with E 0 {total('zero_clusters')}")
+        drops = {kind: [s.summary.stats["queue_drops"][kind] for s in evaluated]
+                 for kind in QUEUE_BUFFERS}
+        lines.append(
+            "queue overflow (events, drops): "
+            + ", ".join(f"{kind} {sum(n > 0 for n in counts)} ({sum(counts)})"
+                        for kind, counts in drops.items())
+            + f"; largest staging {max(s.summary.stats['max_staging'] for s in evaluated)} "
+            f"rows, largest FIFO {max(s.summary.stats['max_fifo'] for s in evaluated)} entries")
         lines.append(
             f"jets {total('jets')} (max {max(s.summary.stats['jets'] for s in evaluated)} per "
             f"event), candidates {total('jet_candidates')}, beyond 12 "
@@ -134,6 +142,16 @@ def summarise(name, spec, build, model, scenario, frames):
         if slot is not None and not slot.resync and slot.lane_fail != mask:
             problems.append(f"slot T0 {t0}: lane failures {slot.lane_fail:03x}, case built for "
                             f"{mask:03x}")
+    for t0, (kinds, flag) in sorted(scenario.queue_plan.items()):
+        slot = slots_by_t0.get(t0)
+        if slot is None or slot.summary is None:
+            problems.append(f"slot T0 {t0}: no event for the queue plan")
+            continue
+        found = {kind for kind, n in slot.summary.stats["queue_drops"].items() if n}
+        if found != set(kinds) or slot.summary.unconverged != flag:
+            problems.append(f"slot T0 {t0}: queue drops in {sorted(found) or 'none'}, "
+                            f"unconverged {int(slot.summary.unconverged)}, case built for "
+                            f"{sorted(kinds) or 'none'} and {int(flag)}")
     if scenario.locks is not None:
         locks = [a.h0 for a in model.attempts if a.success]
         if locks != scenario.locks:

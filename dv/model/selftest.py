@@ -8,8 +8,9 @@ from .block import BlockModel
 from .build import BUILDS, ID_VALUE, NUM_PHI
 from .check import CheckReport, check_event
 from .event import (EventSettings, ScheduleError, calibrate, find_seeds, frame_beats,
-                    process_event, run_queue, subtract, sweep_schedule)
-from .events import column_line, deadline_snake, side_fan, snake
+                    process_event, queue_candidates, pass_order, run_queue, subtract,
+                    sweep_schedule)
+from .events import candidate_ladder, column_line, deadline_snake, overflow_ladders, side_fan, snake
 from .link import crc32_words, frame_words
 from .sums import COSINES, SINES, polar
 from .stimulus import Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
@@ -182,6 +183,32 @@ def test_queue_drops():
     assert not fan.unconverged
     fan = process_event(side_fan(NE, 5, 10).astype(np.int64), 0, identity())
     assert not fan.queue_drop and not fan.unconverged and fan.stats["side"] == 10
+
+
+def test_turn_unit():
+    # Seed at (11, 0), lower tower at (10, 1), bridge at (11, 2), upper run from eta 4, wide run
+    # from eta 3
+    result = process_event(candidate_ladder(NE, 1, first_row=10).astype(np.int64), 0, identity())
+    p1, p2, p3, p4 = result.passes
+    assert p1[10, 1] == -1 and p2[10, 1] == 0 and p2[11, 2] == -1
+    assert p3[11, 2] == 0 and p3[10, 3] == -1
+    assert p4[10, 3] == p4[10, NE - 1] == 0 and p4[11, 4] == -1
+    candidates = queue_candidates(p4, result.mask, pass_order(4, 30))
+    assert candidates[10] == list(range(3, NE))
+    assert sum(len(c) for c in candidates.values()) == NE - 3
+    assert not result.unconverged and result.queue_pops == 73
+
+
+def test_queue_overflow_ladders():
+    stats = {}
+    for ne in (40, 16):
+        for name in ("ladder", "two_bands"):
+            result = process_event(overflow_ladders(ne)[name].astype(np.int64), 0,
+                                   EventSettings.identity(ne))
+            assert result.unconverged and result.queue_pops == 80
+            stats[ne, name] = (result.stats["staging_drops"], result.stats["fifo_drops"])
+    assert stats[40, "ladder"] == (3, 513) and stats[40, "two_bands"] == (9, 350)
+    assert stats[16, "ladder"] == (0, 40) and stats[16, "two_bands"] == (0, 0)
 
 
 def test_sweep_schedule():
