@@ -132,6 +132,13 @@ model.
      - 14
      - twelve deadline chains back to back, so both queue engines run to the deadline, every
        third one row longer, then two high-occupancy events
+   * - ``queue_overflow``, ``small_queue_overflow``
+     - large, small
+     - 24, 24
+     - candidate ladders (below) that overflow the queue FIFO, and in the large build the
+       staging and the side buffer, two at a time so that both engines take one, each pair
+       followed on the same engines by events that need 73 to 80 pops or the last issue cycle,
+       then random ladders and such events in turn
    * - ``seed_overflow``
      - large
      - 60
@@ -259,6 +266,105 @@ model.
      - ``CNT_JETS`` at reset, after a write, over a dropped frame and at two snapshots, with 12
        jets per event. Not in CI until the register unit has ``CNT_JETS``
 
+Queue overflow
+~~~~~~~~~~~~~~
+
+The overflow cases are built from turn units of two rows. The upper row holds a seed, a
+one-tower bridge two rings further on and an upper run from four rings past the seed. The lower
+row holds one tower between the seed and the bridge and a wide run from the bridge onwards. The
+seed's label reaches the lower tower in pass 2, the bridge in pass 3 and the wide run in pass 4,
+so every tower of the wide run under the upper run is a queue candidate, and the upper run takes
+the label only through pops. A unit across all rings gives NE - 3 candidates (37 or 13), and a
+ladder stacks up to 24 units three rows apart. ``two_bands`` puts two ladders side by side in
+the large build, one row apart, so that two of every three rows are candidate rows.
+
+The expansion checks every planned event against ``OVERFLOW_PLANS`` in ``cases.py``, which lists
+the buffers that must drop and the unconverged flag, so a change that stops an overflow fails
+the case. The model gives these drops (staging rows, FIFO and side-buffer pushes), and every
+ladder ends unconverged after 80 pops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ladder
+     - build
+     - staging
+     - FIFO
+     - side buffer
+   * - ``ladder`` (units at rows 1 to 70)
+     - large, small
+     - 3, 0
+     - 513, 40
+     - 0, 0
+   * - ``ladder_up`` (rows 2 to 68, one unit under pass 4's first row)
+     - large, small
+     - 2, 0
+     - 484, 26
+     - 20, 0 (12 entries used)
+   * - ``ladder_down`` (rows 0 to 69)
+     - large, small
+     - 3, 0
+     - 476, 27
+     - 0, 0
+   * - ``two_bands``
+     - large
+     - 9
+     - 350
+     - 0 (15 entries used)
+   * - ``ladder_8``, ``ladder_12``
+     - large
+     - 0, 0
+     - 35, 180
+     - 0, 0
+
+The specification makes a FIFO drop invisible in the frame. A push is dropped only behind 256
+waiting entries, and an event issues at most 80 pops, so the dropped tower would never have been
+popped. The ladders' staging drops come when the FIFO is already full and are invisible for the
+same reason. The frames therefore check that the design drops cleanly and keeps nothing for the
+next event, not the depths themselves. We expanded the cases with deliberate test bugs in a copy
+of the model's queue, never in the model itself, and ran the unchanged RTL against them.
+
+.. list-table:: Deliberate test bugs in a copy of the model
+   :header-rows: 1
+
+   * - fault
+     - frames that change
+     - top-level testbench on the unchanged RTL
+   * - a push into a full FIFO overwrites its head
+     - every ladder that drops FIFO pushes, both builds
+     - mismatch in frame 0 of both cases
+   * - a push into a full FIFO empties it (occupancy wraps)
+     - the same
+     - mismatch in frame 0 of both cases
+   * - a full staging drops its oldest row to take the new one
+     - none
+     - not run
+   * - FIFO depth 255 or 257, staging depth 7 or 9, side buffer 17
+     - none
+     - ``queue_overflow`` passes against each
+   * - the FIFO left by ``ladder`` is not flushed before the next event on its engine
+     - every probe in the large build, the deadline chain in the small build
+     - not run (the model evaluates events apart)
+
+The buffers start empty for every event, so an overflow must not reach the next event on the
+same engine. Each pair of ladders is followed on both engines by one of these probes: the
+deadline chain (last raising pop in the last issue cycle), one unit (73 pops in the large build,
+25 in the small one), two units (80 pops in the large build, converged with 66 entries left) and
+four units (80 pops in the small build, converged with 20 entries left). ``small_queue_overflow``
+also follows ``ladder_20``, which leaves 243 entries in the FIFO without a drop. In the small
+build one, two and four units lie on the rows of the first ladder unit, so the stale entries of a
+missing flush would do their pops for them, and only the deadline chain sees it there.
+
+The small build's staging is not filled by any image we found. A unit there gives 13 candidates
+one row in three, that is 4.3 pushes per cycle against the 8 the queue makes, and the staging
+never holds more than one row. To hold eight rows, candidates must arrive faster than the pushes
+left over by the pops drain them, for at least eight cycles, which needs long candidate rows in
+most consecutive rows. A candidate row needs the row above it to hold both the run that brings
+the label in pass 4 and a run with a lower label. When the upper row's own candidates lie in the
+run that brings the label, the two rows hold at most 17 candidates between them in 16 rings
+(both runs, one gap and one tower at each end), so they cannot both hold nine. We have not
+proved that no other image fills the staging.
+
 Open behaviour
 ~~~~~~~~~~~~~~
 
@@ -313,8 +419,13 @@ that comparison is 1/16 tower.
 When the model is loaded it steps the sweep schedule row by row and fails if a pass reads a row
 in or before the cycle in which its predecessor writes it, if it needs its seam row before that
 row is written, or if the next event's write of a row comes before this event's read. The model
-takes a read-to-write depth of 4 cycles per pass, and read starts of 41, 38 and 38 cycles after
-the first write of the predecessor, for passes 2, 3 and 4.
+takes a read-to-write depth of 3 cycles per pass, and read starts of 41, 38 and 38 cycles after
+the first write of the predecessor, for passes 2, 3 and 4. The first rows of passes 2, 3 and 4 then
+leave 44, 41 and 41 cycles after their predecessor's, as in the architecture notes, and every row
+is read 9 (pass 2) or 16 (passes 3 and 4) cycles before the next event overwrites it. The
+selftest holds these figures. Because each read start counts from the predecessor's first write,
+the depth moves the write cycles but neither margin, so no verdict of the check and no frame of
+any case depends on it.
 
 Jets and sums
 ~~~~~~~~~~~~~

@@ -183,9 +183,13 @@ Each line is an open item of this release, with its reason.
   because the queue, sweep and properties rework removed their lines, and no rows have been drawn
   on the new queue and readout files yet.
 - The queue proofs run at eta 4 with a 32-entry FIFO, and event order before the queue is checked
-  in simulation only. The reference model checks the sweep schedule with a read-to-write depth of
-  four cycles, while the RTL's is three and is checked at elaboration by the sweep itself.
+  in simulation only.
 - Coverage counts the functions that run only at elaboration (bitonic layer geometry, CRC taps,
   the density reciprocal table) as missed lines, and no test reaches the release of a frame whose
   sums are missing.
-- Staging and FIFO overflow of the queue are reached only in the queue unit test.
+- At the top level the queue FIFO overflows in both builds, and the staging and the side buffer in
+  the large build (`queue_overflow`, `small_queue_overflow`, `make test-top`). A FIFO drop never
+  changes a frame, because a push is dropped only behind 256 waiting entries and an event makes at
+  most 80 pops, so these cases show that the design drops cleanly and starts every event empty,
+  not the buffer depths. No image we found fills the staging of the small build, so its overflow
+  is not reached at the top level.
