@@ -342,18 +342,20 @@ of the model's queue, never in the model itself, and ran the unchanged RTL again
    * - FIFO depth 255 or 257, staging depth 7 or 9, side buffer 17
      - none
      - ``queue_overflow`` passes against each
-   * - the FIFO left by ``ladder`` is not flushed before the next event on its engine
-     - every probe in the large build, the deadline chain in the small build
+   * - the FIFO left by a planned ladder is not flushed before the next event on its engine
+     - the probe after every planned ladder, both builds
      - not run (the model evaluates events apart)
 
 The buffers start empty for every event, so an overflow must not reach the next event on the
 same engine. Each pair of ladders is followed on both engines by one of these probes: the
 deadline chain (last raising pop in the last issue cycle), one unit (73 pops in the large build,
 25 in the small one), two units (80 pops in the large build, converged with 66 entries left) and
-four units (80 pops in the small build, converged with 20 entries left). ``small_queue_overflow``
-also follows ``ladder_20``, which leaves 243 entries in the FIFO without a drop. In the small
-build one, two and four units lie on the rows of the first ladder unit, so the stale entries of a
-missing flush would do their pops for them, and only the deadline chain sees it there.
+four units (80 pops in the small build, converged with 20 entries left). The probe units start
+at row 0, so that stale entries of the ladders that start at rows 1 and 2 find nothing to raise
+in them, and ``ladder_down``, which starts at row 0, is followed by the deadline chain. In the
+model, the entries left by each planned ladder change the frame of the
+probe that follows it on its engine. ``small_queue_overflow`` also follows ``ladder_20``, which
+leaves 243 entries in the FIFO without a drop.
 
 The small build's staging is not filled by any image we found. A unit there gives 13 candidates
 one row in three, that is 4.3 pushes per cycle against the 8 the queue makes, and the staging

@@ -207,7 +207,7 @@ OVERFLOW_PLANS = {
         ("ladder", ("fifo",), True), ("ladder_up", ("fifo",), True),
         ("deadline", (), False), ("four_units", (), False),
         ("ladder_down", ("fifo",), True), ("ladder_20", (), True),
-        ("one_unit", (), False), ("two_units", (), False),
+        ("deadline", (), False), ("two_units", (), False),
         ("ladder", ("fifo",), True), ("ladder_down", ("fifo",), True),
         ("four_units", (), False), ("deadline", (), False),
     ],

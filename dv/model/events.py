@@ -401,9 +401,9 @@ def overflow_ladders(ne):
         "ladder_8": candidate_ladder(ne, 8),
         "ladder_12": candidate_ladder(ne, 12),
         "ladder_20": candidate_ladder(ne, 20),
-        "one_unit": candidate_ladder(ne, 1),
-        "two_units": candidate_ladder(ne, 2),
-        "four_units": candidate_ladder(ne, 4),
+        "one_unit": candidate_ladder(ne, 1, first_row=0),
+        "two_units": candidate_ladder(ne, 2, first_row=0),
+        "four_units": candidate_ladder(ne, 4, first_row=0),
         "deadline": deadline_snake(ne),
     }
 
