@@ -366,10 +366,10 @@ def far_event(rng, ne):
 # QUEUE OVERFLOW
 
 def turn_unit(image, row, first_eta, last_eta, level=20, seed=100):
-    """Seed above a short run, a one-tower bridge beside the seed and an upper run beyond it,
-    over a wide lower run.
+    """Seed, bridge two rings on and an upper run from four rings on, over one tower between
+    seed and bridge and a wide run from the bridge onwards.
 
-    The seed's label reaches the short run in pass 2, the bridge in pass 3 and the wide run in
+    The seed's label reaches the lower tower in pass 2, the bridge in pass 3 and the wide run in
     pass 4, so every tower of the wide run under the upper run is a queue candidate, and the upper
     run takes the label only through pops."""
     upper = (row + 1) % NUM_PHI
