@@ -271,10 +271,10 @@ Queue overflow
 
 The overflow cases are built from turn units of two rows. The upper row holds a seed, a
 one-tower bridge two rings further on and an upper run from four rings past the seed. The lower
-row holds one tower between the seed and the bridge and a wide run from the bridge onwards. The
-seed's label reaches the lower tower in pass 2, the bridge in pass 3 and the wide run in pass 4,
-so every tower of the wide run under the upper run is a queue candidate, and the upper run takes
-the label only through pops. A unit across all rings gives NE - 3 candidates (37 or 13), and a
+row holds one tower between the seed and the bridge and a wide run from one ring past the
+bridge. The seed's label reaches the lower tower in pass 2, the bridge in pass 3 and the wide run
+in pass 4, so every tower of the wide run under the upper run is a queue candidate, and the upper
+run takes the label only through pops. A unit across all rings gives NE - 3 candidates (37 or 13), and a
 ladder stacks up to 24 units three rows apart. ``two_bands`` puts two ladders side by side in
 the large build, one row apart, so that two of every three rows are candidate rows.
 

@@ -367,7 +367,7 @@ def far_event(rng, ne):
 
 def turn_unit(image, row, first_eta, last_eta, level=20, seed=100):
     """Seed, bridge two rings on and an upper run from four rings on, over one tower between
-    seed and bridge and a wide run from the bridge onwards.
+    seed and bridge and a wide run from one ring past the bridge.
 
     The seed's label reaches the lower tower in pass 2, the bridge in pass 3 and the wide run in
     pass 4, so every tower of the wide run under the upper run is a queue candidate, and the upper
