@@ -69,7 +69,7 @@ it needs before the lock event, and then drives one slot every 90 cycles. The st
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every
 lane, release no frame before the end.
 
-Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k`` and ``jets_counter``
+Every case except ``showers_20k``, ``latency_20k`` and ``occupancy_10k``
 carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add about 72,000 simulated
 cycles, and the six cases of the control path and the spy (``axi``, ``lock_corners``,
 ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and take about 20
@@ -264,7 +264,7 @@ model.
      - large
      - 24
      - ``CNT_JETS`` at reset, after a write, over a dropped frame and at two snapshots, with 12
-       jets per event. Not in CI until the register unit has ``CNT_JETS``
+       jets per event
 
 Queue overflow
 ~~~~~~~~~~~~~~
@@ -780,7 +780,7 @@ jets, HT and missing ET, so "bit-exact" includes them.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 4,377 in 40 cases (4,356 exact), every one bit-exact, and the spy packets of ``spy``,
+     - 4,425 in 42 cases (4,404 exact), every one bit-exact, and the spy packets of ``spy``,
        ``small_spy`` and ``lock_corners``
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
