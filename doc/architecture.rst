@@ -53,6 +53,13 @@ Units
 Schedule
 --------
 
+We read every cycle below at the unit boundaries in simulations of the top-level testbench, with
+a monitor bound into ``cct_top`` that is not kept in the repository. Both builds give the same
+cycles on every event of the cases run: ``occupancy_ci``, ``far_records``, ``queue_edges``,
+``seam``, ``deadline`` and ``convergence`` in the large build, ``small_showers``,
+``small_links`` and ``small_jets`` in the small build, and 12 shower events in each. Only L is
+checked by a test, on every frame of ``make test-top``.
+
 .. list-table::
    :header-rows: 1
 
@@ -63,25 +70,36 @@ Schedule
    * - calibrated rows
      - 20 to 91
    * - replay (88 rows)
-     - from at most 100
+     - 97 to 184
    * - seed label rows
-     - from at most 112
-   * - sweep passes 2, 3 and 4, first row out
-     - 44, 41 and 41 after the first row of the previous pass
-   * - first pass-4 row at the queue
-     - 238
-   * - queue window
-     - 180 cycles (D) from the first pass-4 row
+     - 108 to 179
+   * - first row written by sweep passes 1, 2, 3 and 4
+     - 110, 154, 195 and 236 (44, 41 and 41 apart)
+   * - first row of the pass streams out of sweeps 1, 2, 3 and 4
+     - 152, 193, 234 and 237
+   * - first pass-4 row at the queue input
+     - 237
+   * - queue window, cycles 0 to D-1 (D = 180)
+     - 238 to 417
    * - final-label readout
-     - 80 rows, 181 to 260 cycles after the first pass-4 row (419 to 498)
+     - 80 rows, 181 to 260 cycles after the first pass-4 row at the queue input (418 to 497)
+   * - unconverged flag report
+     - 499
    * - jets valid
      - 199 (15 cycles after the last replay row, which is at 184)
    * - sums valid
      - 202
    * - clusters ready
-     - 559 at the top level (552 to 577 in the unit test), at most 606
+     - 558 in every event run at the top level, at most 606. The unit test
+       (``make test-unit-cluster``) takes 140 to 149 cycles from the first readout row, which
+       would be 558 to 567.
    * - first output beat
      - 630 (L)
+
+Sweeps 1 to 3 send their rows on from the frame buffer in the next pass's order, so their
+streams start ``ReadStart`` + 1 cycles after their first write. Sweep 4 sends its rows on
+through one register. The queue registers its input, so window cycle 0 is the cycle after the
+first pass-4 row reaches it.
 
 Jets and sums
 -------------
@@ -148,8 +166,8 @@ Overlapped passes
   read.
 * The break rows are 0, 30, 66 and 30, chosen from the model's figures on the high-occupancy set
   at equal queue deadlines. ``ReadStart`` is then 41, 38 and 38, and the first rows of passes 2,
-  3 and 4 leave 44, 41 and 41 cycles after the first row of their predecessor, against 76 before.
-  That saves 102 cycles. Every row is read 9 (pass 2) or 16 (passes 3 and 4) cycles before the
+  3 and 4 leave 44, 41 and 41 cycles after the first row of their predecessor, against 75 before.
+  That saves 99 cycles. Every row is read 9 (pass 2) or 16 (passes 3 and 4) cycles before the
   next event overwrites it, so no stage needs a second frame buffer.
 * Of the break sets measured on the 10,000 high-occupancy events, 0, 30, 66, 30 converges 99.87 %
   at D = 180. Sets that reached 99.88 % to 99.90 % need a second frame buffer behind pass 1 and 3
@@ -262,30 +280,36 @@ multiplier, and a three-way merge of records with one label ahead of the pool ad
 Budget
 ~~~~~~
 
+The overlapped column is the schedule above. The first-release column was read the same way in
+the large build of the design as it stood before the passes overlapped.
+
 .. list-table::
    :header-rows: 1
 
    * - step (cycles from T0)
      - first release
      - overlapped schedule, D = 180
-   * - pass 1 first row out
-     - 113
-     - 113
-   * - pass 2, 3, 4 first row out
-     - 189, 265, 341
-     - 157, 198, 238
+   * - pass 1 first row written
+     - 110
+     - 110
+   * - pass 2, 3, 4 first row written
+     - 185, 260, 335
+     - 154, 195, 236
+   * - first pass-4 row at the queue input
+     - 336
+     - 237
    * - queue deadline (first pass-4 row + D)
-     - 431 (window of 90)
-     - 418
-   * - final-label readout (first pass-4 row + 181 to + 260)
-     - 432 to 511
-     - 419 to 498
-   * - unconverged flag report (first pass-4 row + 262)
-     - 432
-     - 500
+     - 426 (window of 90)
+     - 417
+   * - final-label readout
+     - 427 to 506
+     - 418 to 497 (first pass-4 row + 181 to + 260)
+   * - unconverged flag report
+     - 427
+     - 499 (first pass-4 row + 262)
    * - clusters ready
-     - at most 606
-     - 559
+     - 565
+     - 558
    * - jets and sums ready
      - 
      - 199 and 202
