@@ -308,6 +308,38 @@ module cct_calib
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid_q && !s1_row_q.last |-> in_valid_i && !in_row_i.first)
   else $error("row stream broken inside an event");
+
+  // Event order
+  // The history is ignored until it holds CalibLatency cycles of this reset.
+  logic [1:0] order_warm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_warm_q <= '0;
+    end else if (32'(order_warm_q) < CalibLatency) begin
+      order_warm_q <= order_warm_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(order_warm_q) == CalibLatency |-> out_valid_o == $past(
+      in_valid_i, CalibLatency
+  ) && (out_valid_o && out_row_o.first) == $past(
+      in_valid_i && in_row_i.first, CalibLatency
+  ))
+  else $error("calibrated rows not %0d cycles after their input", CalibLatency);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_row_o.first |-> out_tag_o == $past(
+      in_tag_i, CalibLatency
+  ))
+  else $error("calibrated event %0d leaves with another event's tag", out_tag_o.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_row_o.first |-> out_tag_o == $past(
+      out_tag_o
+  ))
+  else $error("tag of event %0d changed inside the event", out_tag_o.seq);
 `endif
 
 endmodule

@@ -568,6 +568,47 @@ module cct_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       frame_cycle_q <= CycleLast && timer_cycle_q <= CycleLast && slot_cycle_q <= CycleLast)
   else $error("timer cycle out of range");
+
+  // Event order
+  // Each T0 carries the next event number and tags the rows it starts. The number is compared
+  // with the previous T0's, not with a count from reset, because the wrap tests deposit a start
+  // value before the first lock.
+  localparam int unsigned OrderAgeWidth = $clog2(RowStart + 2);
+  localparam logic [OrderAgeWidth-1:0] OrderIdle = '1;
+
+  logic     [OrderAgeWidth-1:0] order_age_q;  // cycles since the last T0, saturating
+  logic                         order_seen_q;
+  cct_tag_t                     order_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_age_q  <= OrderIdle;
+      order_seen_q <= 1'b0;
+    end else if (t0) begin
+      order_age_q  <= OrderAgeWidth'(1);
+      order_seen_q <= 1'b1;
+    end else if (order_age_q != OrderIdle) begin
+      order_age_q <= order_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t0) begin
+      order_tag_q <= t0_tag_o;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t0 && order_seen_q |-> t0_tag_o.seq == order_tag_q.seq + 1'b1)
+  else $error("T0 with event number %0d after event %0d", t0_tag_o.seq, order_tag_q.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (row_valid_o && row_o.first) == (32'(order_age_q) == RowStart))
+  else $error("first aligned row not %0d cycles after its T0", RowStart);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_o && row_o.first |-> row_tag_o == order_tag_q)
+  else $error("aligned rows of event %0d carry another event's tag", row_tag_o.seq);
 `endif
 
 endmodule

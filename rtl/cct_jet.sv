@@ -291,6 +291,43 @@ module cct_jet
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_row_i.first |-> in_row_i.index == '0)
   else $error("first replay row without index 0");
+
+  // Event order
+  // The list is timed from the last replay row and carries the tag of the replay's first row.
+  localparam int unsigned ListOffset = 15;  // last replay row to the list
+  localparam int unsigned OrderAgeWidth = $clog2(ListOffset + 2);
+  localparam logic [OrderAgeWidth-1:0] OrderIdle = '1;
+
+  logic     [OrderAgeWidth-1:0] order_age_q;  // cycles since the last replay row, saturating
+  cct_tag_t                     order_replay_tag_q;
+  cct_tag_t                     order_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_age_q <= OrderIdle;
+    end else if (in_valid_i && in_row_i.last) begin
+      order_age_q <= OrderAgeWidth'(1);
+    end else if (order_age_q != OrderIdle) begin
+      order_age_q <= order_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_row_i.first) begin
+      order_replay_tag_q <= in_tag_i;
+    end
+    if (in_valid_i && in_row_i.last) begin
+      order_tag_q <= order_replay_tag_q;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_valid_o == (32'(order_age_q) == ListOffset))
+  else $error("jet list not %0d cycles after the event's last replay row", ListOffset);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_valid_o |-> jets_tag_o == order_tag_q)
+  else $error("jet list of event %0d carries another event's tag", jets_tag_o.seq);
 `endif
 
 endmodule

@@ -374,6 +374,48 @@ module cct_pileup
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_q |-> !unread_q[row_q.phi])
   else $error("frame write overtook the previous event's replay");
+
+  // Event order
+  localparam int unsigned ReplayOffset = NumPhi + 5;  // replay row 0 out, after the density
+  localparam int unsigned OrderAgeWidth = $clog2(ReplayOffset + 2);
+  localparam logic [OrderAgeWidth-1:0] OrderIdle = '1;
+
+  logic     [OrderAgeWidth-1:0] order_age_q;  // cycles since the marker row, saturating
+  cct_tag_t                     order_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_age_q <= OrderIdle;
+    end else if (in_valid_i && in_row_i.first) begin
+      order_age_q <= OrderAgeWidth'(1);
+    end else if (order_age_q != OrderIdle) begin
+      order_age_q <= order_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_row_i.first) begin
+      order_tag_q <= in_tag_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o && out_row_o.first) == (32'(order_age_q) == ReplayOffset))
+  else $error("first replay row not %0d cycles after the event's first row", ReplayOffset);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o && out_row_o.first) |-> out_tag_o == order_tag_q)
+  else $error("first replay row of event %0d carries another event's tag", out_tag_o.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_row_i.first |-> 32'(order_age_q) > ReplayOffset)
+  else $error("next event before the first replay row of the previous one");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_row_o.first |-> out_tag_o == $past(
+      out_tag_o
+  ))
+  else $error("tag of event %0d changed inside the event", out_tag_o.seq);
 `endif
 
 endmodule

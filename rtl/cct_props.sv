@@ -251,6 +251,44 @@ module cct_props
       clusters_o
   ) + (FullSumWidth + 7)'(unclustered_et_o) == (FullSumWidth + 7)'(total_et_o))
   else $error("cluster ET plus unclustered ET differs from total ET");
+
+  // Event order
+  // Clusters leave once per event pulse and in the order of the pulses. The two banks allow two
+  // events in flight, and a third pulse would take a bank that still holds an event.
+  cct_tag_t [1:0] order_tag_q;
+  logic     [1:0] order_count_q;  // events in flight
+  logic           order_head_q;
+  logic           order_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_count_q <= '0;
+      order_head_q  <= 1'b0;
+      order_tail_q  <= 1'b0;
+    end else begin
+      order_count_q <= order_count_q + 2'(event_valid_i) - 2'(clusters_valid_o);
+      if (event_valid_i) begin
+        order_tail_q <= !order_tail_q;
+      end
+      if (clusters_valid_o) begin
+        order_head_q <= !order_head_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_valid_i) begin
+      order_tag_q[order_tail_q] <= event_tag_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clusters_valid_o |-> order_count_q != '0 && clusters_tag_o == order_tag_q[order_head_q])
+  else $error("clusters of event %0d out of order", clusters_tag_o.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_i |-> order_count_q < 2'd2 || clusters_valid_o)
+  else $error("event %0d arrived with both banks in flight", event_tag_i.seq);
 `endif
 
 endmodule

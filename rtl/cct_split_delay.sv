@@ -241,6 +241,33 @@ module cct_split_delay
                    delay_valid_i |-> delay_row_i.first == (delay_row_i.phi == 0) &&
                    delay_row_i.last == (delay_row_i.phi == phi_t'(NumPhi - 1)))
   else $error("delay-line row markers");
+
+  // Event order
+  // Each readout's event pulse follows its first row with its tag, and events take the banks
+  // in turn.
+  logic order_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_parity_q <= 1'b0;
+    end else if (event_valid_o) begin
+      order_parity_q <= event_parity_o;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_o == $past(
+      final_valid_i
+  ) && event_valid_o == $past(
+      first_row
+  ))
+  else $error("readout rows not one cycle after the final labels");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_o |-> event_tag_o == $past(
+      final_tag_i
+  ) && row_o.first)
+  else $error("event pulse of event %0d without its own tag", event_tag_o.seq);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   event_valid_o |-> event_parity_o != order_parity_q)
+  else $error("event %0d takes the bank of the previous event", event_tag_o.seq);
 `endif
 
 endmodule

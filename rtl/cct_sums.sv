@@ -516,6 +516,46 @@ module cct_sums
       product_last_q
   ))
   else $error("accumulated row outside the run of an event");
+
+  // Event order
+  // Every jet list gets one result, in the order of the lists, with the list's tag. Lists follow
+  // each other through the HT stages, so more than three in flight is an error.
+  localparam int unsigned OrderDepth = 4;
+
+  cct_tag_t [OrderDepth-1:0] order_tag_q;
+  logic     [           2:0] order_count_q;
+  logic     [           1:0] order_head_q;
+  logic     [           1:0] order_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_count_q <= '0;
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+    end else begin
+      order_count_q <= order_count_q + 3'(jets_valid_i) - 3'(sums_valid_o);
+      if (jets_valid_i) begin
+        order_tail_q <= order_tail_q + 1'b1;
+      end
+      if (sums_valid_o) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jets_valid_i) begin
+      order_tag_q[order_tail_q] <= jets_tag_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sums_valid_o |-> order_count_q != '0 && sums_tag_o == order_tag_q[order_head_q])
+  else $error("sums of event %0d out of the order of the jets", sums_tag_o.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_valid_i |-> 32'(order_count_q) < OrderDepth - 1 || sums_valid_o)
+  else $error("jets of event %0d with %0d earlier lists unanswered", jets_tag_i.seq, order_count_q);
 `endif
 
 endmodule

@@ -524,6 +524,42 @@ module cct_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (out_row_o.first || out_row_o.last) |-> out_valid_o)
   else $error("row marker without a valid row");
+
+  // Event order
+  localparam int unsigned PassOffset = Buffered ? read_start() + 3 : 3;  // first row in to out
+  localparam int unsigned OrderAgeWidth = $clog2(PassOffset + 2);
+  localparam logic [OrderAgeWidth-1:0] OrderIdle = '1;
+
+  logic     [OrderAgeWidth-1:0] order_age_q;  // cycles since the marker row, saturating
+  cct_tag_t                     order_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_age_q <= OrderIdle;
+    end else if (in_valid_i && in_row_i.first) begin
+      order_age_q <= OrderAgeWidth'(1);
+    end else if (order_age_q != OrderIdle) begin
+      order_age_q <= order_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_row_i.first) begin
+      order_tag_q <= in_tag_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o && out_row_o.first) == (32'(order_age_q) == PassOffset))
+  else $error("first pass row not %0d cycles after the event's first input row", PassOffset);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o && out_row_o.first) |-> out_tag_o == order_tag_q)
+  else $error("first pass row of event %0d carries another event's tag", out_tag_o.seq);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_row_i.first |-> 32'(order_age_q) > PassOffset)
+  else $error("next event before the first pass row of the previous one");
 `endif
 
 endmodule
