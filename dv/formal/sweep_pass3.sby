@@ -1,0 +1,20 @@
+# Sweep pass 3: the 72 rows of every event once, the first 41 cycles after the first input row,
+# with its tag. Eta 4, labels, seam rows and tags free. Unbounded proof by k-induction of depth 5.
+[options]
+mode prove
+depth 5
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -G Pass=2 -G Offset=41 cct_pkg.sv cct_ram_1r1w.sv cct_sweep.sv cct_row_source.sv cct_order_ref.sv cct_sweep_formal.sv --top cct_sweep_formal
+prep -top cct_sweep_formal
+
+[files]
+../../rtl/cct_pkg.sv
+../../rtl/cct_ram_1r1w.sv
+../../rtl/cct_sweep.sv
+cct_row_source.sv
+cct_order_ref.sv
+cct_sweep_formal.sv
