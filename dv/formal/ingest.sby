@@ -4,6 +4,7 @@
 [options]
 mode prove
 depth 5
+timeout 240
 
 [engines]
 smtbmc yices

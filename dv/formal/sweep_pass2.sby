@@ -3,6 +3,7 @@
 [options]
 mode prove
 depth 5
+timeout 240
 
 [engines]
 smtbmc yices
