@@ -2,7 +2,8 @@
 module cct_queue_formal
   import cct_pkg::*;
 #(
-    parameter int unsigned NumEta = 4
+    parameter int unsigned NumEta = 4,
+    parameter int unsigned Depth  = 32
 ) (
     input logic                    clk_i,
     input logic                    event_i,  // offer the next event's first row
@@ -17,7 +18,7 @@ module cct_queue_formal
       slot_cycles: SlotCycles,
       skew_max: SkewMax,
       max_seeds: MaxSeeds,
-      queue_depth: 32,
+      queue_depth: Depth,
       pop_budget: PopBudget,
       latency: Latency
   };

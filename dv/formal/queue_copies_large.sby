@@ -1,0 +1,24 @@
+# Queue stage of the large build (eta 40, 256-entry FIFO): engine and copy ownership and
+# the order of the final labels, as in queue_copies.sby. Unbounded proof by k-induction of
+# depth 4.
+[options]
+mode prove
+depth 4
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -G NumEta=40 -G Depth=256 cct_pkg.sv cct_queue_fifo.sv cct_queue_stage.sv cct_queue_frame.sv cct_queue_engine.sv cct_queue_readout.sv cct_queue.sv cct_queue_formal.sv --top cct_queue_formal
+prep -top cct_queue_formal
+
+[files]
+../../rtl/cct_pkg.sv
+../../rtl/cct_queue_fifo.sv
+../../rtl/cct_queue_stage.sv
+../../rtl/cct_queue_frame.sv
+../../rtl/cct_queue_engine.sv
+../../rtl/cct_queue_readout.sv
+../../rtl/cct_queue.sv
+cct_queue_formal.sv
