@@ -715,6 +715,9 @@ slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` wi
      - the unit tests and the CI top-level cases on instrumented builds, then
        ``verilator_coverage`` and ``dv/coverage/report.py`` (see Coverage below)
      - lines and branches reach 90 % in total and every cover point is hit (not part of CI)
+   * - ``formal``
+     - SymbiYosys on every ``.sby`` file in ``dv/formal``, one after another (see Formal below)
+     - every proof ends in PASS
    * - ``synth-unit UNIT=<module>``
      - Yosys synthesis to the ASAP7 RVT slow-corner cells, then OpenSTA at ``PERIOD`` ps
        (default 2500)
@@ -795,6 +798,21 @@ exclusion that removes no point fails the target, so a stale entry cannot hide i
      - reason
    * - ```ifndef SYNTHESIS`` blocks in ``rtl/*.sv``
      - assertion and cover code, which is checked in simulation and never synthesized
+   * - ``crc_state_taps`` and ``crc_data_taps`` in ``cct_ingest_lane.sv``
+     - called only to set the local parameters ``StateTaps`` and ``DataTaps``, so they run at
+       elaboration
+   * - ``recip_values`` in ``cct_pileup.sv``
+     - called only to set the constant table ``Recip`` (the lookup stays counted)
+   * - ``layer_level`` and ``layer_span`` in ``cct_sort_out_bitonic.sv``
+     - called only to set the local parameters of each generated layer
+   * - ``ring_position``, ``read_lag``, ``read_start`` and ``overwrite_margin`` in
+       ``cct_sweep.sv``
+     - called only to set ``ReadStart`` and for the schedule check at elaboration. ``ring_step``
+       stays counted, because the readback calls it every cycle
+
+The four function exclusions are ``line`` patterns that match the header, loop and condition
+lines of those functions and nothing else in their files. Verilator gives these lines points
+although no simulation ever runs them.
 
 Cover points
 ~~~~~~~~~~~~
@@ -841,7 +859,7 @@ Results
 ~~~~~~~
 
 We ran ``make coverage`` with seed 1 on the RTL of this branch. All eight unit testbenches and
-all 37 CI top-level cases passed on the instrumented builds, and every cover point was hit. A
+all 40 CI top-level cases passed on the instrumented builds, and every cover point was hit. A
 point is Verilator's, so a line figure counts blocks and decision arms rather than source lines.
 
 .. list-table::
@@ -852,16 +870,17 @@ point is Verilator's, so a line figure counts blocks and decision arms rather th
      - measured
    * - lines
      - 90 %
-     - 97.3 % (767 of 788 points)
+     - 98.9 % (783 of 792 points)
    * - branches
      - 90 %
-     - 98.3 % (971 of 988 points)
+     - 98.7 % (991 of 1,004 points)
    * - cover points
      - every one hit
      - 9 of 9 hit
    * - excluded
      - a reason for each
-     - 131 points in ```ifndef SYNTHESIS`` blocks
+     - 232 points in ```ifndef SYNTHESIS`` blocks and 28 points in functions that run only at
+       elaboration
 
 .. list-table:: Cover point hits
    :header-rows: 1
@@ -869,65 +888,42 @@ point is Verilator's, so a line figure counts blocks and decision arms rather th
    * - cover point
      - hits
    * - ``cover_seam_cluster``
-     - 1,462
+     - 1,424
    * - ``cover_plateau_seed``
-     - 875
+     - 876
    * - ``cover_budget_exhausted``
-     - 94
+     - 57
    * - ``cover_seed_overflow``
      - 35
    * - ``cover_saturated_tower``
      - 1,046
    * - ``cover_lane_failure``
-     - 312
+     - 330
    * - ``cover_frame_dropped``
-     - 7
+     - 8
    * - ``cover_spy_backpressure``
      - 2,233
    * - ``cover_commit_at_boundary``
      - 94
 
-Every file reaches 100 % of its lines except these. Most of the misses are measurement limits
-rather than untested logic, and we left them counted as misses.
+Every file reaches 100 % of its lines except ``cct_csr_spy_regs.sv`` (86.2 %). Its misses are the
+arms of ``setting_word``. The function is entered 323 times and every index 0 to 6 is written
+through ``setting_write``, but Verilator counts none of its arms, which all end in ``return``.
+The ``default`` arms of both functions (indices above 6) are not reached. The function runs in
+the hardware, so it is not excluded.
 
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - lines
-     - branches
-     - what is missed
-   * - ``cct_sort_out_bitonic.sv``
-     - 50.0 %
-     - 71.4 %
-     - the layer geometry functions, which give local parameters and run only at elaboration
-   * - ``cct_ingest_lane.sv``
-     - 80.0 %
-     - 100 %
-     - the loops of the CRC tap functions, which give local parameters and run only at
-       elaboration
-   * - ``cct_csr_spy_regs.sv``
-     - 86.2 %
-     - 100 %
-     - the arms of ``setting_word``. The function is entered 323 times and every index 0 to 6
-       is written through ``setting_write``, but Verilator counts none of its arms, which all
-       end in ``return``. The ``default`` arms of both functions (indices above 6) are not
-       reached
-   * - ``cct_pileup.sv``
-     - 93.5 %
-     - 100 %
-     - the loop of the reciprocal table, which runs only at elaboration
-
-The 17 missed branch points are mostly bounds guards at the eta edges inside functions
-(``cct_jet``, ``cct_jet_peak``, ``cct_jet_window``, ``cct_props_gather``, ``cct_seed``), a
-width test in ``cct_div`` and a tree guard in ``cct_sums`` that are constant for the built
-sizes, and the side of ``sums_present`` in ``cct_sort_out`` that releases a frame without the
-sums of its event, which no test reaches.
+The 13 missed branch points are bounds guards at the eta edges inside functions that the logic
+calls every cycle (``cct_jet``, ``cct_jet_peak``, ``cct_jet_window``, ``cct_props_gather``,
+``cct_seed``), a width test in ``cct_div`` and a tree guard in ``cct_sums`` that are constant for
+the built sizes, and the side of ``sums_present`` in ``cct_sort_out`` that releases a frame
+without the sums of its event, which no test reaches. None of them is excluded.
 
 A full run from an empty ``build/coverage`` took 11 minutes 32 seconds with ``make -j2`` on two
-cores (``taskset -c 0,1``), builds included, and gave the same figures as above. Splitting the
-generated code matters here: without it, one file of the large build compiled for over 20
-minutes on its own.
+cores (``taskset -c 0,1``), builds included, before the elaboration-only functions were
+excluded. The run above took 11 minutes 48 seconds with ``JOBS=2`` on two cores
+(``taskset -c 4,5``), after an interrupted run had built the unit testbenches and part of the
+compiler cache. Splitting the generated code matters here: without it, one file of the large build
+compiled for over 20 minutes on its own.
 
 Mutants
 -------
@@ -960,35 +956,167 @@ Formal
 ------
 
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys and prints each result with its
-depth. The target fails if a proof fails, is undecided, times out (240 s per proof) or does not
-build. Yosys reads the RTL through ``read_slang`` with ``SYNTHESIS`` defined, so the units'
-concurrent assertions are left out there. Each proof has a harness module that drives the unit,
-states its environment as assumptions and checks the properties as immediate assertions over
-registers of its own, such as a window cycle or the age of every T0 pulse. Every property is
-also written as concurrent SVA in the assertion section of the unit, and these run in Verilator
-in the unit and top-level tests.
+depth. The target fails if a proof fails, is undecided, times out (240 s per proof, 600 s for
+``queue_copies_large``) or does not build. Yosys reads the RTL through ``read_slang`` with
+``SYNTHESIS`` defined, so the units' concurrent assertions are left out there. Each proof has a
+harness module that drives the unit, states its environment as assumptions and checks the
+properties as immediate assertions over registers of its own, such as a window cycle or the age
+of every T0 pulse. The properties are also written as concurrent SVA in the assertion section of
+the unit (see the table of assertions below), and these run in Verilator in the unit and
+top-level tests.
 
-All three proofs are unbounded. Each closes by k-induction at the depth given below. Helper
+All proofs are unbounded. Each closes by k-induction at the depth given below. Helper
 invariants that tie the harness's registers to the unit's state are asserted as well, so they are
-proved along with the properties. The three proofs take about 30 s on two cores.
+proved along with the properties.
 
-.. list-table:: Proofs
+One ``make formal`` run on two cores (``taskset -c 4,5``) took 328 s for all eighteen proofs.
+``queue_copies_large`` took 129 s of it and peaked at 1.1 GB for Yosys and the two solvers
+together. Every other proof took at most 50 s and 0.5 GB, and the eleven order proofs took 78 s
+together.
+
+.. list-table:: Results of one run
+   :header-rows: 1
+
+   * - proof
+     - result
+     - time
+   * - ``calib``, ``ingest``, ``pileup``, ``seed``, ``split_delay``, ``sweep_pass1`` to
+       ``sweep_pass4``
+     - PASS
+     - 1 s to 4 s each
+   * - ``jet``
+     - PASS
+     - 29 s
+   * - ``sums``
+     - PASS
+     - 35 s
+   * - ``queue_engine``, ``queue_engine_small``, ``queue_engine_large``
+     - PASS
+     - 3 s, 5 s, 14 s
+   * - ``queue_copies``, ``queue_copies_small``, ``queue_copies_large``
+     - PASS
+     - 19 s, 50 s, 129 s
+   * - ``sort_out``
+     - PASS
+     - 15 s
+
+Event order
+~~~~~~~~~~~
+
+Every unit that carries the event tag or the event number has an order proof. The harnesses
+share two modules:
+
+* ``cct_row_source`` drives the unit's input stream. The cycle in which an event starts is free,
+  first rows are at least one slot (90 cycles) apart, and the rows of an event follow in
+  consecutive cycles with ``first`` and ``last`` on the right rows. Tower, label and tag values
+  are free inputs.
+* ``cct_order_ref`` keeps every event in flight with its age and the tag it entered with, and
+  gives the stream the unit must produce: the first output row at a fixed offset from the first
+  input row, then the rest of the event's rows in consecutive cycles.
+
+Each proof asserts that the unit's valid bit equals the expected one in every cycle and that
+``first``, ``last`` and the tag are the expected ones on every valid row, as the table says. An
+event lost, duplicated, reordered, delayed or given another event's tag breaks one of these.
+
+The properties read only the valid, ``first`` and ``last`` bits and the tag, so Yosys removes the
+frame buffers, tables and data paths from the model, and the proofs hold for any tower and label
+data. Offsets are the ones of the block's schedule in the architecture notes. The tag is
+compared whole, not only its event number.
+
+.. list-table:: Order proofs
    :header-rows: 1
 
    * - proof
      - unit and size
      - properties
      - depth, engine
-   * - ``queue_engine``
-     - ``cct_queue_engine`` at eta 4 with a 32-entry FIFO, candidate rows and frame words free
+   * - ``ingest``
+     - ``cct_ingest`` with one lane (eta 4), lanes, lane enables, resync, settings and commits free
+     - T0 pulses at least one slot apart, the event number of every T0 equal to the number of
+       T0s since reset, and the 72 aligned rows of every T0 once, from T0+17, with the T0's tag
+       on the first row
+     - 5, smtbmc with Yices
+   * - ``calib``
+     - ``cct_calib`` at eta 4, towers, tags and table writes free
+     - every row three cycles after it entered, with the event's tag on every row
+     - 5, smtbmc with Yices
+   * - ``pileup``
+     - ``cct_pileup`` at eta 4, towers, tags and lane-failure reports free
+     - the 88-row replay of every event once, its first row 77 cycles after the event's first
+       calibrated row, with the event's tag on every replay row
+     - 5, smtbmc with Yices
+   * - ``seed``
+     - ``cct_seed`` at eta 4, replay towers and tags free
+     - the 72 label rows and the 72 delay-line rows of every event once, from 11 cycles after
+       the first replay row, with the event's tag on every label row
+     - 5, smtbmc with Yices
+   * - ``sweep_pass1`` to ``sweep_pass4``
+     - ``cct_sweep`` at eta 4 with the parameters of each pass, labels, seam rows and tags free
+     - the 72 rows of every event once, the first row 44, 41, 41 and 3 cycles after the first
+       input row, with the event's tag on the first row
+     - 5, smtbmc with Yices
+   * - ``split_delay``
+     - ``cct_split_delay`` at eta 4, labels, tags and delay-line rows free
+     - the 80 readout rows one cycle after the final labels, one event pulse per event beside
+       its first row with its tag, and events taking the two property banks in turn, bank 1
+       first after reset
+     - 5, smtbmc with Yices
+   * - ``jet``
+     - ``cct_jet`` at eta 4, replay towers, tags and the density free
+     - one jet list per event, 102 cycles after its first replay row (15 after the last), with
+       the event's tag
+     - 20, smtbmc with Yices
+   * - ``sums``
+     - ``cct_sums`` at eta 4, replay towers and jets free, each event's jets given with its tag
+       102 cycles after its first replay row as in the block
+     - one result per event, in order, three cycles after its jets with their tag, HT joined
+       with the missing ET of its own event number, and no HT left waiting for its missing ET
+     - 26, smtbmc with Yices
+
+The queue proof ``queue_copies`` below covers the order of the final labels. The sort and output
+proof ``sort_out`` covers the release of every frame in T0 order with its event number.
+
+What these proofs leave out:
+
+* ``ingest`` proves the event timer and the aligned-row tag. The lock search, the deskew buffers
+  and the CRC are in the model with free lane inputs, but no property depends on what they
+  decide, so the proof says nothing about when the ingest locks or which lanes fail. The T0
+  spacing holds whatever the lanes do.
+* The cluster unit is proved on its delay line only (``split_delay``), which carries the tag and
+  the bank parity into the properties. The properties (``cct_props``) finish an event after a
+  number of cycles that depends on its data, and the bank that finalizes next is the one whose
+  seeds and pools are done. This order is checked in simulation only: the assertion section of
+  ``cct_props`` requires clusters once per event pulse, in the order of the pulses and with the
+  pulse's tag, and no third event while two are in flight, and ``cct_props_final`` requires that
+  two banks are never ready for finalize at once.
+* ``sums`` holds for the block's schedule, in which the missing ET of an event is ready before
+  its jets. The RTL also accepts jets that come first and then waits, as the sums unit test
+  drives it. That path is checked in simulation only.
+* Every order proof runs at eta 4. The offsets do not depend on eta except in ``sums``, where
+  the row sum tree is one stage deeper at eta 16 and two at eta 40, so the missing ET is ready
+  one or two cycles later and still before the jets. Eta 16 and 40 are not proved.
+
+Queue and release
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Queue and release proofs
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - properties
+     - depth, engine
+   * - ``queue_engine``, ``queue_engine_small``, ``queue_engine_large``
+     - ``cct_queue_engine`` at eta 4 with a 32-entry FIFO, and at eta 16 and 40 with the
+       256-entry FIFO of the two builds, candidate rows and frame words free
      - at most 80 pops per event, no pop after window cycle D-6 and none outside the window, no
        frame write after D-4, the window closes at D-1, and outside its window the engine holds
        nothing (FIFO, side buffer, staging, pop pipeline, pushes, pop count), so it is empty when
        its next event opens
      - 12, smtbmc with Yices
-   * - ``queue_copies``
-     - ``cct_queue`` at eta 4 with a 32-entry FIFO, label rows free, events at least one slot
-       apart
+   * - ``queue_copies``, ``queue_copies_small``, ``queue_copies_large``
+     - ``cct_queue`` at eta 4 with a 32-entry FIFO, and at eta 16 and 40 with the 256-entry
+       FIFO of the two builds, label rows free, events at least one slot apart
      - events alternate engines and take the three frame copies in turn, no event takes a copy
        or an engine that an earlier event still holds, two busy engines never share a copy, each
        window closes at its cycle D-1, the readout reads only a closed copy that no pass-4 row
@@ -1004,24 +1132,22 @@ proved along with the properties. The three proofs take about 30 s on two cores.
        the stream at T0+L when the FIFO is empty
      - 4, smtbmc with Bitwuzla
 
-The queue proofs run at eta 4 with a 32-entry FIFO to keep the models small. Eta and the FIFO
-depth change only how many pushes are made and dropped, and the harnesses leave both free, but
-the shipped sizes are not proved. The cluster beats of the output frame are
-replaced by free values (a Yosys cut point on the frame RAM's read data), because they do not
-steer the release. Yices did not finish the sort and output induction within 10 minutes, while
-Bitwuzla closes it in about 15 s.
+The queue proofs run at eta 4 with a 32-entry FIFO and at the sizes of both builds (eta 16 and
+40, 256 entries). No property reads the FIFO contents, so Yosys removes them, and the
+256-entry engine proofs take seconds like the small one. Most of the time of
+``queue_copies_large`` goes to Yosys reading the eta-40 queue, so that proof has a time limit of
+600 s. The cluster beats of the output frame are replaced by free values (a Yosys cut point on
+the frame RAM's read data), because they do not steer the release. Yices did not finish the
+sort and output induction within 10 minutes, while Bitwuzla closes it in about 15 s.
 
-Event order across the stages is checked in simulation. The assertion section of
-``cct_top`` follows the first row of every event at eleven boundaries: ingest to calibration,
-calibration to pile-up, the replay, the seed labels, the outputs of the four sweeps, the final
-labels, the clusters and the T0 pulse to the sort and output unit. At each one the event number
-must be the previous one plus one, and first rows must be at least one slot (90 cycles) apart.
-The clusters are checked for order only, because the properties finish an event after a number
-of cycles that depends on its data (two events' clusters were once 89 cycles apart in the
-high-occupancy run).
-Of these boundaries only the queue's output is also proved, in ``queue_copies``.
-
-Every formal property has its concurrent SVA in the unit it is proved on.
+Every queue and release property has its concurrent SVA in the unit it is proved on. For the
+order proofs the SVA check the first row of every event at the proof's offset with the event's
+tag, beside the unit's own checks of consecutive rows and markers. They use registered history
+(the age of the last marker row and the tag it came with) in place of long ``$past`` delays.
+Two of them differ from their proof. The ingest's SVA require every T0's event number to be the
+previous one plus one rather than the count since reset, because the wrap tests deposit a start
+value before the first lock. The sums' SVA check order without the fixed offset (see the
+table).
 
 .. list-table:: Assertions run in simulation
    :header-rows: 1
@@ -1029,6 +1155,28 @@ Every formal property has its concurrent SVA in the unit it is proved on.
    * - proof
      - assertion section
      - run by
+   * - ``ingest``
+     - ``cct_ingest``
+     - ``make test-unit-ingest``, ``make test-top``
+   * - ``calib``, ``pileup``
+     - ``cct_calib``, ``cct_pileup``
+     - ``make test-unit-front``, ``make test-top``
+   * - ``seed``, ``sweep_pass1`` to ``sweep_pass4``
+     - ``cct_seed``, ``cct_sweep``
+     - ``make test-unit-sweep``, ``make test-top``
+   * - ``split_delay``
+     - ``cct_split_delay``
+     - ``make test-unit-cluster``, ``make test-top``
+   * - none (cluster order, simulation only)
+     - ``cct_props``
+     - ``make test-unit-cluster``, ``make test-top``
+   * - ``jet``
+     - ``cct_jet``
+     - ``make test-unit-jet``, ``make test-top``
+   * - ``sums``
+     - ``cct_sums`` (order of the results against the order of the jets, without the fixed
+       offset, because the unit test also drives jets that come before their missing ET)
+     - ``make test-unit-sums``, ``make test-top``
    * - ``queue_engine``
      - ``cct_queue_engine``
      - ``make test-unit-queue``, ``make test-top``
@@ -1037,22 +1185,36 @@ Every formal property has its concurrent SVA in the unit it is proved on.
      - ``make test-unit-queue``, ``make test-top``
    * - ``sort_out``
      - ``cct_sort_out``
-     - ``make test-top`` (the sort and output unit test does not build on this branch)
+     - ``make test-unit-sort_out``, ``make test-top``
    * - event order
      - ``cct_top``
      - ``make test-top``
 
-We ran ``make formal`` (all three proofs pass), ``make test-unit-queue`` (passes with the new
-assertions) and the small top-level cases small_links, small_registers and small_showers. The
-first two pass. small_showers stops on a centroid one sixteenth of a tower off in frame 121,
-without any assertion, and fails the same way on the tree before these assertions were added.
-The large top-level cases were not run with the new assertions.
+The assertion section of ``cct_top`` follows the first row of every event at eleven boundaries
+(ingest to calibration, calibration to pile-up, the replay, the seed labels, the outputs of the
+four sweeps, the final labels, the clusters and the T0 pulse to the sort and output unit) and
+requires the event number to be the previous one plus one, with first rows at least one slot
+apart. The clusters are checked for order only, because the properties finish an event after a
+number of cycles that depends on its data (two events' clusters were once 89 cycles apart in the
+high-occupancy run).
+
+We ran ``make formal`` (all eighteen proofs pass), ``make lint`` and ``make elab``, which pass,
+and with the new assertions the unit tests ``make test-unit-ingest``, ``make test-unit-front``,
+``make test-unit-sweep``, ``make test-unit-cluster``, ``make test-unit-jet`` and
+``make test-unit-sums``, which all pass. Of the top-level cases we ran small_links on the small
+build (``dv/tb/run_top.sh test-top small_links``), which passes with all 40 frames exact, and
+all 40 CI cases inside ``make coverage`` (instrumented builds with assertions on), which pass.
+``make test-top`` as a whole was not run with the new assertions. The assertions sit inside
+```ifndef SYNTHESIS``, and every touched file, preprocessed with ``SYNTHESIS`` defined, gives
+the same text as before they were added, so the synthesized logic is unchanged.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 These are deliberate test bugs. Each was applied to a copy of the tree, never to the product,
-and run against its proof and its simulation.
+and run against its proof and its simulation. We ran the eight order faults, and the first two
+queue faults against ``queue_engine_large`` and ``queue_copies_large``, on the current RTL. The
+other queue and release results are from the run that added those proofs and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -1064,11 +1226,12 @@ and run against its proof and its simulation.
    * - ``cct_queue_engine``
      - the side buffer is not flushed when the window closes
      - ``queue_engine`` undecided (the induction fails on an empty FIFO and side buffer outside
-       the window)
+       the window), and ``queue_engine_large`` undecided on the same assertion
      - ``make test-unit-queue`` stops on "queue engine holds work outside its window"
    * - ``cct_queue``
      - the copy counter wraps after copy 1
-     - ``queue_copies`` undecided (the induction fails on the copy of the next event)
+     - ``queue_copies`` undecided (the induction fails on the copy of the next event), and
+       ``queue_copies_large`` undecided on the same assertion
      - ``make test-unit-queue`` stops on "event does not take the next frame copy and the other
        engine"
    * - ``cct_queue``
@@ -1085,12 +1248,49 @@ and run against its proof and its simulation.
      - ``make test-top`` (small_links) stops on "frame release not at T0 + L - 1"
    * - ``cct_ingest``
      - the event number steps by two
-     - none
-     - ``make test-top`` (small_links) stops on the order check of the T0 pulse in ``cct_top``
-       ("stream 10: event 2 follows event 0")
+     - ``ingest`` undecided (the induction fails on the event number against the T0 count)
+     - ``make test-unit-ingest`` stops on "T0 with event number 2 after event 0". In an earlier
+       run ``make test-top`` (small_links) stopped on the order check of the T0 pulse in
+       ``cct_top`` ("stream 10: event 2 follows event 0")
+   * - ``cct_calib``
+     - the stage-2 tag register loads on the last row instead of the first
+     - ``calib`` fails with a counterexample at step 4
+     - ``make test-unit-front`` stops on "calibrated event 15255 leaves with another event's
+       tag"
+   * - ``cct_pileup``
+     - the replay tag loads one cycle early, when the ring sums are done
+     - ``pileup`` undecided (the induction fails on the replay tag)
+     - ``make test-unit-front`` stops on "tag of event 2 changed inside the event"
+   * - ``cct_seed``
+     - the tag register loads on every replay row instead of the first
+     - ``seed`` fails with a counterexample at step 3
+     - ``make test-unit-sweep`` stops on "first label row of event 49108 carries another
+       event's tag"
+   * - ``cct_sweep``
+     - the readback starts one cycle late
+     - ``sweep_pass1`` undecided (the induction fails on the read schedule against the event's
+       age)
+     - ``make test-unit-sweep`` stops on "first pass row not 40 cycles after the event's first
+       input row" (the classic reverse pass of the bench)
+   * - ``cct_split_delay``
+     - the bank parity is not toggled on the first readout row
+     - ``split_delay`` fails with a counterexample at step 2
+     - ``make test-unit-cluster`` stops on "event 0 takes the bank of the previous event"
+   * - ``cct_jet``
+     - the event context takes the tag input of its own cycle instead of the registered tag
+     - ``jet`` undecided (the induction fails on the context tag)
+     - ``make test-unit-jet`` stops on its comparison with the reference ("event 0
+       (seam_centres_68) failed with 3 mismatches") before any assertion fires
+   * - ``cct_sums``
+     - the missing ET is stored in the slot of the next event number
+     - ``sums`` undecided (the induction fails on the held missing ET after 7 minutes, so
+       ``make formal`` ends it at 240 s as a time-out)
+     - ``make test-unit-sums`` stops on "missing ET of event 11384 found in place of 65526"
 
-A proof that is undecided fails ``make formal`` like a failed one. The base cases of depth 4 and
-12 are too short to reach these faults from reset, so only the induction step finds them.
+A proof that is undecided fails ``make formal`` like a failed one. The base cases (depth 4 to 26)
+are too short to reach most of these faults from reset, so only the induction step finds them.
+A first fault tried on ``cct_sums``, HT taking its slot from the stage before, is equivalent at
+the block's schedule (no other jets arrive in between), and ``sums`` passed with it.
 
 Not proved
 ~~~~~~~~~~
@@ -1099,8 +1299,7 @@ Not proved
   cycle-by-cycle rules. The unit test compares them with the reference model.
 * The output FIFO is proved to take whole frames and to keep its count, but the order of the
   beats through its RAM is not proved. Simulation checks every beat against the model.
-* Event order is not proved across the units in front of the queue (ingest to sweep 4), and the
-  sweeps, the pile-up and the cluster unit have no proof. Their RAM frames make a whole-unit
-  proof large, and no harness was written for them.
+* The finalize order of ``cct_props`` and the waiting path of ``cct_sums`` are checked in
+  simulation only, and the ingest's lock search is not proved (see Event order above).
 * The proofs cover one reset at the start. Reset under traffic is left to simulation.
-* Sizes other than the ones in the table are not proved.
+* Sizes other than the ones in the tables are not proved.
