@@ -77,7 +77,7 @@ cache is kept in `build/ccache`.
 | `make lint` | Verilator `-Wall` and slang on both builds, and the generated table against its generator |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | the model's self-tests, every unit testbench and the top-level CI cases against the reference model |
-| `make formal` | SymbiYosys proofs of the queue budget and deadline, the queue's engine and copy ownership, and the fixed release |
+| `make formal` | SymbiYosys proofs of event order through the stages from the ingest to the sums (the cluster unit on its delay line), the queue budget and deadline, the queue's engine and copy ownership, and the fixed release |
 | `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` against its unit testbench |
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits), latency and throughput |
@@ -105,7 +105,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
 | coverage | 90 % of lines and branches, cover points hit | 96.7 % of lines (783 of 810) and 97.7 % of branches (991 of 1,014), all 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
-| formal | ordering, ownership, nothing lost, progress within a bound | three unbounded proofs (k-induction at depths 12, 4 and 4) pass in about 30 s | `make formal` |
+| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
 | mutants | every row caught or waived with a reason | 52 rows: 50 caught by their unit test, 2 waived with reasons, none survived | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
@@ -182,10 +182,15 @@ Each line is an open item of this release, with its reason.
 - Mutant rows 4 and 26 are waived with their reasons in the table. Eight rows left the table
   because the queue, sweep and properties rework removed their lines, and no rows have been drawn
   on the new queue and readout files yet.
-- The queue proofs run at eta 4 with a 32-entry FIFO, and event order before the queue is checked
-  in simulation only. The reference model checks the sweep schedule with a read-to-write depth of
-  four cycles, while the RTL's is three and is checked at elaboration by the sweep itself.
-- Coverage counts the functions that run only at elaboration (bitonic layer geometry, CRC taps,
-  the density reciprocal table) as missed lines, and no test reaches the release of a frame whose
-  sums are missing.
+- The order proofs run at eta 4 and the sort and output proof on the small build, while the
+  queue proofs also run at the sizes of both builds. The cluster unit's event order is proved on
+  its delay line only. The finalize order of the properties, which depends on the data, is
+  checked by assertions in simulation, and so is the path in which HT waits for the missing ET,
+  which the block's schedule never takes. The reference model checks the sweep schedule with a
+  read-to-write depth of four cycles, while the RTL's is three and is checked at elaboration by
+  the sweep itself.
+- Coverage leaves out the functions that run only at elaboration (CRC taps, the density
+  reciprocal table, the bitonic layer geometry and the sweep's read schedule), each with its
+  reason in `dv/coverage/exclusions.txt`. No test reaches the release of a frame whose sums are
+  missing, which is one of the 13 missed branch points of `make coverage`.
 - Staging and FIFO overflow of the queue are reached only in the queue unit test.
