@@ -558,6 +558,72 @@ module cct_top
     end
   end
 
+  // Schedule
+  // Every stream but the clusters starts its event a fixed number of cycles after that event's
+  // T0, as the schedule of the architecture notes gives it. Events start 90 cycles apart and the
+  // last stream starts within five slots, so eight T0 cycles are kept, by sequence number.
+  localparam int unsigned ScheduleSlots = 8;
+  localparam int unsigned SlotWidth = $clog2(ScheduleSlots);
+  localparam int unsigned CycleWidth = 32;
+  localparam int unsigned FixedStreams = ClusterStream;  // the streams ahead of the clusters
+  localparam int unsigned JetsStream = FixedStreams;
+  localparam int unsigned SumsStream = FixedStreams + 1;
+  localparam int unsigned ScheduleStreams = FixedStreams + 2;
+  localparam int unsigned ScheduleOffset[ScheduleStreams] = '{
+      17,
+      20,
+      97,
+      108,
+      152,
+      193,
+      234,
+      237,
+      418,
+      199,
+      202
+  };
+
+  logic [     CycleWidth-1:0]                 schedule_cycle_q;
+  logic [  ScheduleSlots-1:0][CycleWidth-1:0] schedule_t0_q;
+  logic [  ScheduleSlots-1:0]                 schedule_seen_q;
+  logic [ScheduleStreams-1:0]                 schedule_first;
+  logic [ScheduleStreams-1:0][ SlotWidth-1:0] schedule_slot;
+  logic [ScheduleStreams-1:0][CycleWidth-1:0] schedule_since;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      schedule_cycle_q <= '0;
+      schedule_seen_q  <= '0;
+    end else begin
+      schedule_cycle_q <= schedule_cycle_q + 1'b1;
+      if (t0) begin
+        schedule_t0_q[t0_tag.seq[SlotWidth-1:0]]   <= schedule_cycle_q;
+        schedule_seen_q[t0_tag.seq[SlotWidth-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < int'(FixedStreams); stream++) begin
+      schedule_first[stream] = stream_first[stream];
+      schedule_slot[stream]  = stream_seq[stream][SlotWidth-1:0];
+    end
+    schedule_first[JetsStream] = jets_valid;
+    schedule_slot[JetsStream]  = jets_tag.seq[SlotWidth-1:0];
+    schedule_first[SumsStream] = sums_valid;
+    schedule_slot[SumsStream]  = sums_tag.seq[SlotWidth-1:0];
+    for (int stream = 0; stream < int'(ScheduleStreams); stream++) begin
+      schedule_since[stream] = schedule_cycle_q - schedule_t0_q[schedule_slot[stream]];
+    end
+  end
+
+  for (genvar stream = 0; stream < ScheduleStreams; stream++) begin : g_schedule
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        schedule_first[stream] && schedule_seen_q[schedule_slot[stream]]
+        |-> schedule_since[stream] == CycleWidth'(ScheduleOffset[stream]))
+    else $error("stream %0d starts %0d cycles after its T0", stream, schedule_since[stream]);
+  end
+
   // Test plan corner cases
   function automatic bit row_saturated(cct_tower_t [NumEta-1:0] row);
     for (int e = 0; e < NumEta; e++) begin
