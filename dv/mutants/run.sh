@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each listed fault to a copy of the tree and runs the unit testbench named in its row.
+# Applies each listed fault to a copy of the tree and runs the unit testbench named in its row, or
+# the equivalence proofs of a row whose test is eqy.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -11,15 +12,17 @@ seed=${SEED:-1}
 limit=${MUTANT_TIMEOUT:-900}
 max_waived=2
 
-for tool in verilator python3 timeout make tar; do
+for tool in verilator python3 timeout make tar eqy yosys; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found" >&2; exit 1; }
 done
 
 # A line that reports a failed check, from an assertion, the watchdog or the bench. Lines about
 # unreadable stimulus and a simulation that does not settle are no kill, because no check ran.
+# Only Verilator's own settle message counts as the latter, so that an assertion about the
+# queue's unconverged flag is still a failed check.
 fail_lines='%Error|%Fatal|FAIL|[Mm]ismatch|expected|[Ww]atchdog'
 setup_lines='cannot open|outdir|stimulus|vector file|unreadable|unknown .*record|bad .* (line|header|count)|bad (delay|readout) row|short .* rows|missing seam|too many (events|cases)|end(s)? early'
-settle_lines='DIDNOTCONVERGE|converge'
+settle_lines='DIDNOTCONVERGE|did not converge'
 
 # Standalone runs share the tree's compiler cache.
 if command -v ccache >/dev/null; then
@@ -66,6 +69,47 @@ lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 '
 
+make_copy() {
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
+  python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"
+}
+
+# EQUIVALENCE
+# A row whose test is eqy is closed by proofs instead of a test. Each of its configurations in
+# dv/mutants/eqy compares the tree (gold) with the faulted copy (gate) and must end in PASS. A
+# failed proof leaves the row a survivor, and an undecided or broken one is no result.
+prove_one() {
+  local configs=(dv/mutants/eqy/"$id"-*.eqy)
+  local config name proof passed=0
+  if [ ! -f "${configs[0]}" ]; then
+    verdict=error detail="no proof dv/mutants/eqy/$id-*.eqy"
+    return
+  fi
+  if ! make_copy; then
+    verdict=error detail="fault not applied"
+    return
+  fi
+  for config in "${configs[@]}"; do
+    name=$(basename "$config" .eqy)
+    proof=$work/eqy-$name
+    sed "s|@GOLD@|$PWD|g; s|@GATE@|$(cd "$copy" && pwd)|g" "$config" >"$proof.eqy"
+    timeout "$limit" eqy -f -j 1 -d "$proof" "$proof.eqy" >"$proof.log" 2>&1 || true
+    if grep -q "DONE (PASS" "$proof.log"; then
+      passed=$((passed + 1))
+    elif grep -q "DONE (FAIL" "$proof.log"; then
+      verdict=survived detail="not equivalent in $name (log in $proof.log)"
+      return
+    else
+      verdict=error detail="$name did not decide (log in $proof.log)"
+      return
+    fi
+  done
+  verdict=equivalent detail="$passed eqy proofs pass"
+  rm -rf "$copy" "$work"/eqy-"$id"-*/
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
   local unit=${test#test-unit-}
@@ -78,6 +122,11 @@ run_one() {
     printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "$id" "$test" "$verdict" "$waiver" "$detail" >>"$results"
   }
 
+  if [[ "$test" == eqy ]]; then
+    prove_one
+    report
+    return
+  fi
   if [[ "$test" != test-unit-* ]] || [ ! -d "dv/unit/$unit" ]; then
     verdict=error detail="no unit testbench $test"
     report
@@ -90,10 +139,7 @@ run_one() {
     return
   fi
 
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
-  if ! python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"; then
+  if ! make_copy; then
     verdict=error detail="fault not applied"
     report
     return
@@ -139,7 +185,7 @@ run_one() {
   report
   rm -rf "$copy"
 }
-export -f run_one
+export -f run_one make_copy prove_one
 export work results limit seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
@@ -160,6 +206,7 @@ sort -n -o "$results" "$results"
 while IFS=$'\x1f' read -r id test verdict waiver detail; do
   case $verdict in
     killed) echo "mutant $id ($test): caught: ${detail:0:120}" ;;
+    equivalent) echo "mutant $id ($test): proved equivalent: $detail" ;;
     survived)
       if [ -n "$waiver" ]; then
         echo "mutant $id ($test): survived, waived: $waiver"
@@ -175,9 +222,10 @@ total=$(wc -l <"$results")
 killed=$(awk -F'\x1f' '$3 == "killed"' "$results" | wc -l)
 survivors=$(awk -F'\x1f' '$3 == "survived" && $4 == ""' "$results" | wc -l)
 waived=$(awk -F'\x1f' '$3 == "survived" && $4 != ""' "$results" | wc -l)
-errors=$(awk -F'\x1f' '$3 != "killed" && $3 != "survived"' "$results" | wc -l)
+equivalent=$(awk -F'\x1f' '$3 == "equivalent"' "$results" | wc -l)
+errors=$(awk -F'\x1f' '$3 != "killed" && $3 != "survived" && $3 != "equivalent"' "$results" | wc -l)
 [ "$total" -eq "$selected" ] || echo "mutants: $selected rows selected but $total results" >&2
-echo "mutants: $total run, $killed caught, $survivors survived, $waived waived," \
-  "$errors did not build or run"
+echo "mutants: $total run, $killed caught, $equivalent proved equivalent, $survivors survived," \
+  "$waived waived, $errors did not build or run"
 [ "$total" -gt 0 ] && [ "$total" -eq "$selected" ] && [ "$waived" -le "$max_waived" ] && [ "$survivors" -eq 0 ] &&
   [ "$errors" -eq 0 ]
