@@ -10,6 +10,8 @@ ids=${IDS:-all}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
 limit=${MUTANT_TIMEOUT:-900}
+eqy_limit=${MUTANT_EQY_TIMEOUT:-300}
+eqy_memory=${MUTANT_EQY_MEMORY:-2000000}
 max_waived=2
 
 for tool in verilator python3 timeout make tar eqy yosys; do
@@ -79,12 +81,14 @@ make_copy() {
 # EQUIVALENCE
 # A row whose test is eqy is closed by proofs instead of a test. Each of its configurations in
 # dv/mutants/eqy compares the tree (gold) with the faulted copy (gate) and must end in PASS. A
-# failed proof leaves the row a survivor, and an undecided or broken one is no result.
+# proof that fails, ends undecided or cannot run leaves the row a survivor, never a kill. Each
+# proof runs under its own time limit and an address-space cap (in KiB), so that two rows proved
+# side by side fit a small CI machine.
 prove_one() {
   local configs=(dv/mutants/eqy/"$id"-*.eqy)
-  local config name proof passed=0
+  local config name proof passed=0 start=$SECONDS
   if [ ! -f "${configs[0]}" ]; then
-    verdict=error detail="no proof dv/mutants/eqy/$id-*.eqy"
+    verdict=survived detail="no proof dv/mutants/eqy/$id-*.eqy"
     return
   fi
   if ! make_copy; then
@@ -95,18 +99,21 @@ prove_one() {
     name=$(basename "$config" .eqy)
     proof=$work/eqy-$name
     sed "s|@GOLD@|$PWD|g; s|@GATE@|$(cd "$copy" && pwd)|g" "$config" >"$proof.eqy"
-    timeout "$limit" eqy -f -j 1 -d "$proof" "$proof.eqy" >"$proof.log" 2>&1 || true
+    (
+      ulimit -v "$eqy_memory"
+      exec timeout "$eqy_limit" eqy -f -j 1 -d "$proof" "$proof.eqy"
+    ) >"$proof.log" 2>&1 || true
     if grep -q "DONE (PASS" "$proof.log"; then
       passed=$((passed + 1))
     elif grep -q "DONE (FAIL" "$proof.log"; then
       verdict=survived detail="not equivalent in $name (log in $proof.log)"
       return
     else
-      verdict=error detail="$name did not decide (log in $proof.log)"
+      verdict=survived detail="$name undecided or did not run (log in $proof.log)"
       return
     fi
   done
-  verdict=equivalent detail="$passed eqy proofs pass"
+  verdict=equivalent detail="$passed eqy proofs pass in $((SECONDS - start)) s"
   rm -rf "$copy" "$work"/eqy-"$id"-*/
 }
 
@@ -186,7 +193,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one make_copy prove_one
-export work results limit seed fail_lines setup_lines settle_lines apply_fault
+export work results limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
