@@ -201,7 +201,9 @@ while IFS=$'\t' read -r id _; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then selected=$((selected + 1)); fi
 done <"$locations"
 
-grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit class file line old new test waiver; do
+# The proofs are the longest rows, so they start first to keep them off the end of the run.
+grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
+  sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
     line=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$locations")
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
