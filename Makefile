@@ -106,6 +106,7 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%: unit-bin-%
 	$(BUILD)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +outdir=$(BUILD)/unit/$*/out | tee $(BUILD)/unit/$*/run.log
 	grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log
+	if [ -x dv/unit/$*/stop_cases.sh ]; then dv/unit/$*/stop_cases.sh $(BUILD)/unit/$* $(SEED); fi
 
 # The top-level tests hook in through dv/tb/top.mk, which defines test-top.
 -include dv/tb/top.mk

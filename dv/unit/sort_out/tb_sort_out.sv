@@ -15,6 +15,7 @@ module tb_sort_out;
   localparam int JetsLatest = FrameLatency - 25;  // the specification's T0+L-24 bound
   localparam int FirstSeq = 65530;  // crosses the event number wrap
   localparam int unsigned Seed = 5;
+  localparam int MissingEvent = 3;  // the event whose sums are withheld under +sums_missing
 
   typedef logic [OutWidth:0] beat_t;  // TLAST above the data
 
@@ -110,6 +111,7 @@ module tb_sort_out;
   report_t                               report_at        [longint];
   bit                                    stall_at         [int];
   int                                    last_cycle;
+  bit                                    sums_missing;
   int                                    tie_events;
   int                                    collision_cycles;
 
@@ -340,6 +342,14 @@ module tb_sort_out;
     end
 
     last_cycle = release_cycle(NumEvents - 1) + 4 * FifoBeats;
+
+    // Under +sums_missing the sums of one event never come, and the run ends at its release.
+    if (sums_missing) begin
+      foreach (sums_at[cycle]) begin
+        if (sums_at[cycle] == MissingEvent) sums_at.delete(cycle);
+      end
+      last_cycle = release_cycle(MissingEvent) + 1;
+    end
   endtask
 
   // REFERENCE MODEL
@@ -604,9 +614,27 @@ module tb_sort_out;
     flag       <= reports;
   endtask
 
+  // SUMS MISSING
+  // The specification stops the simulation with an assertion when sums come later than T0+L-24.
+  // Sums that never come must therefore stop it between that bound and the release, before any
+  // beat of the frame leaves. The make target checks the assertion's message in the log.
+  task automatic check_sums_missing(int cycle);
+    if (cycle == t0_cycle[MissingEvent] + JetsLatest + 1) begin
+      $display("sums of event %0d withheld past T0+L-24 at cycle %0d", event_tag[MissingEvent].seq,
+               cycle);
+    end
+    if (cycle == release_cycle(MissingEvent)) begin
+      fail($sformatf(
+           "frame of event %0d reached T0+L without its sums and the simulation did not stop",
+           event_tag[MissingEvent].seq
+           ));
+    end
+  endtask
+
   // MAIN
   // One process drives every input, so each cycle is checked before the next one is driven.
   initial begin
+    sums_missing = $test$plusargs("sums_missing");
     void'($urandom(Seed));
     tie_events       = 0;
     collision_cycles = 0;
@@ -622,6 +650,9 @@ module tb_sort_out;
 
     for (cycle_count = 0; cycle_count < last_cycle; cycle_count++) begin
       @(posedge clk);
+      if (sums_missing) begin
+        check_sums_missing(cycle_count);
+      end
       if (cycle_count >= ResetCycles) begin
         check_cycle(cycle_count);
       end
