@@ -734,6 +734,15 @@ repository root) and ``tb_<unit>.sv``, and may hold ``gen.py``, which is run fir
 and run with ``+verilator+rand+reset+2 +verilator+seed+1 +outdir=build/unit/<unit>/out``.
 Verilator warnings do not stop the build, so ``make lint`` is the warning check.
 
+A folder may also hold ``stop_cases.sh``, which runs the same binary again for cases that the
+specification ends with an assertion, and passes only if the run stops on that assertion before
+any check of the testbench fails. The sort and output unit has one such case (``+sums_missing``).
+The sums of its fourth event never arrive, and the specification stops the simulation when sums
+come later than T0+L-24. The run must stop on the design's assertion for that event after the
+T0+L-24 bound and before T0+L, so no beat of the frame leaves. The frame content in that case is
+not specified, and the case does not check it. With that assertion taken out of a copy of the
+tree, the case fails at T0+L.
+
 The top-level tests are added by ``dv/tb/top.mk``, which defines ``test-top``.
 
 Unit synthesis
@@ -922,7 +931,8 @@ The 17 missed branch points are mostly bounds guards at the eta edges inside fun
 (``cct_jet``, ``cct_jet_peak``, ``cct_jet_window``, ``cct_props_gather``, ``cct_seed``), a
 width test in ``cct_div`` and a tree guard in ``cct_sums`` that are constant for the built
 sizes, and the side of ``sums_present`` in ``cct_sort_out`` that releases a frame without the
-sums of its event, which no test reaches.
+sums of its event. Only the sort and output stop case reaches that side, and ``make coverage``
+does not run it, because Verilator aborts at the assertion and writes no coverage data.
 
 A full run from an empty ``build/coverage`` took 11 minutes 32 seconds with ``make -j2`` on two
 cores (``taskset -c 0,1``), builds included, and gave the same figures as above. Splitting the
@@ -936,25 +946,62 @@ The table ``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row is a o
 unit's RTL, with the old and new text and the test that must catch it. ``dv/mutants/draw.sh``
 drew 30 lines once with ``shuf`` over the units' RTL outside the assertion sections, 15 of them
 on lines that name control state, and took each fault from a fixed list of operators. A later
-draw added 30 rows for the jet finder and the sums (rows 31 to 60). Each table was committed
-before any of its rows ran.
+draw added 30 rows for the jet finder and the sums (rows 31 to 60). A third draw (``FILL=1``, seed
+``corundumite-fill``) added one row on each unit file that had none, 18 rows in all (rows 61 to
+78), 9 of them on control lines. The generated trig table has no line that an operator applies
+to, and the top level, package, RAM wrappers and reset synchronizer belong to no unit. Each draw
+was committed before any of its rows ran. A row on a file without a testbench of its own names
+the unit testbench that instantiates it (``test-unit-front`` for calibration, pile-up and the
+register and spy files, ``test-unit-cluster`` for the splitter, the delay line and the divider).
 
 ``make mutants`` (``dv/mutants/run.sh``) first checks that the unit tests pass on the unchanged
 tree, then applies every row to a copy of the tree, never to the product, builds only the unit
 testbench named in the row (through ccache, at a lower C++ optimization level) and runs it until
 its first failed check. A failed check, an assertion or the testbench's cycle watchdog counts as
 a kill. A build error, an elaboration error or a wall-clock time-out does not, and the target
-fails on it. It prints one line per row and fails on any survivor without a waiver. It runs in
-CI.
+fails on it. Only Verilator's own settle message (``DIDNOTCONVERGE``) marks a run that stopped
+before any check. It prints one line per row and fails on any survivor without a waiver. It runs
+in CI.
+
+A row whose test is ``eqy`` is closed by equivalence proofs instead of a test. Its configurations
+in ``dv/mutants/eqy`` read the tree as gold and the faulted copy as gate with hierarchy kept, and
+every one must end in PASS. A proof that fails, ends undecided or cannot run makes the row a
+survivor, never a kill. Each proof runs on one solver process with a limit of 300 s
+(``MUTANT_EQY_TIMEOUT``) and a 2 GB address-space cap (``MUTANT_EQY_MEMORY``, in KiB), so that two
+rows proved side by side fit a two-core CI machine. Two rows are closed this way, each proved in
+both builds:
+
+* Row 69 widens the FIFO drop test of the queue engine to equality when a pop leaves in the same
+  cycle. In that case the write count it falls back to equals the number of pushes, so nothing
+  changes. The proof takes the whole ``cct_queue_engine`` with its unchanged FIFO and staging
+  submodules as black boxes. The mutated net ``fifo_drop`` itself is left unmatched, and its only
+  reader, the write count, is compared.
+* Row 74 changes how ``cct_div`` sizes its numerator's upper part when the numerator is exactly
+  as wide as the quotient, which no instance is. The proof elaborates the cluster unit and
+  compares one divider of each kind (the splitter's and the eta, phi and shape dividers of the
+  properties). The copies of one kind in a generate loop share their parameters.
+
+As a check of these set-ups, we applied a change that does alter behaviour at the same place to
+a copy of the tree (the fallback write count of row 69 with the pop subtracted instead of added,
+and the divider's trial compare made strict). The ``69-small`` and ``74-small-split`` proofs then
+ended in FAIL. This was run once by hand and is not part of the target.
+
+Run by hand one after another, the two proofs of row 69 took 42 s each with a peak of 0.1 GB, and
+the eight of row 74 took 15 to 44 s each (224 s in all) with a peak of 0.7 GB, measured as the
+summed resident memory of the eqy process tree.
 
 ``make mutants-relocate`` (``dv/mutants/relocate.py``) moves a row whose unchanged text now
 stands on another line and takes out a row whose text is gone, recording both in the table's
 history note. After the rework of the sweeps, the queue and the properties, 18 rows moved and
-eight left the table (rows 1, 2, 5, 18, 19, 22, 23 and 25), so it holds 52 rows. Two are waived:
-row 4 as equivalent, and row 26, whose fault leaves a combinational sum unassigned so that
-Verilator cannot settle the model before any check runs and ``make elab`` rejects the latch. Both
-reasons are in the table. In the last CI run (``.ci/run`` on a clean clone) the 52 rows gave 50
-caught, 2 waived and no survivor.
+eight left the table (rows 1, 2, 5, 18, 19, 22, 23 and 25). Two rows are waived: row 4 as
+equivalent, and row 26, whose fault leaves a combinational sum unassigned so that Verilator cannot
+settle the model before any check runs and ``make elab`` rejects the latch. Both reasons are in
+the table.
+
+In the last full run (``make mutants`` with ``JOBS=2`` on two cores of a shared machine) the 70
+rows gave 66 caught, 2 proved equivalent, 2 waived and no survivor. It took 15 minutes, including
+a rerun of the sort and output unit test, and the proofs of rows 69 and 74 took 207 s and 308 s
+in that run.
 
 Formal
 ------

@@ -106,7 +106,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
 | coverage | 90 % of lines and branches, cover points hit | 96.7 % of lines (783 of 810) and 97.7 % of branches (991 of 1,014), all 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | three unbounded proofs (k-induction at depths 12, 4 and 4) pass in about 30 s | `make formal` |
-| mutants | every row caught or waived with a reason | 52 rows: 50 caught by their unit test, 2 waived with reasons, none survived | `make mutants` |
+| mutants | every row caught or waived with a reason | 70 rows: 66 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -179,13 +179,14 @@ Each line is an open item of this release, with its reason.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
-- Mutant rows 4 and 26 are waived with their reasons in the table. Eight rows left the table
-  because the queue, sweep and properties rework removed their lines, and no rows have been drawn
-  on the new queue and readout files yet.
+- Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
+  by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
+  and properties rework removed their lines.
 - The queue proofs run at eta 4 with a 32-entry FIFO, and event order before the queue is checked
   in simulation only. The reference model checks the sweep schedule with a read-to-write depth of
   four cycles, while the RTL's is three and is checked at elaboration by the sweep itself.
 - Coverage counts the functions that run only at elaboration (bitonic layer geometry, CRC taps,
-  the density reciprocal table) as missed lines, and no test reaches the release of a frame whose
-  sums are missing.
+  the density reciprocal table) as missed lines, and the release of a frame whose sums are
+  missing as a missed branch. The sort and output unit test reaches that release in a case of its
+  own, which stops at the specification's assertion and so leaves no coverage data.
 - Staging and FIFO overflow of the queue are reached only in the queue unit test.
