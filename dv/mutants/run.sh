@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each listed fault to a copy of the tree and runs the unit testbench named in its row.
+# Applies each listed fault to a copy of the tree and runs the unit testbench named in its row, or
+# the equivalence proofs of a row whose test is eqy.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -9,17 +10,21 @@ ids=${IDS:-all}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
 limit=${MUTANT_TIMEOUT:-900}
+eqy_limit=${MUTANT_EQY_TIMEOUT:-300}
+eqy_memory=${MUTANT_EQY_MEMORY:-2000000}
 max_waived=2
 
-for tool in verilator python3 timeout make tar; do
+for tool in verilator python3 timeout make tar eqy yosys; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found" >&2; exit 1; }
 done
 
 # A line that reports a failed check, from an assertion, the watchdog or the bench. Lines about
 # unreadable stimulus and a simulation that does not settle are no kill, because no check ran.
+# Only Verilator's own settle message counts as the latter, so that an assertion about the
+# queue's unconverged flag is still a failed check.
 fail_lines='%Error|%Fatal|FAIL|[Mm]ismatch|expected|[Ww]atchdog'
 setup_lines='cannot open|outdir|stimulus|vector file|unreadable|unknown .*record|bad .* (line|header|count)|bad (delay|readout) row|short .* rows|missing seam|too many (events|cases)|end(s)? early'
-settle_lines='DIDNOTCONVERGE|converge'
+settle_lines='DIDNOTCONVERGE|did not converge'
 
 # Standalone runs share the tree's compiler cache.
 if command -v ccache >/dev/null; then
@@ -66,6 +71,52 @@ lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 '
 
+make_copy() {
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
+  python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"
+}
+
+# EQUIVALENCE
+# A row whose test is eqy is closed by proofs instead of a test. Each of its configurations in
+# dv/mutants/eqy compares the tree (gold) with the faulted copy (gate) and must end in PASS. A
+# proof that fails, ends undecided or cannot run leaves the row a survivor, never a kill. Each
+# proof runs under its own time limit and an address-space cap (in KiB), so that two rows proved
+# side by side fit a small CI machine.
+prove_one() {
+  local configs=(dv/mutants/eqy/"$id"-*.eqy)
+  local config name proof passed=0 start=$SECONDS
+  if [ ! -f "${configs[0]}" ]; then
+    verdict=survived detail="no proof dv/mutants/eqy/$id-*.eqy"
+    return
+  fi
+  if ! make_copy; then
+    verdict=error detail="fault not applied"
+    return
+  fi
+  for config in "${configs[@]}"; do
+    name=$(basename "$config" .eqy)
+    proof=$work/eqy-$name
+    sed "s|@GOLD@|$PWD|g; s|@GATE@|$(cd "$copy" && pwd)|g" "$config" >"$proof.eqy"
+    (
+      ulimit -v "$eqy_memory"
+      exec timeout "$eqy_limit" eqy -f -j 1 -d "$proof" "$proof.eqy"
+    ) >"$proof.log" 2>&1 || true
+    if grep -q "DONE (PASS" "$proof.log"; then
+      passed=$((passed + 1))
+    elif grep -q "DONE (FAIL" "$proof.log"; then
+      verdict=survived detail="not equivalent in $name (log in $proof.log)"
+      return
+    else
+      verdict=survived detail="$name undecided or did not run (log in $proof.log)"
+      return
+    fi
+  done
+  verdict=equivalent detail="$passed eqy proofs pass in $((SECONDS - start)) s"
+  rm -rf "$copy" "$work"/eqy-"$id"-*/
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
   local unit=${test#test-unit-}
@@ -78,6 +129,11 @@ run_one() {
     printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "$id" "$test" "$verdict" "$waiver" "$detail" >>"$results"
   }
 
+  if [[ "$test" == eqy ]]; then
+    prove_one
+    report
+    return
+  fi
   if [[ "$test" != test-unit-* ]] || [ ! -d "dv/unit/$unit" ]; then
     verdict=error detail="no unit testbench $test"
     report
@@ -90,10 +146,7 @@ run_one() {
     return
   fi
 
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
-  if ! python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"; then
+  if ! make_copy; then
     verdict=error detail="fault not applied"
     report
     return
@@ -139,8 +192,8 @@ run_one() {
   report
   rm -rf "$copy"
 }
-export -f run_one
-export work results limit seed fail_lines setup_lines settle_lines apply_fault
+export -f run_one make_copy prove_one
+export work results limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
@@ -148,7 +201,9 @@ while IFS=$'\t' read -r id _; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then selected=$((selected + 1)); fi
 done <"$locations"
 
-grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit class file line old new test waiver; do
+# The proofs are the longest rows, so they start first to keep them off the end of the run.
+grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
+  sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
     line=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$locations")
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
@@ -160,6 +215,7 @@ sort -n -o "$results" "$results"
 while IFS=$'\x1f' read -r id test verdict waiver detail; do
   case $verdict in
     killed) echo "mutant $id ($test): caught: ${detail:0:120}" ;;
+    equivalent) echo "mutant $id ($test): proved equivalent: $detail" ;;
     survived)
       if [ -n "$waiver" ]; then
         echo "mutant $id ($test): survived, waived: $waiver"
@@ -175,9 +231,10 @@ total=$(wc -l <"$results")
 killed=$(awk -F'\x1f' '$3 == "killed"' "$results" | wc -l)
 survivors=$(awk -F'\x1f' '$3 == "survived" && $4 == ""' "$results" | wc -l)
 waived=$(awk -F'\x1f' '$3 == "survived" && $4 != ""' "$results" | wc -l)
-errors=$(awk -F'\x1f' '$3 != "killed" && $3 != "survived"' "$results" | wc -l)
+equivalent=$(awk -F'\x1f' '$3 == "equivalent"' "$results" | wc -l)
+errors=$(awk -F'\x1f' '$3 != "killed" && $3 != "survived" && $3 != "equivalent"' "$results" | wc -l)
 [ "$total" -eq "$selected" ] || echo "mutants: $selected rows selected but $total results" >&2
-echo "mutants: $total run, $killed caught, $survivors survived, $waived waived," \
-  "$errors did not build or run"
+echo "mutants: $total run, $killed caught, $equivalent proved equivalent, $survivors survived," \
+  "$waived waived, $errors did not build or run"
 [ "$total" -gt 0 ] && [ "$total" -eq "$selected" ] && [ "$waived" -le "$max_waived" ] && [ "$survivors" -eq 0 ] &&
   [ "$errors" -eq 0 ]

@@ -106,7 +106,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
 | coverage | 90 % of lines and branches, cover points hit | 96.7 % of lines (783 of 810) and 97.7 % of branches (991 of 1,014), all 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
-| mutants | every row caught or waived with a reason | 52 rows: 50 caught by their unit test, 2 waived with reasons, none survived | `make mutants` |
+| mutants | every row caught or waived with a reason | 70 rows: 66 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -179,9 +179,9 @@ Each line is an open item of this release, with its reason.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
-- Mutant rows 4 and 26 are waived with their reasons in the table. Eight rows left the table
-  because the queue, sweep and properties rework removed their lines, and no rows have been drawn
-  on the new queue and readout files yet.
+- Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
+  by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
+  and properties rework removed their lines.
 - The order proofs run at eta 4 and the sort and output proof on the small build, while the
   queue proofs also run at the sizes of both builds. The cluster unit's event order is proved on
   its delay line only. The finalize order of the properties, which depends on the data, is
@@ -189,8 +189,10 @@ Each line is an open item of this release, with its reason.
   which the block's schedule never takes.
 - Coverage leaves out the functions that run only at elaboration (CRC taps, the density
   reciprocal table, the bitonic layer geometry and the sweep's read schedule), each with its
-  reason in `dv/coverage/exclusions.txt`. No test reaches the release of a frame whose sums are
-  missing, which is one of the 13 missed branch points of `make coverage`.
+  reason in `dv/coverage/exclusions.txt`. The release of a frame whose sums are missing is one of
+  the missed branch points of `make coverage`. The sort and output unit test reaches that release
+  in a case of its own, which stops at the specification's assertion and so leaves no coverage
+  data.
 - At the top level the queue FIFO overflows in both builds, and the staging and the side buffer in
   the large build (`queue_overflow`, `small_queue_overflow`, `make test-top`). A FIFO drop never
   changes a frame, because a push is dropped only behind 256 waiting entries and an event makes at
