@@ -53,12 +53,13 @@ Units
 Schedule
 --------
 
-We read every cycle below at the unit boundaries in simulations of the top-level testbench, with
-a monitor bound into ``cct_top`` that is not kept in the repository. Both builds give the same
-cycles on every event of the cases run: ``occupancy_ci``, ``far_records``, ``queue_edges``,
-``seam``, ``deadline`` and ``convergence`` in the large build, ``small_showers``,
-``small_links`` and ``small_jets`` in the small build, and 12 shower events in each. Only L is
-checked by a test, on every frame of ``make test-top``.
+The cycles below are counted from the T0 of each event, and both builds give the same ones. An
+assertion in ``cct_top`` checks the first cycle of the ingest, calibrated, replay, seed, pass and
+final-label streams and of the jets and sums against this table in every top-level run
+(``make test-top``). The last rows, the sweeps' first writes, the queue window and the flag
+report were read in simulation of nine CI cases with a probe that is not kept in the repository.
+The clusters finish after a number of cycles that depends on the data, and L is checked on every
+output frame.
 
 .. list-table::
    :header-rows: 1

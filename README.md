@@ -79,7 +79,7 @@ cache is kept in `build/ccache`.
 | `make test` | the model's self-tests, every unit testbench and the top-level CI cases against the reference model |
 | `make formal` | SymbiYosys proofs of event order through the stages from the ingest to the sums (the cluster unit on its delay line), the queue budget and deadline, the queue's engine and copy ownership, and the fixed release |
 | `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against its unit testbench |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against the unit testbench named in its row, or an eqy equivalence proof where the row names one |
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits), latency and throughput |
 | `make test-showers` | the 20,000-event shower run of use case 1 |
 | `make test-convergence` | the 10,000-event high-occupancy run, with the list of unconverged events |
