@@ -69,7 +69,8 @@ def main():
         base, path = unit_of(module, args.top)
         units[path] = {
             "name": base,
-            "cells": int(data["num_cells"]),
+            "cells": int(data["num_cells"]) - sum(
+                n for t, n in by_type.items() if "\\" + t in modules),
             "area": float(data.get("area", 0.0)),
             "flops": sum(n for t, n in by_type.items() if FLOP.match(t)),
             "latches": sum(n for t, n in by_type.items() if LATCH.match(t)),
@@ -78,12 +79,8 @@ def main():
     if "" not in units:
         fail(f"{args.top} missing from stat.json")
 
-    # A module's area in stat includes its kept submodules, which are taken off again here.
-    for module, data in modules.items():
-        _, path = unit_of(module, args.top)
-        for child, count in data["num_cells_by_type"].items():
-            if "\\" + child in modules:
-                units[path]["area"] -= count * float(modules["\\" + child].get("area", 0.0))
+    # Each part was synthesized with the kept units below it as black boxes, so its area is its
+    # own, and their instances are left out of its cell count above.
 
     # FLOP ARRAYS
     # Counted on the generic flops before mapping, where each flop is named after its register.
@@ -131,12 +128,19 @@ def main():
 
     # REPORT
     lines = []
-    wall, peak = usage(out / "yosys.time")
+    runs = sorted((out / "time").glob("*.time"))
+    if not runs:
+        fail(f"no Yosys run times in {out / 'time'}")
+    peak, peak_run = max((usage(run)[1], run.stem) for run in runs)
+    seconds = read(out / "yosys_seconds.txt").strip()
+    if not seconds.isdigit():
+        fail(f"unreadable {out / 'yosys_seconds.txt'}")
+    wall = f"{int(seconds) // 60} min"
     sta_wall, sta_peak = usage(out / "sta.time")
     lines.append(f"{args.top}: Yosys (read_slang, -noabc) and OpenSTA at {args.period:.0f} ps, "
                  "ASAP7 RVT slow corner, data pins only, before placement")
-    lines.append(f"yosys {wall} wall, {peak:.1f} GB peak; OpenSTA {sta_wall} wall, "
-                 f"{sta_peak:.1f} GB peak")
+    lines.append(f"yosys {wall} wall in {len(runs)} runs, {peak:.1f} GB peak ({peak_run}); "
+                 f"OpenSTA {sta_wall} wall, {sta_peak:.1f} GB peak")
     lines.append("")
     header = f"{'unit':<18} {'instance':<34} {'cells':>9} {'flops':>8} {'macros':>6} " \
              f"{'area um2':>10} {'slack ps':>9}"
@@ -159,8 +163,8 @@ def main():
     lines.append("-" * len(header))
     lines.append(f"{'total':<18} {'':<34} {int(total['cells']):>9,} {int(total['flops']):>8,} "
                  f"{int(total['macros']):>6} {total['area']:>10,.0f} {worst:>9.0f}")
-    lines.append("Cells include the macros. Slack is the worst setup slack of the endpoints in "
-                 "the unit.")
+    lines.append("Cells include the macros and leave out the instances of kept units. Slack is the "
+                 "worst setup slack of the endpoints in the unit.")
     lines.append("")
 
     lines.append("Macros")
