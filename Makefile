@@ -222,3 +222,22 @@ coverage-report: coverage-units coverage-top
 	python3 dv/coverage/report.py --min $(COV_MIN) --exclusions dv/coverage/exclusions.txt \
 	  --uncovered $(COV_DIR)/uncovered.txt \
 	  $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt
+
+# LAYOUT
+# The stock OpenROAD flow lays out each unit of the small build on its own, from one config and
+# one SDC. Units past 40,000 cells are left out (see the README). PNR_PARAMS_<unit> adds top-level
+# parameters as name and value pairs. The runs are long, so this target stays outside CI.
+PNR_UNITS := cct_queue_readout cct_seed cct_sweep cct_sums cct_ingest cct_queue_engine cct_csr_spy
+PNR_PARAMS_cct_sweep := Forward 0 BreakRow 30 NextBreak 66
+
+.PHONY: pnr pnr-unit
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; \
+	python3 syn/pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>" >&2; exit 1; }
+	syn/pnr/run.sh $(UNIT) $(BUILD)/pnr/$(UNIT) "$(PNR_PARAMS_$(UNIT))"

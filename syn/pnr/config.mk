@@ -1,0 +1,44 @@
+# Every unit is laid out from this file. The driver sets PNR_UNIT, PNR_PARAMS and PNR_WORK.
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export WORK_HOME = $(PNR_WORK)
+
+# SOURCES
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell grep -v '^-f' $(PNR_ROOT)/rtl/common.f))
+export VERILOG_DEFINES = -D CCT_RAM_MACROS
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraints.sdc
+
+# SYNTHESIS
+# The platform's adder map is left out and ABC runs once, after the Kogge-Stone carry map, as in
+# the project's own synthesis.
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+# The RAM wrappers pick their tiles from these macros. The views are read where the platform
+# keeps them, and the macros have no layout in its GDS.
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+	fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+	fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# Synthesis and repair work at the slow corner. Both corners are timed at every stage.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60

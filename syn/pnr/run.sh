@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+unit=$1
+work=$2
+params=${3:-}
+
+export TMPDIR=/tmp
+script_dir=$(cd "$(dirname "$0")" && pwd)
+
+# TOOLS
+for tool in make openroad yosys klayout python3; do
+  command -v "$tool" >/dev/null || { echo "pnr: $tool not found" >&2; exit 1; }
+done
+[ -x /usr/bin/time ] || { echo "pnr: /usr/bin/time not found" >&2; exit 1; }
+[ -n "${FLOW_HOME:-}" ] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+[ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: no flow in $FLOW_HOME" >&2; exit 1; }
+
+# The flow takes every core unless PNR_CORES limits it.
+cores=${PNR_CORES:-$(nproc)}
+work=$(mkdir -p "$work" && cd "$work" && pwd)
+flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$script_dir/config.mk" "NUM_CORES=$cores"
+  "PNR_UNIT=$unit" "PNR_PARAMS=Cfg cct_pkg::CfgSmall $params" "PNR_WORK=$work")
+
+# LAYOUT
+# Every run starts from synthesis so that no stage is taken from an older tree.
+rm -rf "$work"/{logs,objects,reports,results} "$work"/{flow,report}.log "$work/flow.time"
+echo "pnr: $unit on $cores cores (log in $work/flow.log)"
+status=0
+/usr/bin/time -v -o "$work/flow.time" "${flow[@]}" finish >"$work/flow.log" 2>&1 || status=$?
+if [ "$status" -ne 0 ]; then
+  tail -n 30 "$work/flow.log" >&2
+  echo "pnr: the flow failed on $unit" >&2
+  exit 1
+fi
+
+# REPORT
+"${flow[@]}" RUN_SCRIPT="$script_dir/report.tcl" RUN_LOG_NAME_STEM=pnr_report run \
+  >"$work/report.log" 2>&1 || { tail -n 30 "$work/report.log" >&2; echo "pnr: report failed" >&2; exit 1; }
+python3 "$script_dir/summary.py" "$work" | tee "$work/summary.txt"
