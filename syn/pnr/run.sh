@@ -19,12 +19,18 @@ done
 # The flow takes every core unless PNR_CORES limits it.
 cores=${PNR_CORES:-$(nproc)}
 work=$(mkdir -p "$work" && cd "$work" && pwd)
-flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$script_dir/config.mk" "NUM_CORES=$cores"
-  "PNR_UNIT=$unit" "PNR_PARAMS=Cfg cct_pkg::CfgSmall $params" "PNR_WORK=$work")
+flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$script_dir/config.mk" "NUM_CORES=$cores")
+
+# The unit goes to the flow through the environment, because a parameter value may hold quotes
+# that the flow's nested make calls would not pass on. A later Cfg overrides the small build.
+export PNR_UNIT=$unit
+export PNR_PARAMS="Cfg cct_pkg::CfgSmall $params"
+export PNR_WORK=$work
 
 # LAYOUT
 # Every run starts from synthesis so that no stage is taken from an older tree.
 rm -rf "$work"/{logs,objects,reports,results} "$work"/{flow,report}.log "$work/flow.time"
+echo "$PNR_PARAMS" >"$work/params.txt"
 echo "pnr: $unit on $cores cores (log in $work/flow.log)"
 status=0
 /usr/bin/time -v -o "$work/flow.time" "${flow[@]}" finish >"$work/flow.log" 2>&1 || status=$?

@@ -75,8 +75,13 @@ def unit_result(work):
     peak = find(r"Maximum resident set size \(kbytes\): (\d+)", read(work / "flow.time"),
                 "peak memory")
     area = find(r"^Design area (\S+) um\^2 (\S+)% utilization", report, "design area")
+    params = read(work / "params.txt")
+    eta = re.search(r"num_eta:(\d+)", params)
+    lanes = re.search(r"num_lanes:(\d+)", params)
+    size = f"{eta.group(1)} eta, {lanes.group(1)} lanes" if eta and lanes else "small build"
     return {
         "unit": unit,
+        "size": size,
         "cells": int(find(r"^pnr cells (\d+)$", report, "cell count").group(1)),
         "macros": int(find(r"^pnr macros (\d+)$", report, "macro count").group(1)),
         "area": float(area.group(1)),
@@ -94,7 +99,7 @@ def main():
     parser.add_argument("work", nargs="+", help="work folder of a unit, build/pnr/<unit>")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "macros", "area um2", "util %", "unrouted", "DRC",
+    header = ("unit", "size", "cells", "macros", "area um2", "util %", "unrouted", "DRC",
               "WC setup", "WC hold", "BC setup", "BC hold", "minutes", "peak GB", "result")
     rows = []
     status = 0
@@ -103,7 +108,7 @@ def main():
         try:
             result = unit_result(work)
         except (Missing, OSError, ValueError) as error:
-            rows.append((Path(work).name,) + ("",) * 12 + (f"no result, {error}",))
+            rows.append((Path(work).name,) + ("",) * 13 + (f"no result, {error}",))
             status = max(status, 2)
             continue
         slacks = {key: value[0] for key, value in result["paths"].items()}
@@ -120,7 +125,7 @@ def main():
         if problems:
             status = max(status, 1)
         rows.append((
-            result["unit"], f"{result['cells']:,}", str(result["macros"]),
+            result["unit"], result["size"], f"{result['cells']:,}", str(result["macros"]),
             f"{result['area']:,.0f}", f"{result['utilisation']:.0f}",
             str(result["unrouted"]), str(result["drc"]),
             f"{slacks[('WC', 'max')]:+.1f}", f"{slacks[('WC', 'min')]:+.1f}",
