@@ -21,6 +21,8 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 puts "pnr cells $cells"
 puts "pnr macros $macros"
+puts "pnr flops [llength [all_registers -edge_triggered -cells]]"
+puts "pnr latches [llength [all_registers -level_sensitive -cells]]"
 report_design_area
 
 # ROUTING

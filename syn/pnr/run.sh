@@ -12,7 +12,6 @@ script_dir=$(cd "$(dirname "$0")" && pwd)
 for tool in make openroad yosys klayout python3; do
   command -v "$tool" >/dev/null || { echo "pnr: $tool not found" >&2; exit 1; }
 done
-[ -x /usr/bin/time ] || { echo "pnr: /usr/bin/time not found" >&2; exit 1; }
 [ -n "${FLOW_HOME:-}" ] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: no flow in $FLOW_HOME" >&2; exit 1; }
 
@@ -28,16 +27,25 @@ export PNR_PARAMS="Cfg cct_pkg::CfgSmall $params"
 export PNR_WORK=$work
 
 # LAYOUT
-# Every run starts from synthesis so that no stage is taken from an older tree.
-rm -rf "$work"/{logs,objects,reports,results} "$work"/{flow,report}.log "$work/flow.time"
+# A run starts from synthesis. PNR_TARGET stops it after an earlier stage of the flow (grt, say)
+# and PNR_KEEP=1 continues it from the stages already done, where memory is short for the
+# detailed router. Nothing else may change in between.
+target=${PNR_TARGET:-finish}
+if [ "${PNR_KEEP:-0}" != 1 ]; then
+  rm -rf "$work"/{logs,objects,reports,results} "$work"/{flow,report}.log
+fi
 echo "$PNR_PARAMS" >"$work/params.txt"
-echo "pnr: $unit on $cores cores (log in $work/flow.log)"
+echo "pnr: $unit to $target on $cores cores (log in $work/flow.log)"
 status=0
-/usr/bin/time -v -o "$work/flow.time" "${flow[@]}" finish >"$work/flow.log" 2>&1 || status=$?
+"${flow[@]}" "$target" >>"$work/flow.log" 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then
   tail -n 30 "$work/flow.log" >&2
   echo "pnr: the flow failed on $unit" >&2
   exit 1
+fi
+if [ "$target" != finish ]; then
+  echo "pnr: $unit stopped after $target, no report"
+  exit 0
 fi
 
 # REPORT

@@ -31,28 +31,74 @@ def find(pattern, text, what):
     return match
 
 
-def minutes(wall):
-    parts = [float(part) for part in wall.split(":")]
+def stage_usage(log_dir):
+    """Run time summed over the flow's stages and the largest peak memory of any stage."""
     seconds = 0.0
-    for part in parts:
-        seconds = seconds * 60 + part
-    return seconds / 60
+    peak_kb = 0
+    logs = sorted(path for path in log_dir.glob("*.log")
+                  if not path.name.endswith(".tmp.log") and not path.name.startswith("pnr_report"))
+    if not logs:
+        raise Missing(f"no stage logs in {log_dir}")
+    for log in logs:
+        lines = [line for line in read(log).splitlines() if line.startswith("Elapsed time:")]
+        if len(lines) != 1:
+            raise Missing(f"{len(lines)} run time lines in {log}")
+        match = re.fullmatch(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\. CPU time: .* "
+                             r"Peak memory: (\d+)KB\.", lines[0])
+        if not match:
+            raise Missing(f"unparsed line in {log}: {lines[0]}")
+        total = 0.0
+        for part in match.group(1).split(":"):
+            total = total * 60 + float(part)
+        seconds += total
+        peak_kb = max(peak_kb, int(match.group(2)))
+    return seconds / 60, peak_kb / 1024 / 1024
 
 
-def paths(report):
-    """Worst path per corner and check, from the sections that report.tcl marks."""
-    sections = re.split(r"^pnr path (\w+) (max|min)$", report, flags=re.MULTILINE)
+def sections(report):
+    """Counts and path sections from the lines that report.tcl marks with "pnr"."""
+    counts = {}
+    bodies = {}
+    current = None
+    for line in report.splitlines():
+        if line.startswith("[ERROR") or line.startswith("Error"):
+            raise Missing(f"report error: {line}")
+        if line.startswith("pnr "):
+            count = re.fullmatch(r"pnr (cells|macros|flops|latches|unrouted) (\d+)", line)
+            path = re.fullmatch(r"pnr path (\w+) (max|min)", line)
+            if count and count.group(1) not in counts:
+                counts[count.group(1)] = int(count.group(2))
+                current = None
+            elif path and path.group(1) in CORNERS and path.groups() not in bodies:
+                current = path.groups()
+                bodies[current] = []
+            else:
+                raise Missing(f"unparsed line: {line}")
+        elif current:
+            bodies[current].append(line)
+    for name in ("cells", "macros", "flops", "latches", "unrouted"):
+        if name not in counts:
+            raise Missing(f"no {name} count")
+    return counts, {key: "\n".join(lines) for key, lines in bodies.items()}
+
+
+def paths(bodies):
+    """Worst path per corner and check."""
     found = {}
-    for index in range(1, len(sections), 3):
-        corner, check, body = sections[index], sections[index + 1], sections[index + 2]
+    for (corner, check), body in bodies.items():
         # One path per path group, the worst of them counts.
         for path in re.split(r"^(?=Startpoint: )", body, flags=re.MULTILINE)[1:]:
-            slack = re.search(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)", path,
-                              re.MULTILINE)
+            slack_lines = [line for line in path.splitlines() if "slack (" in line]
+            if len(slack_lines) != 1:
+                raise Missing(f"{len(slack_lines)} slack lines in a {check} path at {corner}")
+            slack = re.fullmatch(r"\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*",
+                                 slack_lines[0])
             start = re.search(r"^Startpoint: (\S+)", path, re.MULTILINE)
             end = re.search(r"^Endpoint: (\S+)", path, re.MULTILINE)
-            if not slack or not end:
-                raise Missing(f"unreadable {check} path at {corner}")
+            if not slack:
+                raise Missing(f"unparsed line in a {check} path at {corner}: {slack_lines[0]}")
+            if not start or not end:
+                raise Missing(f"no start or end point in a {check} path at {corner}")
             result = (float(slack.group(1)), start.group(1), end.group(1))
             if (corner, check) not in found or result[0] < found[(corner, check)][0]:
                 found[(corner, check)] = result
@@ -67,14 +113,18 @@ def unit_result(work):
     work = Path(work)
     report = read(work / "report.log")
     unit = work.name
-    metrics = json.loads(read(work / "logs" / "asap7" / unit / "base" / "5_2_route.json"))
+    log_dir = work / "logs" / "asap7" / unit / "base"
+    metrics = json.loads(read(log_dir / "5_2_route.json"))
     if "detailedroute__route__drc_errors" not in metrics:
         raise Missing("no router DRC count")
-    wall = find(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)",
-                read(work / "flow.time"), "flow run time")
-    peak = find(r"Maximum resident set size \(kbytes\): (\d+)", read(work / "flow.time"),
-                "peak memory")
-    area = find(r"^Design area (\S+) um\^2 (\S+)% utilization", report, "design area")
+    minutes, peak_gb = stage_usage(log_dir)
+    counts, bodies = sections(report)
+    area_lines = [line for line in report.splitlines() if line.startswith("Design area")]
+    if len(area_lines) != 1:
+        raise Missing(f"{len(area_lines)} design area lines")
+    area = re.fullmatch(r"Design area (\S+) um\^2 (\S+)% utilization\.?", area_lines[0])
+    if not area:
+        raise Missing(f"unparsed line: {area_lines[0]}")
     params = read(work / "params.txt")
     eta = re.search(r"num_eta:(\d+)", params)
     lanes = re.search(r"num_lanes:(\d+)", params)
@@ -82,15 +132,13 @@ def unit_result(work):
     return {
         "unit": unit,
         "size": size,
-        "cells": int(find(r"^pnr cells (\d+)$", report, "cell count").group(1)),
-        "macros": int(find(r"^pnr macros (\d+)$", report, "macro count").group(1)),
+        **counts,
         "area": float(area.group(1)),
         "utilisation": float(area.group(2)),
-        "unrouted": int(find(r"^pnr unrouted (\d+)$", report, "unrouted count").group(1)),
         "drc": int(metrics["detailedroute__route__drc_errors"]),
-        "paths": paths(report),
-        "minutes": minutes(wall.group(1)),
-        "peak_gb": int(peak.group(1)) / 1024 / 1024,
+        "paths": paths(bodies),
+        "minutes": minutes,
+        "peak_gb": peak_gb,
     }
 
 
@@ -99,7 +147,7 @@ def main():
     parser.add_argument("work", nargs="+", help="work folder of a unit, build/pnr/<unit>")
     args = parser.parse_args()
 
-    header = ("unit", "size", "cells", "macros", "area um2", "util %", "unrouted", "DRC",
+    header = ("unit", "size", "cells", "flops", "macros", "area um2", "util %", "unrouted", "DRC",
               "WC setup", "WC hold", "BC setup", "BC hold", "minutes", "peak GB", "result")
     rows = []
     status = 0
@@ -108,13 +156,15 @@ def main():
         try:
             result = unit_result(work)
         except (Missing, OSError, ValueError) as error:
-            rows.append((Path(work).name,) + ("",) * 13 + (f"no result, {error}",))
+            rows.append((Path(work).name,) + ("",) * (len(header) - 2) + (f"no result, {error}",))
             status = max(status, 2)
             continue
         slacks = {key: value[0] for key, value in result["paths"].items()}
         problems = []
         if result["unrouted"]:
             problems.append(f"{result['unrouted']} unrouted")
+        if result["latches"]:
+            problems.append(f"{result['latches']} latches")
         if result["drc"]:
             problems.append(f"{result['drc']} DRC")
         for (corner, check), (slack, start, end) in sorted(result["paths"].items()):
@@ -125,7 +175,8 @@ def main():
         if problems:
             status = max(status, 1)
         rows.append((
-            result["unit"], result["size"], f"{result['cells']:,}", str(result["macros"]),
+            result["unit"], result["size"], f"{result['cells']:,}", f"{result['flops']:,}",
+            str(result["macros"]),
             f"{result['area']:,.0f}", f"{result['utilisation']:.0f}",
             str(result["unrouted"]), str(result["drc"]),
             f"{slacks[('WC', 'max')]:+.1f}", f"{slacks[('WC', 'min')]:+.1f}",
