@@ -33,6 +33,9 @@ export PNR_WORK=$work
 target=${PNR_TARGET:-finish}
 if [ "${PNR_KEEP:-0}" != 1 ]; then
   rm -rf "$work"/{logs,objects,reports,results} "$work"/{flow,report}.log
+elif [ "$(cat "$work/params.txt" 2>/dev/null)" != "$PNR_PARAMS" ]; then
+  echo "pnr: $unit was started with other parameters, run it again without PNR_KEEP" >&2
+  exit 1
 fi
 echo "$PNR_PARAMS" >"$work/params.txt"
 echo "pnr: $unit to $target on $cores cores (log in $work/flow.log)"
