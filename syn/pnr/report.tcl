@@ -23,6 +23,10 @@ puts "pnr cells $cells"
 puts "pnr macros $macros"
 puts "pnr flops [llength [all_registers -edge_triggered -cells]]"
 puts "pnr latches [llength [all_registers -level_sensitive -cells]]"
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+puts [format "pnr core %.1f" [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]]
 report_design_area
 
 # ROUTING

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Prints the layout results of one or more units and fails on any open check.
 
-Exits 1 when a unit has an unrouted net, a router DRC violation or a negative slack, and 2 when
-a report or one of its sections is missing or cannot be read.
+Exits 1 when a unit has an unrouted net, a latch, a router DRC violation or a negative slack,
+and 2 when a report, one of its sections or a stage log is missing or has a line that cannot be
+parsed.
 """
 
 import argparse
@@ -65,9 +66,13 @@ def sections(report):
             raise Missing(f"report error: {line}")
         if line.startswith("pnr "):
             count = re.fullmatch(r"pnr (cells|macros|flops|latches|unrouted) (\d+)", line)
+            core = re.fullmatch(r"pnr core (\d+\.\d)", line)
             path = re.fullmatch(r"pnr path (\w+) (max|min)", line)
             if count and count.group(1) not in counts:
                 counts[count.group(1)] = int(count.group(2))
+                current = None
+            elif core and "core" not in counts:
+                counts["core"] = float(core.group(1))
                 current = None
             elif path and path.group(1) in CORNERS and path.groups() not in bodies:
                 current = path.groups()
@@ -76,7 +81,7 @@ def sections(report):
                 raise Missing(f"unparsed line: {line}")
         elif current:
             bodies[current].append(line)
-    for name in ("cells", "macros", "flops", "latches", "unrouted"):
+    for name in ("cells", "macros", "flops", "latches", "core", "unrouted"):
         if name not in counts:
             raise Missing(f"no {name} count")
     return counts, {key: "\n".join(lines) for key, lines in bodies.items()}
@@ -147,7 +152,7 @@ def main():
     parser.add_argument("work", nargs="+", help="work folder of a unit, build/pnr/<unit>")
     args = parser.parse_args()
 
-    header = ("unit", "size", "cells", "flops", "macros", "area um2", "util %", "unrouted", "DRC",
+    header = ("unit", "size", "cells", "flops", "macros", "core um2", "util %", "unrouted", "DRC",
               "WC setup", "WC hold", "BC setup", "BC hold", "minutes", "peak GB", "result")
     rows = []
     status = 0
@@ -177,7 +182,7 @@ def main():
         rows.append((
             result["unit"], result["size"], f"{result['cells']:,}", f"{result['flops']:,}",
             str(result["macros"]),
-            f"{result['area']:,.0f}", f"{result['utilisation']:.0f}",
+            f"{result['core']:,.0f}", f"{result['utilisation']:.0f}",
             str(result["unrouted"]), str(result["drc"]),
             f"{slacks[('WC', 'max')]:+.1f}", f"{slacks[('WC', 'min')]:+.1f}",
             f"{slacks[('BC', 'max')]:+.1f}", f"{slacks[('BC', 'min')]:+.1f}",
