@@ -228,9 +228,9 @@ coverage-report: coverage-units coverage-top
 # build's configuration. Units past 40,000 cells go at a reduced configuration where one brings
 # them under that size, and the others are left out (see the README). PNR_PARAMS_<unit> adds
 # top-level parameters as name and value pairs, and a Cfg among them replaces the small build's.
-# The runs take hours, so this target stays outside CI.
+# The runs take hours, so this target stays outside CI. The units go smallest first.
 PNR_UNITS := cct_queue_readout cct_seed cct_sweep cct_jet cct_split cct_pileup cct_sums cct_ingest \
-	cct_queue_engine cct_calib cct_csr_spy
+	cct_calib cct_queue_engine cct_csr_spy
 PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
 PNR_PARAMS_cct_sweep := Forward 0 BreakRow 30 NextBreak 66
 PNR_PARAMS_cct_jet := Cfg $(call PNR_CFG,4,1)
