@@ -719,6 +719,15 @@ slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` wi
      - Yosys synthesis to the ASAP7 RVT slow-corner cells, then OpenSTA at ``PERIOD`` ps
        (default 2500)
      - every report section is present and the worst setup slack is not negative
+   * - ``pnr-unit UNIT=<module>``
+     - the stock OpenROAD flow for ASAP7 from ``syn/pnr/config.mk`` and
+       ``syn/pnr/constraints.sdc``, then ``syn/pnr/report.tcl`` and ``syn/pnr/summary.py`` (see
+       Layout below)
+     - every net is routed, the router reports no DRC violation, there is no latch and no
+       negative setup or hold slack at either corner (not part of CI)
+   * - ``pnr``
+     - ``pnr-unit`` on every unit in ``PNR_UNITS``, then one summary
+     - as for ``pnr-unit``, on every unit, with every report section present
 
 Lint waivers go into ``dv/lint/verilator.vlt`` or onto the line they waive, and each one gives
 its reason.
@@ -747,6 +756,41 @@ high-fanout nets for a ``BUFx2`` driver and a 3.898 fF load. The clock is on ``c
 ``rst_ni`` has zero input delay and every output zero output delay, and paths from ``rst_ni`` are
 not timed. RAM wrappers are synthesized as flops, so the area of a unit with large memories is
 overstated. The reports are in ``build/synth/<module>``.
+
+Layout
+~~~~~~
+
+``make pnr-unit UNIT=<module>`` takes one unit through the stock OpenROAD flow for ASAP7 in
+``$FLOW_HOME`` (synthesis, floorplan, placement, clock tree, global and detailed routing, and
+extraction), and ``make pnr`` does so for every unit in ``PNR_UNITS``, one at a time, and prints
+one summary. Every unit uses the same ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. The
+flow reads the RTL through slang with ``CCT_RAM_MACROS`` defined, so the RAM wrappers map onto
+the platform's ``fakeram7`` and ``fakeregfile`` macros. A unit is built in the small build's
+configuration unless ``PNR_PARAMS_<unit>`` in the ``Makefile`` overrides it. ``cct_jet``,
+``cct_split``, ``cct_pileup`` and ``cct_calib`` are built at a reduced eta and lane count, and
+``cct_sweep`` is built as pass 2 of the schedule.
+
+The SDC puts one 2.5 ns clock on ``clk_i``. Every other input and output has a maximum external
+delay of 500 ps (20 % of the period) and a minimum of 125 ps, a ``BUFx2`` driver and a 3.898 fF
+load. Synthesis and repair work at the slow corner (``WC``), and the fast corner (``BC``) is timed
+as well. The core is sized for 40 % utilization with a placement density of 0.60.
+
+After the last stage, ``report.tcl`` reads the routed design with its extracted parasitics at both
+corners and prints the cell, flop, latch and macro counts, the core area and utilization, the
+number of unrouted nets, and the worst setup and hold path of every path group at each corner.
+``summary.py`` adds the router's DRC count and the run time and peak memory of every flow stage.
+It exits 1 on an open check and 2 when a report, a section or a stage log is missing or has a line
+it cannot parse. ``PNR_CORES`` sets the flow's threads (all cores by default).
+``PNR_TARGET=<stage>`` stops a run after an earlier stage (``grt``, say) and ``PNR_KEEP=1`` then
+continues it, so that the memory of global routing can be checked before the detailed router
+starts. The reports are in ``build/pnr/<module>``.
+
+In this release the flow ran on two cores beside the whole-design synthesis, with the detailed
+router held under 3 GB. ``cct_queue_readout`` was laid out and passes. The detailed router of ``cct_seed``, ``cct_sweep``,
+``cct_jet`` and ``cct_split`` passed 3 GB in its first iteration and was stopped, ``cct_sums``
+stops in the flow's synthesis because its trig table is inferred as a ROM over the flow's
+4,096-bit memory limit, and the larger units were not run for lack of time. The results and the
+reason for every unit are in the README.
 
 Coverage
 --------

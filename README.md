@@ -70,7 +70,8 @@ Python 3, NumPy, SciPy) and runs `make lint`, `make elab`, `make test`, `make fo
 `make coverage` and `make mutants` on a clean checkout with as many jobs as the machine has
 cores, printing the time of each. Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 Yices and Bitwuzla, and Verible must be on the path. Verilator compiles through ccache, whose
-cache is kept in `build/ccache`.
+cache is kept in `build/ccache`. `make pnr` is not part of CI, because one unit takes from minutes
+to hours, and it needs OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 | target | what it does |
 | --- | --- |
@@ -85,6 +86,8 @@ cache is kept in `build/ccache`.
 | `make test-convergence` | the 10,000-event high-occupancy run, with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
+| `make pnr` | the stock OpenROAD flow on every unit in `PNR_UNITS`, each to a routed layout at 2.5 ns, timed at the slow and fast corners, then the summary (outside CI) |
+| `make pnr-unit UNIT=<module>` | the same on one unit |
 
 ## Measured results
 
@@ -146,6 +149,40 @@ data pins only. The reset, the paths from its synchronizer and the recovery and 
 are left to layout, because the synchronized reset is one unbuffered net of about 20,000 loads
 until the reset tree is built.
 
+`make pnr` lays out every unit in `PNR_UNITS` with the stock OpenROAD flow from one config and
+one SDC (`syn/pnr`), at 2.5 ns with a maximum external delay of 500 ps and a minimum of 125 ps on
+every other port, in the small build's configuration or the reduced one given below. The figures
+are after detailed routing, timed on the extracted parasitics at the ASAP7 slow corner, with the
+flow on two cores. Utilization is the cell area over the core area.
+
+| unit | configuration | cells | flops | macros | core area | utilization | worst setup slack | worst hold slack | DRC violations | run time, peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps | +14 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
+
+Every net of `cct_queue_readout` is routed, and at the fast corner its worst setup and hold slacks
+are +1,339 ps and +43 ps. The other units were not laid out here. A detailed route above 3 GB did
+not fit beside the whole-design synthesis on this machine, so a unit was stopped when its router
+passed that.
+
+| unit | configuration | cells after the flow's synthesis | not laid out because | make target |
+| --- | --- | --- | --- | --- |
+| `cct_seed` | small build | 11,070 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_seed` |
+| `cct_sweep` | small build, pass 2 | 20,526 | the detailed router passed 3 GB in its first iteration (4.0 GB after 7 minutes, 5.0 GB when stopped) | `make pnr-unit UNIT=cct_sweep` |
+| `cct_jet` | 4 eta, 1 lane | 21,880 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_jet` |
+| `cct_split` | 4 eta, 1 lane | 24,773 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_split` |
+| `cct_pileup` | 8 eta, 2 lanes | 25,165 | not run for lack of time | `make pnr-unit UNIT=cct_pileup` |
+| `cct_sums` | small build | none | the flow's synthesis stops because the 72-entry cosine and sine table is inferred as a 128 x 48-bit ROM (6,144 bits), over the flow's limit of 4,096 bits for a memory | `make pnr-unit UNIT=cct_sums` |
+| `cct_ingest` | small build | 30,943 | not run for lack of time | `make pnr-unit UNIT=cct_ingest` |
+| `cct_calib` | 4 eta, 1 lane | 32,812 | not run for lack of time | `make pnr-unit UNIT=cct_calib` |
+| `cct_queue_engine` | small build | 36,084 | not run for lack of time | `make pnr-unit UNIT=cct_queue_engine` |
+| `cct_csr_spy` | small build | 40,686 (4 macros) | not run for lack of time | `make pnr-unit UNIT=cct_csr_spy` |
+
+The cell counts of this table are from the flow's own synthesis stage, before buffering and the
+clock tree. `cct_props`, `cct_cluster`, `cct_sort_out`, `cct_split_delay`, the whole `cct_queue`
+and the top level are not in `PNR_UNITS`, and no reduced configuration has been chosen for them.
+The queue is laid out as its engine and readout, because its three frame copies alone are 27,648
+flops in the small build.
+
 ## Known issues
 
 Each line is an open item of this release, with its reason.
@@ -173,9 +210,16 @@ Each line is an open item of this release, with its reason.
   technology mapping and was stopped, so its cells and timing are not shown. The small build meets
   2.5 ns (+439 ps), and every unit of the large build meets it in its own synthesis (table
   above).
-- No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
+- No gate-level simulation has been run, and
   `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
   be flops in a unit run.
+- `make pnr` has not passed, because only `cct_queue_readout` has been laid out. It passes
+  (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
+  and +14 ps hold at the slow corner). The detailed router of `cct_seed`, `cct_sweep`, `cct_jet`
+  and `cct_split` passed the 3 GB it could be given on two cores beside the whole-design synthesis
+  and was stopped, `cct_sums` stops in the flow's synthesis on its 6,144-bit trig table ROM, and
+  the larger units were not run (tables above). Timing after routing, the reset tree and hold are
+  therefore known for one unit only.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
