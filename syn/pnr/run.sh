@@ -28,8 +28,8 @@ export PNR_WORK=$work
 
 # LAYOUT
 # A run starts from synthesis. PNR_TARGET stops it after an earlier stage of the flow (grt, say)
-# and PNR_KEEP=1 continues it from the stages already done, where memory is short for the
-# detailed router. Nothing else may change in between.
+# and PNR_KEEP=1 continues it from the stages already done, so that the memory of global routing
+# can be checked before the detailed router starts. The parameters must not change in between.
 target=${PNR_TARGET:-finish}
 if [ "${PNR_KEEP:-0}" != 1 ]; then
   rm -rf "$work"/{logs,objects,reports,results} "$work"/{flow,report}.log
