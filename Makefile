@@ -223,3 +223,30 @@ coverage-report: coverage-units coverage-top
 	python3 dv/coverage/report.py --min $(COV_MIN) --exclusions dv/coverage/exclusions.txt \
 	  --uncovered $(COV_DIR)/uncovered.txt \
 	  $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt
+
+# LAYOUT
+# The stock OpenROAD flow lays out each unit on its own, from one config and one SDC, in the small
+# build's configuration. Units past 40,000 cells go at a reduced configuration where one brings
+# them under that size, and the others are left out (see the README). PNR_PARAMS_<unit> adds
+# top-level parameters as name and value pairs, and a Cfg among them replaces the small build's.
+# The runs take hours, so this target stays outside CI. The units go smallest first.
+PNR_UNITS := cct_queue_readout cct_seed cct_sweep cct_jet cct_split cct_pileup cct_sums cct_ingest \
+	cct_calib cct_queue_engine cct_csr_spy
+PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
+PNR_PARAMS_cct_sweep := Forward 0 BreakRow 30 NextBreak 66
+PNR_PARAMS_cct_jet := Cfg $(call PNR_CFG,4,1)
+PNR_PARAMS_cct_split := Cfg $(call PNR_CFG,4,1)
+PNR_PARAMS_cct_pileup := Cfg $(call PNR_CFG,8,2)
+PNR_PARAMS_cct_calib := Cfg $(call PNR_CFG,4,1)
+
+.PHONY: pnr pnr-unit
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; \
+	python3 syn/pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>" >&2; exit 1; }
+	syn/pnr/run.sh $(UNIT) $(BUILD)/pnr/$(UNIT) "$(PNR_PARAMS_$(UNIT))"
