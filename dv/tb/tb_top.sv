@@ -460,6 +460,10 @@ module tb_top
 
   function automatic void deposit(input deposit_t d);
     int lane;
+`ifdef CCT_GATE
+    // A synthesized netlist has no counter registers by these names.
+    fail($sformatf("stim line %0d: counter deposits need the RTL, not a netlist", d.line));
+`else
     if (d.name == "event") begin
       tb_top.u_dut.u_top.u_ingest.seq_q = d.value[15:0];
     end else if (d.name.len() > 4 && d.name.substr(0, 3) == "lane") begin
@@ -479,6 +483,7 @@ module tb_top
         default: fail($sformatf("stim line %0d: unknown counter %s", d.line, d.name));
       endcase
     end
+`endif
     deposits_done++;
   endfunction
 
