@@ -222,3 +222,83 @@ coverage-report: coverage-units coverage-top
 	python3 dv/coverage/report.py --min $(COV_MIN) --exclusions dv/coverage/exclusions.txt \
 	  --uncovered $(COV_DIR)/uncovered.txt \
 	  $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt
+
+# GATE LEVEL
+# Netlists are reset from X in Icarus with the platform's cell models: the synth-unit netlists
+# listed in GATE_UNITS, every kept unit of the small-build netlist on its own, and that netlist
+# whole. One top-level case then runs on the small-build netlist in Verilator, against the same
+# scoreboard and model expectations as the RTL. The whole-netlist runs are limited to
+# GATE_MEM_GB of address space, so that a run too large for the machine fails on its own.
+GATE_DIR := $(BUILD)/gate
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MACROS := dv/gate/gate_regfile.v dv/gate/fakeregfile_32x46.v dv/gate/fakeregfile_64x64.v \
+	dv/gate/fakeregfile_128x64.v
+GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
+GATE_CASE ?= small_registers
+GATE_CYCLES ?= 200
+GATE_TOP_CYCLES ?= 700
+GATE_MEM_GB ?= 8
+GATE_UNITS := cct_queue_readout cct_seed cct_sums cct_ingest cct_jet cct_sweep cct_csr_spy \
+	cct_pileup
+GATE_SYNTH_cct_sweep := SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"
+GATE_RESET = python3 dv/gate/reset_check.py --table dv/gate/units.txt --cells $(GATE_CELLS) \
+	--summary $(GATE_DIR)/summary.txt
+
+.PHONY: gate gate-self gate-units gate-small-units gate-small gate-top
+
+# Every part runs even after an earlier one failed. The summary lists each check.
+gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(GATE_DIR)
+	rm -f $(GATE_DIR)/summary.txt
+	status=0; \
+	for part in gate-self gate-units gate-small-units gate-small gate-top; do \
+	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
+	done; \
+	echo "gate summary:"; cat $(GATE_DIR)/summary.txt; exit $$status
+
+# A synth-unit netlist is remade only when the RTL changes.
+$(BUILD)/synth/%/netlist.v: $(wildcard rtl/*.sv)
+	$(MAKE) --no-print-directory synth-unit UNIT=$* $(GATE_SYNTH_$*)
+
+$(BUILD)/synth/small/netlist.v: $(wildcard rtl/*.sv) rtl/small.f
+	$(MAKE) --no-print-directory synth-small
+
+# The check must see X where reset is withheld, or it could not fail.
+gate-self: $(BUILD)/synth/cct_ingest/netlist.v
+	$(GATE_RESET) --netlist $< --top cct_ingest --out $(GATE_DIR)/self --no-reset
+
+gate-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_UNITS)))
+	status=0; \
+	for unit in $(GATE_UNITS); do \
+	  $(GATE_RESET) --netlist $(BUILD)/synth/$$unit/netlist.v --top $$unit \
+	    --out $(GATE_DIR)/units/$$unit --cycles $(GATE_CYCLES) || status=1; \
+	done; \
+	exit $$status
+
+gate-small-units: $(GATE_NETLIST)
+	$(GATE_RESET) --netlist $< --top cct_top_small --out $(GATE_DIR)/small_units --units \
+	  --cycles $(GATE_CYCLES) $(GATE_MACROS)
+
+gate-small: $(GATE_NETLIST)
+	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
+	$(GATE_RESET) --netlist $< --top cct_top_small --out $(GATE_DIR)/small \
+	  --cycles $(GATE_TOP_CYCLES) $(GATE_MACROS)
+
+# The testbench reads the netlist in place of the RTL. CCT_GATE turns counter deposits, which
+# name RTL registers, into a test failure.
+$(GATE_DIR)/tb/small/Vtb_top: $(GATE_NETLIST) $(TB_SOURCES) $(GATE_MACROS) dv/tb/top.mk
+	@$(call need,verilator)
+	rm -f $@
+	mkdir -p $(@D)
+	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
+	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(@D)/build.time \
+	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv $(GATE_NETLIST) \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) $(TB_SOURCES) \
+	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 \
+	  || { cat $(@D)/build.time; tail -n 20 $(@D)/build.log; exit 1; }
+	cat $(@D)/build.time
+
+gate-top: $(GATE_DIR)/tb/small/Vtb_top
+	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
+	  TB_DIR=$(GATE_DIR)/tb TB_CASES=$(GATE_DIR)/cases dv/tb/run_top.sh gate-top $(GATE_CASE)
