@@ -302,3 +302,28 @@ $(GATE_DIR)/tb/small/Vtb_top: $(GATE_NETLIST) $(TB_SOURCES) $(GATE_MACROS) dv/tb
 gate-top: $(GATE_DIR)/tb/small/Vtb_top
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	  TB_DIR=$(GATE_DIR)/tb TB_CASES=$(GATE_DIR)/cases dv/tb/run_top.sh gate-top $(GATE_CASE)
+
+# A unit of the small-build netlist in place of its RTL, inside the RTL top, runs the same case.
+# This is the part of gate-top that fits a machine too small for the whole netlist.
+GATE_UNIT ?= cct_csr_spy
+GATE_RTL_FILES = $(filter-out rtl/$(GATE_UNIT).sv,$(shell cat rtl/common.f) rtl/cct_top_small.sv)
+
+.PHONY: gate-top-unit
+
+gate-top-unit: $(GATE_NETLIST)
+	@$(call need,verilator)
+	rm -rf $(GATE_DIR)/mixed/$(GATE_UNIT)
+	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT) --rtl rtl/$(GATE_UNIT).sv \
+	  --out $(GATE_DIR)/mixed/$(GATE_UNIT)
+	mkdir -p $(GATE_DIR)/mixed/$(GATE_UNIT)/small
+	/usr/bin/time -f "gate-top-unit: Verilator build %e s, peak %M KB" \
+	  -o $(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.time \
+	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
+	  -f $(GATE_DIR)/mixed/$(GATE_UNIT)/files.f $(wildcard $(GATE_CELLS)/*RVT*.v) \
+	  $(GATE_CELLS)/empty.v $(GATE_MACROS) $(TB_SOURCES) --Mdir $(GATE_DIR)/mixed/$(GATE_UNIT)/small \
+	  -o Vtb_top >$(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.log; exit 1; }
+	cat $(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.time
+	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
+	  TB_DIR=$(GATE_DIR)/mixed/$(GATE_UNIT) TB_CASES=$(GATE_DIR)/cases \
+	  dv/tb/run_top.sh gate-top-$(GATE_UNIT) $(GATE_CASE)
