@@ -1104,3 +1104,121 @@ Not proved
   proof large, and no harness was written for them.
 * The proofs cover one reset at the start. Reset under traffic is left to simulation.
 * Sizes other than the ones in the table are not proved.
+
+Gate level
+----------
+
+``make gate`` runs the synthesized netlists with the ASAP7 cell models, for the two gate-level
+checks of a release: a netlist started from X must leave reset with every control output known,
+and the small-build netlist must pass one top-level case. The cell models are the RVT Verilog
+files and ``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they lie.
+They have zero delays, so these runs check function and reset, not timing.
+
+.. list-table:: Gate-level targets
+   :header-rows: 1
+
+   * - target
+     - netlist
+     - what runs
+   * - ``gate-self``
+     - ``synth-unit`` netlist of ``cct_ingest``
+     - the reset check with reset withheld, which must see X
+   * - ``gate-units``
+     - ``synth-unit`` netlists of the units in ``GATE_UNITS``
+     - the reset check of each
+   * - ``gate-small-units``
+     - every kept unit of the small-build netlist, each alone with the units below it
+     - the reset check of each
+   * - ``gate-small``
+     - the small-build netlist, whole
+     - the reset check, for 700 cycles
+   * - ``gate-top``
+     - the small-build netlist, whole
+     - ``small_registers`` through ``dv/tb/run_top.sh`` in Verilator
+   * - ``gate-top-unit``
+     - one unit of the small-build netlist (``GATE_UNIT``) inside the RTL top
+     - ``small_registers`` as for ``gate-top``
+
+``make gate`` runs all but the last, each one even after an earlier one failed, and fails if any
+of them fails. The small-build netlist is ``build/synth/small/netlist.v`` (``GATE_NETLIST``),
+made by ``make synth-small`` when it is missing or older than the RTL. ``gate-small`` and
+``gate-top`` run under a limit of ``GATE_MEM_GB`` (8) GB of address space, so a run too large
+for the machine stops on its own.
+
+Macro models
+~~~~~~~~~~~~
+
+The small build holds 103 ``fakeregfile`` macros. The platform's Verilog for them does not
+compile in Icarus (an ``end`` without its ``begin`` in the read block), and it would OR the write
+data into the old word, so we use our own model, ``dv/gate/gate_regfile.v``, with one wrapper
+per macro size taken from the pin list of the Liberty file.
+
+.. list-table:: Register file model
+   :header-rows: 1
+
+   * - event
+     - behaviour
+   * - rising ``wclk`` with ``wen_in`` high
+     - the bits of ``wdata_in`` under ``wmask_in`` are written to word ``waddr_in``
+   * - rising ``rclk`` with ``ren_in`` high
+     - ``rdata_out`` takes word ``raddr_in``, the old contents if that word is being written
+   * - rising ``rclk`` with ``ren_in`` low
+     - ``rdata_out`` holds
+   * - start
+     - every word and ``rdata_out`` are X
+   * - X on ``wen_in`` or ``waddr_in``
+     - every word becomes X
+   * - X on ``ren_in`` or ``raddr_in``
+     - ``rdata_out`` becomes X
+
+The Liberty files give no function, so the read behaviour is taken from the behavioural array of
+``cct_ram_1r1w``, which the RAM wrapper's macro tiling relies on (it keeps the read row in a flop
+that only a read enable loads). A real macro must hold its read data in the same way.
+
+Reset from X
+~~~~~~~~~~~~
+
+``dv/gate/reset_check.py`` reads the port list of the netlist module, writes the DUT instance,
+one register per input and the checks into an include for ``dv/gate/gate_reset_tb.v``, and runs
+it in Icarus (``iverilog -g2005``). Every flop and every macro word starts at X, the initial value
+of the cell models. ``rst_n`` falls 0.5 ns after the start, before the first edge, stays low for
+8 rising edges and is released at a falling edge. Every input is held at 0 except the ready
+inputs that ``dv/gate/units.txt`` lists as held high. The clock period is 2.5 ns.
+
+From the first rising edge after the release, the control outputs named in ``dv/gate/units.txt``
+are sampled at every falling edge for ``GATE_CYCLES`` cycles (200 for units, 700 for the whole
+build, past L). A single X or Z bit fails the check, and the first cycle of each output that
+showed one is printed. The list holds the valid, ready, last and AXI handshake and response
+outputs, the units' flags and status outputs, and write enables and read addresses where a unit
+drives a RAM. An output written as ``name@valid`` is a payload checked only while its valid is 1.
+We use this for the flag reports of the units, for ``cluster_count_o``, ``jet_count_o`` and
+``event_parity_o``, because they carry fields of an event tag that has no reset (the first run
+of ``cct_seed`` showed X in the three slot bits of ``flag_o`` while ``flag_valid_o`` was 0). The
+``TLAST`` outputs and the AXI-Lite responses are checked in every cycle, which is stricter than
+the protocols ask. ``cct_queue_frame`` has data outputs only and is listed with none.
+
+``gate-self`` shows that the check can fail. It runs the ``cct_ingest`` netlist with reset
+withheld and checks from the first edge, and passes only if X is seen. It saw X on 10 of the
+14 control outputs.
+
+For ``gate-small-units`` the script splits the netlist into one file per module and checks each
+kept unit (21 instances of 16 modules) with the modules below it and the macro models. Each unit's
+inputs are held idle, so this is weaker than the whole netlist, where a unit's inputs come from
+its neighbours after reset.
+
+Top-level case on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gate-top`` builds ``tb_top`` with ``-DCCT_SMALL -DCCT_GATE`` from ``cct_pkg`` (for the build's
+sizes), the netlist, the cell and macro models and the testbench files, with the flags of the RTL
+build. The netlist's top is ``cct_top_small`` with every port flattened to a vector of the same
+width, so the testbench connects to it unchanged. ``CCT_GATE`` turns a counter deposit (``D``
+record) into a test failure, because the netlist has no registers by those names. The RTL builds
+do not define it. The case is ``small_registers`` (``GATE_CASE``): 8 events, 41 register writes
+and 1,719 cycles, with no deposits. ``dv/tb/run_top.sh`` expands it with the model and the
+scoreboard, the AXI-Lite master and the spy sink check it exactly as on the RTL.
+
+``gate-top-unit`` puts one unit of the small-build netlist into the RTL top instead.
+``dv/gate/unit_shim.py`` writes a stand-in module with the unit's RTL header, so the top
+instantiates it with its own parameters, and the stand-in connects every port by name to the
+netlist module. It takes units with one instance, so not ``cct_sweep``.
