@@ -58,7 +58,7 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 | folder | contents |
 | --- | --- |
 | `rtl/` | RTL, `large.f` and `small.f` file lists, the trig table generator in `rtl/gen` |
-| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), case descriptions (`dv/tests/cases`), proofs (`dv/formal`), coverage report (`dv/coverage`), mutants (`dv/mutants`) |
+| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), case descriptions (`dv/tests/cases`), proofs (`dv/formal`), coverage report (`dv/coverage`), mutants (`dv/mutants`), gate-level checks and macro models (`dv/gate`) |
 | `doc/` | specification (`interface.rst`), architecture notes, design review, verification |
 | `syn/` | unit and whole-design synthesis and timing scripts for ASAP7 |
 | `sw/include/` | register header |
@@ -85,6 +85,7 @@ cache is kept in `build/ccache`.
 | `make test-convergence` | the 10,000-event high-occupancy run, with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
+| `make gate` | gate-level runs with the ASAP7 cell models: reset from X in Icarus on unit netlists and the small-build netlist, and one top-level case on the small-build netlist in Verilator |
 
 ## Measured results
 
