@@ -224,11 +224,10 @@ coverage-report: coverage-units coverage-top
 	  $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt
 
 # GATE LEVEL
-# Netlists are reset from X in Icarus with the platform's cell models: the synth-unit netlists
-# listed in GATE_UNITS, every kept unit of the small-build netlist on its own, and that netlist
-# whole. One top-level case then runs on the small-build netlist in Verilator, against the same
-# scoreboard and model expectations as the RTL. The whole-netlist runs are limited to
-# GATE_MEM_GB of address space, so that a run too large for the machine fails on its own.
+# Netlists are reset from X in Icarus with the platform's cell models, and run top-level cases
+# in Verilator against the same scoreboard and model expectations as the RTL. The parts on the
+# whole small-build netlist run under a limit of GATE_MEM_GB of address space, so that a run too
+# large for the machine fails on its own.
 GATE_DIR := $(BUILD)/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACROS := dv/gate/gate_regfile.v dv/gate/fakeregfile_32x46.v dv/gate/fakeregfile_64x64.v \
@@ -244,7 +243,34 @@ GATE_SYNTH_cct_sweep := SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"
 GATE_RESET = python3 dv/gate/reset_check.py --table dv/gate/units.txt --cells $(GATE_CELLS) \
 	--summary $(GATE_DIR)/summary.txt
 
-.PHONY: gate gate-self gate-units gate-small-units gate-small gate-top
+# Kept units of the small build, each synthesized alone from the elaboration of the whole build,
+# by name, module and instance path.
+GATE_PARTS := ingest calib pileup csr_spy seed sweep0 sweep1 sweep2 sweep3 queue split_delay \
+	split props jet sums sort_out
+GATE_PART_ingest := cct_ingest u_top.u_ingest
+GATE_PART_calib := cct_calib u_top.u_calib
+GATE_PART_pileup := cct_pileup u_top.u_pileup
+GATE_PART_csr_spy := cct_csr_spy u_top.u_csr_spy
+GATE_PART_seed := cct_seed u_top.u_seed
+GATE_PART_sweep0 := cct_sweep u_top.g_pass[0].u_sweep
+GATE_PART_sweep1 := cct_sweep u_top.g_pass[1].u_sweep
+GATE_PART_sweep2 := cct_sweep u_top.g_pass[2].u_sweep
+GATE_PART_sweep3 := cct_sweep u_top.g_pass[3].u_sweep
+GATE_PART_queue := cct_queue u_top.u_queue
+GATE_PART_split_delay := cct_split_delay u_top.u_cluster.u_delay
+GATE_PART_split := cct_split u_top.u_cluster.u_split
+GATE_PART_props := cct_props u_top.u_cluster.u_props
+GATE_PART_jet := cct_jet u_top.u_jet
+GATE_PART_sums := cct_sums u_top.u_sums
+GATE_PART_sort_out := cct_sort_out u_top.u_sort_out
+GATE_PART_DIR := $(BUILD)/synth/small_parts
+
+# The sweep passes are left out of gate-top-unit, because its stand-in would replace all four
+# instances of cct_sweep by the netlist of one.
+GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
+
+.PHONY: gate gate-self gate-units gate-small-units gate-top-units gate-small gate-top
+.PHONY: gate-netlist-check
 
 # Every part runs even after an earlier one failed. The summary lists each check.
 gate:
@@ -252,7 +278,7 @@ gate:
 	mkdir -p $(GATE_DIR)
 	rm -f $(GATE_DIR)/summary.txt
 	status=0; \
-	for part in gate-self gate-units gate-small-units gate-small gate-top; do \
+	for part in gate-self gate-units gate-small-units gate-top-units gate-small gate-top; do \
 	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
 	done; \
 	echo "gate summary:"; cat $(GATE_DIR)/summary.txt; exit $$status
@@ -261,8 +287,20 @@ gate:
 $(BUILD)/synth/%/netlist.v: $(wildcard rtl/*.sv)
 	$(MAKE) --no-print-directory synth-unit UNIT=$* $(GATE_SYNTH_$*)
 
-$(BUILD)/synth/small/netlist.v: $(wildcard rtl/*.sv) rtl/small.f
-	$(MAKE) --no-print-directory synth-small
+$(GATE_PART_DIR)/%/netlist.v: $(wildcard rtl/*.sv) rtl/small.f syn/synth_instance.sh
+	@test -n "$(GATE_PART_$*)" || { echo "gate: no kept unit named $*" >&2; exit 1; }
+	syn/synth_instance.sh $(TOP_small) $(PERIOD) rtl/small.f $(word 1,$(GATE_PART_$*)) \
+	  '$(word 2,$(GATE_PART_$*))' $(@D) $(SYNTH_KEEP)
+
+# The whole small-build netlist comes from make synth or make synth-small, which take about
+# 40 minutes and 6 GB, so it is never started from here. A missing or stale netlist fails.
+gate-netlist-check:
+	@test -f $(GATE_NETLIST) \
+	  || { echo "gate: no small-build netlist $(GATE_NETLIST), run make synth-small first" >&2; exit 1; }
+	@for source in rtl/*.sv rtl/small.f; do \
+	  [ ! $$source -nt $(GATE_NETLIST) ] \
+	    || { echo "gate: $(GATE_NETLIST) is older than $$source, run make synth-small" >&2; exit 1; }; \
+	done
 
 # The check must see X where reset is withheld, or it could not fail.
 gate-self: $(BUILD)/synth/cct_ingest/netlist.v
@@ -276,54 +314,73 @@ gate-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_UNITS)))
 	done; \
 	exit $$status
 
-gate-small-units: $(GATE_NETLIST)
-	$(GATE_RESET) --netlist $< --top cct_top_small --out $(GATE_DIR)/small_units --units \
-	  --cycles $(GATE_CYCLES) $(GATE_MACROS)
+# Each kept unit with the kept units below it, which cct_queue has.
+gate-small-units: $(addprefix $(GATE_PART_DIR)/,$(addsuffix /netlist.v,$(GATE_PARTS)))
+	status=0; \
+	$(foreach part,$(GATE_PARTS),$(GATE_RESET) --netlist $(GATE_PART_DIR)/$(part)/netlist.v \
+	  --top '\$(word 1,$(GATE_PART_$(part)))$$$(TOP_small).$(word 2,$(GATE_PART_$(part)))' \
+	  --units --with-top --out $(GATE_DIR)/small_units/$(part) --cycles $(GATE_CYCLES) \
+	  $(GATE_MACROS) || status=1;) \
+	exit $$status
 
-gate-small: $(GATE_NETLIST)
+gate-small: gate-netlist-check
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	$(GATE_RESET) --netlist $< --top cct_top_small --out $(GATE_DIR)/small \
+	$(GATE_RESET) --netlist $(GATE_NETLIST) --top cct_top_small --out $(GATE_DIR)/small \
 	  --cycles $(GATE_TOP_CYCLES) $(GATE_MACROS)
 
 # The testbench reads the netlist in place of the RTL. CCT_GATE turns counter deposits, which
 # name RTL registers, into a test failure.
-$(GATE_DIR)/tb/small/Vtb_top: $(GATE_NETLIST) $(TB_SOURCES) $(GATE_MACROS) dv/tb/top.mk
+gate-top: gate-netlist-check
 	@$(call need,verilator)
-	rm -f $@
-	mkdir -p $(@D)
+	rm -rf $(GATE_DIR)/tb/small
+	mkdir -p $(GATE_DIR)/tb/small
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(@D)/build.time \
-	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv $(GATE_NETLIST) \
-	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) $(TB_SOURCES) \
-	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 \
-	  || { cat $(@D)/build.time; tail -n 20 $(@D)/build.log; exit 1; }
-	cat $(@D)/build.time
-
-gate-top: $(GATE_DIR)/tb/small/Vtb_top
+	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
+	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
+	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) \
+	  $(TB_SOURCES) --Mdir $(GATE_DIR)/tb/small -o Vtb_top >$(GATE_DIR)/tb/small/build.log 2>&1 \
+	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }
+	cat $(GATE_DIR)/tb/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	  TB_DIR=$(GATE_DIR)/tb TB_CASES=$(GATE_DIR)/cases dv/tb/run_top.sh gate-top $(GATE_CASE)
 
-# A unit of the small-build netlist in place of its RTL, inside the RTL top, runs the same case.
-# This is the part of gate-top that fits a machine too small for the whole netlist.
-GATE_UNIT ?= cct_csr_spy
-GATE_RTL_FILES = $(filter-out rtl/$(GATE_UNIT).sv,$(shell cat rtl/common.f) rtl/cct_top_small.sv)
+# One kept unit of the small build as a netlist, inside the RTL top, runs the same case. The
+# stand-in keeps the unit's RTL header, so the top sets its parameters as before.
+GATE_UNIT ?= sums
+GATE_UNIT_MODULE = $(word 1,$(GATE_PART_$(GATE_UNIT)))
+GATE_UNIT_DIR = $(GATE_DIR)/mixed/$(GATE_UNIT)
+GATE_RTL_FILES = $(filter-out rtl/$(GATE_UNIT_MODULE).sv,$(shell cat rtl/common.f) rtl/cct_top_small.sv)
 
 .PHONY: gate-top-unit
 
-gate-top-unit: $(GATE_NETLIST)
+gate-top-unit: $(GATE_PART_DIR)/$(GATE_UNIT)/netlist.v
 	@$(call need,verilator)
-	rm -rf $(GATE_DIR)/mixed/$(GATE_UNIT)
-	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT) --rtl rtl/$(GATE_UNIT).sv \
-	  --out $(GATE_DIR)/mixed/$(GATE_UNIT)
-	mkdir -p $(GATE_DIR)/mixed/$(GATE_UNIT)/small
+	@[[ " $(GATE_TOP_PARTS) " == *" $(GATE_UNIT) "* ]] \
+	  || { echo "gate-top-unit: $(GATE_UNIT) is not in GATE_TOP_PARTS" >&2; exit 1; }
+	rm -rf $(GATE_UNIT_DIR)
+	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT_MODULE) \
+	  --rtl rtl/$(GATE_UNIT_MODULE).sv --out $(GATE_UNIT_DIR)
+	mkdir -p $(GATE_UNIT_DIR)/small
 	/usr/bin/time -f "gate-top-unit: Verilator build %e s, peak %M KB" \
-	  -o $(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.time \
+	  -o $(GATE_UNIT_DIR)/small/build.time \
 	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
-	  -f $(GATE_DIR)/mixed/$(GATE_UNIT)/files.f $(wildcard $(GATE_CELLS)/*RVT*.v) \
-	  $(GATE_CELLS)/empty.v $(GATE_MACROS) $(TB_SOURCES) --Mdir $(GATE_DIR)/mixed/$(GATE_UNIT)/small \
-	  -o Vtb_top >$(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.log 2>&1 \
-	  || { tail -n 20 $(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.log; exit 1; }
-	cat $(GATE_DIR)/mixed/$(GATE_UNIT)/small/build.time
+	  -f $(GATE_UNIT_DIR)/files.f $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) $(TB_SOURCES) \
+	  --Mdir $(GATE_UNIT_DIR)/small \
+	  -o Vtb_top >$(GATE_UNIT_DIR)/small/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
+	cat $(GATE_UNIT_DIR)/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
-	  TB_DIR=$(GATE_DIR)/mixed/$(GATE_UNIT) TB_CASES=$(GATE_DIR)/cases \
+	  TB_DIR=$(GATE_UNIT_DIR) TB_CASES=$(GATE_DIR)/cases \
 	  dv/tb/run_top.sh gate-top-$(GATE_UNIT) $(GATE_CASE)
+
+gate-top-units:
+	mkdir -p $(GATE_DIR)
+	status=0; \
+	for part in $(GATE_TOP_PARTS); do \
+	  if $(MAKE) --no-print-directory gate-top-unit GATE_UNIT=$$part; then \
+	    echo "PASS  gate-top-unit $$part: $(GATE_CASE)" >>$(GATE_DIR)/summary.txt; \
+	  else \
+	    status=1; echo "FAIL  gate-top-unit $$part: $(GATE_CASE)" >>$(GATE_DIR)/summary.txt; \
+	  fi; \
+	done; \
+	exit $$status

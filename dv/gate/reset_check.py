@@ -213,6 +213,7 @@ def main():
     parser.add_argument("--cycles", type=int, default=200, help="checked cycles after reset")
     parser.add_argument("--cells", required=True, help="folder of the platform's cell models")
     parser.add_argument("--units", action="store_true", help="each module below the top on its own")
+    parser.add_argument("--with-top", action="store_true", help="with --units, check the top too")
     parser.add_argument("--max-cells", type=int, help="with --units, leave out larger modules")
     parser.add_argument("--no-reset", action="store_true", help="withhold reset, X must be seen")
     parser.add_argument("--summary", help="file that collects the result lines")
@@ -241,7 +242,9 @@ def main():
         results = []
         if args.units:
             paths = split_modules(args.netlist, os.path.join(args.out, "modules"))
-            units = [module for module in paths if module != args.top]
+            if args.top not in paths:
+                raise CheckError(f"{args.netlist} has no module {args.top}")
+            units = [module for module in paths if args.with_top or module != args.top]
             if not units:
                 raise CheckError(f"{args.netlist} has no module below {args.top}")
             for module in units:
