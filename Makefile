@@ -232,6 +232,9 @@ GATE_DIR := $(BUILD)/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACROS := dv/gate/gate_regfile.v dv/gate/fakeregfile_32x46.v dv/gate/fakeregfile_64x64.v \
 	dv/gate/fakeregfile_128x64.v
+# Verilator runs take the platform's combinational cells and our own flop models.
+GATE_VL_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_CELLS)/*RVT*.v)) \
+	$(GATE_CELLS)/empty.v dv/gate/gate_flops.v
 GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
@@ -269,7 +272,7 @@ GATE_PART_DIR := $(BUILD)/synth/small_parts
 # instances of cct_sweep by the netlist of one.
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
-.PHONY: gate gate-self gate-units gate-small-units gate-top-units gate-small gate-top
+.PHONY: gate gate-flops gate-self gate-units gate-small-units gate-top-units gate-small gate-top
 .PHONY: gate-netlist-check
 
 # Every part runs even after an earlier one failed. The summary lists each check.
@@ -278,7 +281,7 @@ gate:
 	mkdir -p $(GATE_DIR)
 	rm -f $(GATE_DIR)/summary.txt
 	status=0; \
-	for part in gate-self gate-units gate-small-units gate-top-units gate-small gate-top; do \
+	for part in gate-flops gate-self gate-units gate-small-units gate-top-units gate-small gate-top; do \
 	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
 	done; \
 	echo "gate summary:"; cat $(GATE_DIR)/summary.txt; exit $$status
@@ -301,6 +304,31 @@ gate-netlist-check:
 	  [ ! $$source -nt $(GATE_NETLIST) ] \
 	    || { echo "gate: $(GATE_NETLIST) is older than $$source, run make synth-small" >&2; exit 1; }; \
 	done
+
+# The same shift chains must pass on the platform's flop models in Icarus and on ours in Verilator.
+gate-flops:
+	@$(call need,iverilog)
+	@$(call need,verilator)
+	rm -rf $(GATE_DIR)/flops
+	mkdir -p $(GATE_DIR)/flops
+	iverilog -g2005 -o $(GATE_DIR)/flops/platform.vvp dv/gate/gate_flops_tb.v \
+	  $(wildcard $(GATE_CELLS)/*SEQ_RVT*.v) >$(GATE_DIR)/flops/icarus.log 2>&1
+	vvp -n $(GATE_DIR)/flops/platform.vvp | tee -a $(GATE_DIR)/flops/icarus.log
+	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  --top-module gate_flops_tb dv/gate/gate_flops_tb.v dv/gate/gate_flops.v \
+	  --Mdir $(GATE_DIR)/flops/obj >$(GATE_DIR)/flops/verilator.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/flops/verilator.log; exit 1; }
+	$(GATE_DIR)/flops/obj/Vgate_flops_tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  | tee -a $(GATE_DIR)/flops/verilator.log
+	status=0; \
+	for simulator in icarus verilator; do \
+	  if grep -q "^GATE FLOPS PASSED" $(GATE_DIR)/flops/$$simulator.log; then \
+	    echo "PASS  flop chains in $$simulator" >>$(GATE_DIR)/summary.txt; \
+	  else \
+	    status=1; echo "FAIL  flop chains in $$simulator" >>$(GATE_DIR)/summary.txt; \
+	  fi; \
+	done; \
+	exit $$status
 
 # The check must see X where reset is withheld, or it could not fail.
 gate-self: $(BUILD)/synth/cct_ingest/netlist.v
@@ -337,7 +365,7 @@ gate-top: gate-netlist-check
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
 	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
 	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
-	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) \
+	  $(GATE_NETLIST) $(GATE_VL_CELLS) $(GATE_MACROS) \
 	  $(TB_SOURCES) --Mdir $(GATE_DIR)/tb/small -o Vtb_top >$(GATE_DIR)/tb/small/build.log 2>&1 \
 	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }
 	cat $(GATE_DIR)/tb/small/build.time
@@ -364,7 +392,7 @@ gate-top-unit: $(GATE_PART_DIR)/$(GATE_UNIT)/netlist.v
 	/usr/bin/time -f "gate-top-unit: Verilator build %e s, peak %M KB" \
 	  -o $(GATE_UNIT_DIR)/small/build.time \
 	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
-	  -f $(GATE_UNIT_DIR)/files.f $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(GATE_MACROS) $(TB_SOURCES) \
+	  -f $(GATE_UNIT_DIR)/files.f $(GATE_VL_CELLS) $(GATE_MACROS) $(TB_SOURCES) \
 	  --Mdir $(GATE_UNIT_DIR)/small \
 	  -o Vtb_top >$(GATE_UNIT_DIR)/small/build.log 2>&1 \
 	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
