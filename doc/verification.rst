@@ -1108,11 +1108,36 @@ Not proved
 Gate level
 ----------
 
-``make gate`` runs the synthesized netlists with the ASAP7 cell models, for the two gate-level
-checks of a release: a netlist started from X must leave reset with every control output known,
-and the small-build netlist must pass one top-level case. The cell models are the RVT Verilog
-files and ``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they lie.
-They have zero delays, so these runs check function and reset, not timing.
+``make gate`` runs synthesized netlists with the ASAP7 cell models, for the two gate-level checks
+of a release: a netlist started from X must leave reset with every control output known, and the
+small-build netlist must pass one top-level case. The cell models are the RVT Verilog files and
+``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they lie, except that
+the Verilator runs replace the sequential file with our own flop models (below). The models have
+zero delays, so these runs check function and reset, not timing.
+
+.. list-table:: Netlists of the gate-level runs
+   :header-rows: 1
+
+   * - netlist
+     - made by
+     - contents
+   * - one unit, ``build/synth/<module>/netlist.v``
+     - ``make synth-unit``
+     - the unit with its default (large-build) parameters, RAMs as flops
+   * - one kept unit of the small build, ``build/synth/small_parts/<name>/netlist.v``
+     - ``syn/synth_instance.sh``, on demand
+     - the instance as placed in ``cct_top_small``, with its parameters, types and
+       ``fakeregfile`` macros, and the kept units below it
+   * - the whole small build, ``build/synth/small/netlist.v`` (``GATE_NETLIST``)
+     - ``make synth-small`` or ``make synth``
+     - ``cct_top_small`` with every kept unit as its own module
+
+``syn/synth_instance.sh`` reads the whole small build with ``read_slang --keep-hierarchy``, as
+``make synth`` does, keeps the one instance (``GATE_PART_<name>`` in the Makefile gives its module
+and path) and maps it with the same commands. A kept unit is mapped on its own in the whole-design
+run as well, so these netlists should match its modules in function. They take about a minute
+and 0.5 GB each, against about 40 minutes and 6 GB for the whole build. Timing is not run on
+them.
 
 .. list-table:: Gate-level targets
    :header-rows: 1
@@ -1120,6 +1145,9 @@ They have zero delays, so these runs check function and reset, not timing.
    * - target
      - netlist
      - what runs
+   * - ``gate-flops``
+     - none
+     - shift chains of the flop cells on the platform's models in Icarus and on ours in Verilator
    * - ``gate-self``
      - ``synth-unit`` netlist of ``cct_ingest``
      - the reset check with reset withheld, which must see X
@@ -1127,23 +1155,29 @@ They have zero delays, so these runs check function and reset, not timing.
      - ``synth-unit`` netlists of the units in ``GATE_UNITS``
      - the reset check of each
    * - ``gate-small-units``
-     - every kept unit of the small-build netlist, each alone with the units below it
-     - the reset check of each
+     - every kept unit of the small build, synthesized alone (``GATE_PARTS``)
+     - the reset check of each, and of the kept units inside ``cct_queue``
+   * - ``gate-top-units``
+     - the same netlists, for the units in ``GATE_TOP_PARTS``
+     - ``gate-top-unit`` for each
+   * - ``gate-top-unit``
+     - one of them (``GATE_UNIT``, default ``sums``) inside the RTL top
+     - ``small_registers`` (``GATE_CASE``) through ``dv/tb/run_top.sh`` in Verilator
    * - ``gate-small``
-     - the small-build netlist, whole
+     - the whole small build
      - the reset check, for 700 cycles
    * - ``gate-top``
-     - the small-build netlist, whole
-     - ``small_registers`` through ``dv/tb/run_top.sh`` in Verilator
-   * - ``gate-top-unit``
-     - one unit of the small-build netlist (``GATE_UNIT``) inside the RTL top
-     - ``small_registers`` as for ``gate-top``
+     - the whole small build
+     - ``small_registers`` as for ``gate-top-unit``
 
-``make gate`` runs all but the last, each one even after an earlier one failed, and fails if any
-of them fails. The small-build netlist is ``build/synth/small/netlist.v`` (``GATE_NETLIST``),
-made by ``make synth-small`` when it is missing or older than the RTL. ``gate-small`` and
-``gate-top`` run under a limit of ``GATE_MEM_GB`` (8) GB of address space, so a run too large
-for the machine stops on its own.
+``make gate`` runs every target but ``gate-top-unit`` on its own, each one even after an earlier
+one failed, and fails if any of them fails. The whole-netlist parts stay in ``make gate``,
+because the release check is on the whole netlist and the unit runs do not replace it. They
+never start the synthesis themselves. When ``build/synth/small/netlist.v`` is missing or older
+than any RTL file, ``gate-small`` and ``gate-top`` fail with a message that names
+``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (8) GB
+of address space, so a run too large for the machine stops on its own. The other targets stay
+under 2 GB, except the reset checks of the largest unit netlists (see Runs below).
 
 Macro models
 ~~~~~~~~~~~~
@@ -1175,6 +1209,28 @@ The Liberty files give no function, so the read behaviour is taken from the beha
 ``cct_ram_1r1w``, which the RAM wrapper's macro tiling relies on (it keeps the read row in a flop
 that only a read enable loads). A real macro must hold its read data in the same way.
 
+Flop models in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The platform's flop cells are sequential UDPs fed through the delayed nets of ``$setuphold``.
+Verilator 5.052 builds them without a warning, but a flop can then take the output that another
+flop has just produced on the same clock edge, so a pipeline loses stages. We found this when
+the ``cct_sums`` netlist inside the RTL top failed ``small_registers`` ("jets or sums of event 0
+missing at its release"), and the unit testbench ``tb_sums`` failed the same way on both the
+large and the small ``cct_sums`` netlists ("event 0: no sums"). With plain flop models both
+netlists passed ``tb_sums``, so the netlists were right and the simulation was not.
+
+``dv/gate/gate_flops.v`` holds one model per flop cell of the library (``DFFHQN``, ``DFFHQ``,
+``DFFLQN`` and ``DFFLQ`` in every drive, and ``DFFASRHQNx1`` with asynchronous set and reset,
+set winning), written as edge-triggered ``always`` blocks without initial values. The Verilator
+runs read it in place of the platform's sequential file. Latches, scan flops and clock gates have
+no model, so a netlist that used one would fail to build. ``gate-flops`` runs
+``dv/gate/gate_flops_tb.v``, a five-stage chain through ``DFFHQx4``, ``DFFHQNx1`` and
+``DFFASRHQNx1`` with a falling-edge stage, asynchronous reset and set, and a checked value in
+every cycle. It must pass in Icarus on the platform's models and in Verilator on ours. Built in
+Verilator on the platform's models instead, it fails in 5 of its 6 checked cycles, the first
+with the new input already in two stages. The Icarus reset checks keep the platform's models.
+
 Reset from X
 ~~~~~~~~~~~~
 
@@ -1192,33 +1248,49 @@ showed one is printed. The list holds the valid, ready, last and AXI handshake a
 outputs, the units' flags and status outputs, and write enables and read addresses where a unit
 drives a RAM. An output written as ``name@valid`` is a payload checked only while its valid is 1.
 We use this for the flag reports of the units, for ``cluster_count_o``, ``jet_count_o`` and
-``event_parity_o``, because they carry fields of an event tag that has no reset (the first run
-of ``cct_seed`` showed X in the three slot bits of ``flag_o`` while ``flag_valid_o`` was 0). The
-``TLAST`` outputs and the AXI-Lite responses are checked in every cycle, which is stricter than
-the protocols ask. ``cct_queue_frame`` has data outputs only and is listed with none.
+``event_parity_o``, because they carry fields of an event tag that has no reset. With ``flag_o``
+checked in every cycle instead, the ``synth-unit`` netlist of ``cct_seed`` shows X in the three
+slot bits from the first cycle after reset, while ``flag_valid_o`` is 0. The ``TLAST`` outputs and the AXI-Lite responses are
+checked in every cycle, which is stricter than the protocols ask. ``cct_queue_frame`` has data
+outputs only and is listed with none.
 
 ``gate-self`` shows that the check can fail. It runs the ``cct_ingest`` netlist with reset
-withheld and checks from the first edge, and passes only if X is seen. It saw X on 10 of the
-14 control outputs.
+withheld and checks from the first edge, and passes only if X is seen.
 
-For ``gate-small-units`` the script splits the netlist into one file per module and checks each
-kept unit (21 instances of 16 modules) with the modules below it and the macro models. Each unit's
-inputs are held idle, so this is weaker than the whole netlist, where a unit's inputs come from
-its neighbours after reset.
+``gate-small-units`` checks each kept unit of the small build in its own netlist with the macro
+models. The ``cct_queue`` netlist holds its engines, frame and readout as kept modules, and each
+of them is checked too. Each unit's inputs are held idle, so this is weaker than the whole
+netlist, where a unit's inputs come from its neighbours after reset.
 
 Top-level case on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``gate-top`` builds ``tb_top`` with ``-DCCT_SMALL -DCCT_GATE`` from ``cct_pkg`` (for the build's
-sizes), the netlist, the cell and macro models and the testbench files, with the flags of the RTL
-build. The netlist's top is ``cct_top_small`` with every port flattened to a vector of the same
-width, so the testbench connects to it unchanged. ``CCT_GATE`` turns a counter deposit (``D``
-record) into a test failure, because the netlist has no registers by those names. The RTL builds
-do not define it. The case is ``small_registers`` (``GATE_CASE``): 8 events, 41 register writes
-and 1,719 cycles, with no deposits. ``dv/tb/run_top.sh`` expands it with the model and the
+sizes), the whole netlist, the cell, flop and macro models and the testbench files, with the flags
+of the RTL build. The netlist's top is ``cct_top_small`` with every port flattened to a vector of
+the same width, so the testbench connects to it unchanged. ``CCT_GATE`` turns a counter deposit
+(``D`` record) into a test failure, because the netlist has no registers by those names. The RTL
+builds do not define it. The case is ``small_registers`` (``GATE_CASE``): 8 events, 41 register
+writes and 1,719 cycles, with no deposits. ``dv/tb/run_top.sh`` expands it with the model, and the
 scoreboard, the AXI-Lite master and the spy sink check it exactly as on the RTL.
 
-``gate-top-unit`` puts one unit of the small-build netlist into the RTL top instead.
-``dv/gate/unit_shim.py`` writes a stand-in module with the unit's RTL header, so the top
-instantiates it with its own parameters, and the stand-in connects every port by name to the
-netlist module. It takes units with one instance, so not ``cct_sweep``.
+``gate-top-unit`` puts one kept unit's netlist into the RTL top instead. ``dv/gate/unit_shim.py``
+writes a stand-in module with the unit's RTL header, so the top instantiates it with its own
+parameters, and the stand-in connects every port by name to the netlist module. The testbench,
+case and checks are those of ``gate-top``. The sweeps are left out, because the four passes are
+one module type with different parameters and the stand-in would give all four the netlist of
+one pass. Their netlists are covered by the reset check only.
+
+Runs
+~~~~
+
+The per-unit results are in the README, each with its make target. The whole-netlist parts have
+not been run for this release. The small-build netlist was not remade on the current RTL, because
+the large-build synthesis held most of the machine's memory, so ``gate-small`` and ``gate-top``
+fail on the missing netlist and ``make gate`` fails with them. The other parts were run on their
+own targets with a limit of 2.5 GB per process, and these did not fit it:
+
+* The reset checks of the ``synth-unit`` netlists of ``cct_csr_spy`` and ``cct_pileup``, whose
+  RAMs are flops, and of the small-build netlists of ``cct_queue`` (with its 27,648-flop frame)
+  and ``cct_props`` (408,024 cells). Icarus ran out of memory while compiling each of them, so
+  they count as failed. The kept units inside ``cct_queue`` passed on their own.

@@ -29,7 +29,7 @@ def rtl_header(path, unit):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", required=True, help="whole-build netlist")
+    parser.add_argument("--netlist", required=True, help="netlist with one instance of the unit")
     parser.add_argument("--unit", required=True, help="RTL module name")
     parser.add_argument("--rtl", required=True, help="RTL file of the unit")
     parser.add_argument("--out", required=True)

@@ -85,7 +85,7 @@ cache is kept in `build/ccache`.
 | `make test-convergence` | the 10,000-event high-occupancy run, with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
-| `make gate` | gate-level runs with the ASAP7 cell models: reset from X in Icarus on unit netlists and the small-build netlist, and one top-level case on the small-build netlist in Verilator |
+| `make gate` | gate-level runs with the ASAP7 cell models: reset from X in Icarus on unit netlists and on the whole small-build netlist, and the top-level case `small_registers` in Verilator with unit netlists inside the RTL top and on the whole small-build netlist. The whole netlist comes from `make synth-small`, and `make gate` fails without it |
 
 ## Measured results
 
@@ -147,6 +147,28 @@ data pins only. The reset, the paths from its synchronizer and the recovery and 
 are left to layout, because the synchronized reset is one unbuffered net of about 20,000 loads
 until the reset tree is built.
 
+The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops)
+and the kept units of the small build, each synthesized alone with its macros by the commands of
+`make synth` (`build/synth/small_parts`). The reset check starts every flop and macro word at X,
+holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
+200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
+jets, 41 register writes), checked against the model as on the RTL. Runs were limited to 2.5 GB
+per process. The verification notes describe the checks.
+
+| unit | check | result | make target |
+| --- | --- | --- | --- |
+| flop models | shift chains, platform models in Icarus and ours in Verilator | pass in both | `make gate-flops` |
+| `cct_ingest` (large parameters) | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
+| `cct_ingest`, `cct_seed`, `cct_sweep` (pass 2), `cct_jet`, `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | `make gate-units` |
+| `cct_csr_spy`, `cct_pileup` (large parameters) | reset from X | not run, Icarus needs more than 2.5 GB for the flop RAMs | `make gate-units` |
+| `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split`, `cct_jet`, `cct_sums` (small build) | reset from X | pass | `make gate-small-units` |
+| `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
+| `cct_sort_out` (small build) | reset from X | fails, `out_tlast_o` is X in every cycle after reset while `out_tvalid_o` is 0 | `make gate-small-units` |
+| `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
+| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
+| `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
+| whole small build | reset from X, and `small_registers` | not run, the netlist has not been made on this RTL | `make gate-small`, `make gate-top` |
+
 ## Known issues
 
 Each line is an open item of this release, with its reason.
@@ -174,9 +196,15 @@ Each line is an open item of this release, with its reason.
   technology mapping and was stopped, so its cells and timing are not shown. The small build meets
   2.5 ns (+439 ps), and every unit of the large build meets it in its own synthesis (table
   above).
-- No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
+- No layout has been run (`make pnr` does not exist yet), and
   `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
   be flops in a unit run.
+- The gate-level release checks on the whole small-build netlist (`make gate-small`,
+  `make gate-top`) have not been run, because that netlist has not been made on this RTL, so
+  `make gate` fails. The unit netlists pass the reset check and the top-level case where they
+  ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
+  its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
+  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus and were not run.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
