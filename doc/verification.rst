@@ -1284,11 +1284,19 @@ one pass. Their netlists are covered by the reset check only.
 Runs
 ~~~~
 
-The per-unit results are in the README, each with its make target. The whole-netlist parts have
-not been run for this release. The small-build netlist was not remade on the current RTL, because
-the large-build synthesis held most of the machine's memory, so ``gate-small`` and ``gate-top``
-fail on the missing netlist and ``make gate`` fails with them. The other parts were run on their
-own targets with a limit of 2.5 GB per process, and these did not fit it:
+The per-unit results are in the README, each with its make target. Every unit netlist that fitted
+the machine passed its reset check except ``cct_sort_out``. Its ``out_tlast_o`` comes straight
+from the output data register of ``cct_sort_out_fifo``, which has no reset, so it is X from reset
+until the first beat, while ``out_tvalid_o`` is 0. TLAST is checked in every cycle (above), so the
+check fails, and the same output will fail ``gate-small`` on the whole netlist. It is a listed
+known issue, and the RTL is unchanged in this release. Every unit run through ``gate-top-unit``
+passed ``small_registers`` with all 8 frames exact.
+
+The whole-netlist parts have not been run for this release. The small-build netlist has not been
+made on the current RTL, because the large-build synthesis held most of the machine's memory, so
+``gate-small`` and ``gate-top`` fail on the missing netlist and ``make gate`` fails with them. The
+other parts ran on their own targets with a limit of 2.5 GB per process, and these did not fit
+it:
 
 * The reset checks of the ``synth-unit`` netlists of ``cct_csr_spy`` and ``cct_pileup``, whose
   RAMs are flops, and of the small-build netlists of ``cct_queue`` (with its 27,648-flop frame)

@@ -167,6 +167,8 @@ per process. The verification notes describe the checks.
 | `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
 | `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
+| `cct_seed` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=seed` |
+| `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
 | whole small build | reset from X, and `small_registers` | not run, the netlist has not been made on this RTL | `make gate-small`, `make gate-top` |
 
 ## Known issues
