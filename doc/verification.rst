@@ -1135,9 +1135,10 @@ zero delays, so these runs check function and reset, not timing.
 ``syn/synth_instance.sh`` reads the whole small build with ``read_slang --keep-hierarchy``, as
 ``make synth`` does, keeps the one instance (``GATE_PART_<name>`` in the Makefile gives its module
 and path) and maps it with the same commands. A kept unit is mapped on its own in the whole-design
-run as well, so these netlists should match its modules in function. They take about a minute
-and 0.5 GB each, against about 40 minutes and 6 GB for the whole build. Timing is not run on
-them.
+run as well, so these netlists come from the same elaboration and mapping as the modules of the
+whole netlist, but they have not been compared with them. Most take about a minute and 0.5 GB.
+The largest, ``cct_props`` (408,024 cells), takes 8 minutes and 1.8 GB, against about 40 minutes
+and 6 GB for the whole build. Timing is not run on them.
 
 .. list-table:: Gate-level targets
    :header-rows: 1
@@ -1302,3 +1303,6 @@ it:
   RAMs are flops, and of the small-build netlists of ``cct_queue`` (with its 27,648-flop frame)
   and ``cct_props`` (408,024 cells). Icarus ran out of memory while compiling each of them, so
   they count as failed. The kept units inside ``cct_queue`` passed on their own.
+* ``gate-top-unit`` for ``cct_calib`` (118,275 cells), whose Verilator build passed 2.5 GB and was
+  stopped, and for the larger ``cct_sort_out``, ``cct_queue`` and ``cct_props`` netlists, which
+  were not started.

@@ -169,6 +169,10 @@ per process. The verification notes describe the checks.
 | `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
 | `cct_seed` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=seed` |
 | `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
+| `cct_split_delay` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split_delay` |
+| `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=pileup` |
+| `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
+| `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
 | whole small build | reset from X, and `small_registers` | not run, the netlist has not been made on this RTL | `make gate-small`, `make gate-top` |
 
 ## Known issues
@@ -206,7 +210,9 @@ Each line is an open item of this release, with its reason.
   `make gate` fails. The unit netlists pass the reset check and the top-level case where they
   ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
   its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
-  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus and were not run.
+  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and
+  `cct_calib`, `cct_sort_out`, `cct_queue` and `cct_props` need more than that in Verilator for
+  the top-level case, so these were not run.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
