@@ -210,9 +210,9 @@ Each line is an open item of this release, with its reason.
   `make gate` fails. The unit netlists pass the reset check and the top-level case where they
   ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
   its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
-  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and
-  `cct_calib`, `cct_sort_out`, `cct_queue` and `cct_props` need more than that in Verilator for
-  the top-level case, so these were not run.
+  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
+  the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
+  `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
