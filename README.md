@@ -171,6 +171,8 @@ per process. The verification notes describe the checks.
 | `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
 | `cct_split_delay` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split_delay` |
 | `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=pileup` |
+| `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=ingest` |
+| `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
 | `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
 | whole small build | reset from X, and `small_registers` | not run, the netlist has not been made on this RTL | `make gate-small`, `make gate-top` |
