@@ -1217,9 +1217,9 @@ The platform's flop cells are sequential UDPs fed through the delayed nets of ``
 Verilator 5.052 builds them without a warning, but a flop can then take the output that another
 flop has just produced on the same clock edge, so a pipeline loses stages. We found this when
 the ``cct_sums`` netlist inside the RTL top failed ``small_registers`` ("jets or sums of event 0
-missing at its release"), and the unit testbench ``tb_sums`` failed the same way on both the
-large and the small ``cct_sums`` netlists ("event 0: no sums"). With plain flop models both
-netlists passed ``tb_sums``, so the netlists were right and the simulation was not.
+missing at its release"). Built by hand with both ``cct_sums`` netlists in place of the RTL, the
+unit testbench ``tb_sums`` failed the same way ("event 0: no sums"), and with plain flop models
+it passed on both, so the netlists were right and the simulation was not.
 
 ``dv/gate/gate_flops.v`` holds one model per flop cell of the library (``DFFHQN``, ``DFFHQ``,
 ``DFFLQN`` and ``DFFLQ`` in every drive, and ``DFFASRHQNx1`` with asynchronous set and reset,
@@ -1251,9 +1251,9 @@ drives a RAM. An output written as ``name@valid`` is a payload checked only whil
 We use this for the flag reports of the units, for ``cluster_count_o``, ``jet_count_o`` and
 ``event_parity_o``, because they carry fields of an event tag that has no reset. With ``flag_o``
 checked in every cycle instead, the ``synth-unit`` netlist of ``cct_seed`` shows X in the three
-slot bits from the first cycle after reset, while ``flag_valid_o`` is 0. The ``TLAST`` outputs and the AXI-Lite responses are
-checked in every cycle, which is stricter than the protocols ask. ``cct_queue_frame`` has data
-outputs only and is listed with none.
+slot bits from the first cycle after reset, while ``flag_valid_o`` is 0. The ``TLAST`` outputs
+and the AXI-Lite responses are checked in every cycle, which is stricter than the protocols ask.
+``cct_queue_frame`` has data outputs only and is listed with none.
 
 ``gate-self`` shows that the check can fail. It runs the ``cct_ingest`` netlist with reset
 withheld and checks from the first edge, and passes only if X is seen.
@@ -1289,8 +1289,8 @@ The per-unit results are in the README, each with its make target. Every unit ne
 the machine passed its reset check except ``cct_sort_out``. Its ``out_tlast_o`` comes straight
 from the output data register of ``cct_sort_out_fifo``, which has no reset, so it is X from reset
 until the first beat, while ``out_tvalid_o`` is 0. TLAST is checked in every cycle (above), so the
-check fails, and the same output will fail ``gate-small`` on the whole netlist. It is a listed
-known issue, and the RTL is unchanged in this release. Every unit run through ``gate-top-unit``
+check fails. ``cct_top_small`` lists ``out_tlast_o`` in the same way, so ``gate-small`` is expected
+to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release. Every unit run through ``gate-top-unit``
 passed ``small_registers`` with all 8 frames exact.
 
 The whole-netlist parts have not been run for this release. The small-build netlist has not been
