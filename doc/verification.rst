@@ -1290,8 +1290,8 @@ the machine passed its reset check except ``cct_sort_out``. Its ``out_tlast_o`` 
 from the output data register of ``cct_sort_out_fifo``, which has no reset, so it is X from reset
 until the first beat, while ``out_tvalid_o`` is 0. TLAST is checked in every cycle (above), so the
 check fails. ``cct_top_small`` lists ``out_tlast_o`` in the same way, so ``gate-small`` is expected
-to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release. Every unit run through ``gate-top-unit``
-passed ``small_registers`` with all 8 frames exact.
+to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release.
+Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
 The whole-netlist parts have not been run for this release. The small-build netlist has not been
 made on the current RTL, because the large-build synthesis held most of the machine's memory, so
