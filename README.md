@@ -58,7 +58,7 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 | folder | contents |
 | --- | --- |
 | `rtl/` | RTL, `large.f` and `small.f` file lists, the trig table generator in `rtl/gen` |
-| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), case descriptions (`dv/tests/cases`), proofs (`dv/formal`), coverage report (`dv/coverage`), mutants (`dv/mutants`) |
+| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), case descriptions (`dv/tests/cases`), proofs (`dv/formal`), coverage report (`dv/coverage`), mutants (`dv/mutants`), gate-level checks and macro models (`dv/gate`) |
 | `doc/` | specification (`interface.rst`), architecture notes, design review, verification |
 | `syn/` | unit and whole-design synthesis and timing scripts for ASAP7 |
 | `sw/include/` | register header |
@@ -88,6 +88,7 @@ to hours, and it needs OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner |
 | `make pnr` | the stock OpenROAD flow on every unit in `PNR_UNITS`, each to a routed layout at 2.5 ns, timed at the slow and fast corners, then the summary (outside CI) |
 | `make pnr-unit UNIT=<module>` | the same on one unit |
+| `make gate` | gate-level runs with the ASAP7 cell models: reset from X in Icarus on unit netlists and on the whole small-build netlist, and the top-level case `small_registers` in Verilator with unit netlists inside the RTL top and on the whole small-build netlist. The whole netlist comes from `make synth-small`, and `make gate` fails without it |
 
 ## Measured results
 
@@ -183,6 +184,36 @@ and the top level are not in `PNR_UNITS`, and no reduced configuration has been 
 The queue is laid out as its engine and readout, because its three frame copies alone are 27,648
 flops in the small build.
 
+The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops)
+and the kept units of the small build, each synthesized alone with its macros by the commands of
+`make synth` (`build/synth/small_parts`). The reset check starts every flop and macro word at X,
+holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
+200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
+jets, 41 register writes), checked against the model as on the RTL. Runs were limited to 2.5 GB
+per process. The verification notes describe the checks.
+
+| unit | check | result | make target |
+| --- | --- | --- | --- |
+| flop models | shift chains, platform models in Icarus and ours in Verilator | pass in both | `make gate-flops` |
+| `cct_ingest` (large parameters) | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
+| `cct_ingest`, `cct_seed`, `cct_sweep` (pass 2), `cct_jet`, `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | `make gate-units` |
+| `cct_csr_spy`, `cct_pileup` (large parameters) | reset from X | not run, Icarus needs more than 2.5 GB for the flop RAMs | `make gate-units` |
+| `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split`, `cct_jet`, `cct_sums` (small build) | reset from X | pass | `make gate-small-units` |
+| `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
+| `cct_sort_out` (small build) | reset from X | fails, `out_tlast_o` is X in every cycle after reset while `out_tvalid_o` is 0 | `make gate-small-units` |
+| `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
+| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
+| `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
+| `cct_seed` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=seed` |
+| `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
+| `cct_split_delay` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split_delay` |
+| `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=pileup` |
+| `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=ingest` |
+| `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
+| `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
+| `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
+| whole small build | reset from X, and `small_registers` | not run, the netlist has not been made on this RTL | `make gate-small`, `make gate-top` |
+
 ## Known issues
 
 Each line is an open item of this release, with its reason.
@@ -210,9 +241,6 @@ Each line is an open item of this release, with its reason.
   technology mapping and was stopped, so its cells and timing are not shown. The small build meets
   2.5 ns (+439 ps), and every unit of the large build meets it in its own synthesis (table
   above).
-- No gate-level simulation has been run, and
-  `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
-  be flops in a unit run.
 - `make pnr` has not passed, because only `cct_queue_readout` has been laid out. It passes
   (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
   and +14 ps hold at the slow corner). The detailed router of `cct_seed`, `cct_sweep`, `cct_jet`
@@ -220,6 +248,14 @@ Each line is an open item of this release, with its reason.
   and was stopped, `cct_sums` stops in the flow's synthesis on its 6,144-bit trig table ROM, and
   the larger units were not run (tables above). Timing after routing, the reset tree and hold are
   therefore known for one unit only.
+- The gate-level release checks on the whole small-build netlist (`make gate-small`,
+  `make gate-top`) have not been run, because that netlist has not been made on this RTL, so
+  `make gate` fails. The unit netlists pass the reset check and the top-level case where they
+  ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
+  its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
+  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
+  the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
+  `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
 - CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
   to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
   528 s) and 15 minutes on eight (900 s).
