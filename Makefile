@@ -75,8 +75,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # A unit passes only if its simulation exits 0 and prints TEST PASSED. Splitting the generated
 # code cuts the compile time of wide datapaths by about two thirds.
 SPLIT := --output-split 5000 --output-split-cfuncs 500
-
-test: test-units
+UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
 
 test-units: check-unit-list $(addprefix test-unit-,$(UNITS))
 
@@ -86,32 +85,56 @@ check-unit-list:
 	  [[ " $(UNITS) " == *" $$name "* ]] || { echo "dv/unit/$$name is not in UNITS" >&2; exit 1; }; \
 	done
 
-# The mutant runner builds its copies with unit-bin-<name>, so both share one set of flags.
-# UNIT_OPT sets the C++ optimization of the build; the mutant runner lowers it because its copies
-# are built once and run briefly.
+# The mutant runner builds its copies with unit-bin-<name>, which takes the flags of the unit
+# tests without the coverage counters. UNIT_OPT sets the C++ optimization; the mutant runner
+# lowers it because its copies are built once and run briefly.
 UNIT_OPT ?=
 $(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 	@$(call need,verilator)
 	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
 	mkdir -p $(BUILD)/unit/$*
-	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	verilator $(UNIT_FLAGS) \
 	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
 	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
 	  >$(BUILD)/unit/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/build.log; exit 1; }
 
-$(addprefix test-unit-,$(UNITS)): test-unit-%: unit-bin-%
-	rm -rf $(BUILD)/unit/$*/out
-	mkdir -p $(BUILD)/unit/$*/out
-	if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
-	$(BUILD)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  +outdir=$(BUILD)/unit/$*/out | tee $(BUILD)/unit/$*/run.log
-	grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log
+# The unit tests run on builds with coverage counters, so that make coverage reuses their data
+# files instead of building and running every unit again. Data files go to a folder per seed,
+# and a run that fails leaves none. The runs are short, so TEST_OPT keeps the C++ compile cheap.
+TEST_OPT ?= -O1
+COV_FLAGS := --coverage-line --coverage-user
+COV_DIR ?= $(BUILD)/coverage
+COV_DATA := $(COV_DIR)/data/seed$(SEED)
+UNIT_DEPENDS := $(wildcard rtl/*.sv) $(wildcard dv/unit/*/*) Makefile
 
-# The top-level tests hook in through dv/tb/top.mk, which defines test-top.
+define UNIT_TEST
+@$(call need,verilator)
+@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
+rm -rf $(BUILD)/unit/$*/out $(BUILD)/unit/$*/run.log $(COV_DATA)/unit_$*.dat
+mkdir -p $(BUILD)/unit/$*/out $(COV_DIR)/unit/$* $(COV_DATA)
+verilator $(UNIT_FLAGS) $(COV_FLAGS) \
+  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(COV_DIR)/unit/$*/obj -j $(JOBS) $(SPLIT) \
+  -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_SLOW=$(TEST_OPT) OPT_GLOBAL=$(TEST_OPT)" \
+  >$(COV_DIR)/unit/$*/build.log 2>&1 || { tail -n 40 $(COV_DIR)/unit/$*/build.log; exit 1; }
+if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
+$(COV_DIR)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  +outdir=$(BUILD)/unit/$*/out +verilator+coverage+file+$(COV_DATA)/unit_$*.dat \
+  | tee $(BUILD)/unit/$*/run.log || { rm -f $(COV_DATA)/unit_$*.dat; exit 1; }
+grep -q "TEST PASSED" $(BUILD)/unit/$*/run.log || { rm -f $(COV_DATA)/unit_$*.dat; exit 1; }
+@test -s $(COV_DATA)/unit_$*.dat \
+  || { echo "unit $* left no coverage data file $(COV_DATA)/unit_$*.dat" >&2; exit 1; }
+endef
+
+$(addprefix test-unit-,$(UNITS)): test-unit-%: check-unit-list
+	$(UNIT_TEST)
+
+# The top-level tests hook in through dv/tb/top.mk, which defines test-top. It comes first in
+# test, because its builds are the longest.
 -include dv/tb/top.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 test: test-top
 endif
+test: test-units
 
 # FORMAT
 format-check:
@@ -184,37 +207,26 @@ mutants-relocate:
 
 
 # COVERAGE
-# Instrumented copies of the unit testbenches and of the top-level testbench (dv/tb/top.mk) run
-# the CI tests, each into its own data file. The report fails below 90 % of lines or branches,
-# on a cover point never hit, and on a data file missing or unreadable.
-COV_DIR ?= $(BUILD)/coverage
+# The data files come from the unit tests and the top-level CI cases of make test (dv/tb/top.mk),
+# which run on instrumented builds. A data file that is missing or older than its sources is made
+# again by running its test. When make test is a goal of the same call, coverage waits for its
+# runs instead of starting its own. The report fails below 90 % of lines or branches, on a cover
+# point never hit, and on a data file missing or unreadable.
 COV_MIN ?= 90
-COV_UNIT_DATA := $(foreach unit,$(UNITS),$(COV_DIR)/data/unit_$(unit).dat)
+COV_UNIT_DATA := $(foreach unit,$(UNITS),$(COV_DATA)/unit_$(unit).dat)
 
 .PHONY: coverage coverage-units coverage-report
 
 coverage: coverage-report
 
-$(COV_DIR)/data/unit_%.dat: check-unit-list
-	@$(call need,verilator)
-	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
-	rm -rf $(COV_DIR)/unit/$*/out $@
-	mkdir -p $(COV_DIR)/unit/$*/out $(@D)
-	if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(COV_DIR)/unit/$*/out; fi
-	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  --coverage-line --coverage-user -f dv/unit/$*/files.f --top-module tb_$* \
-	  -Mdir $(COV_DIR)/unit/$*/obj -j $(JOBS) $(SPLIT) \
-	  >$(COV_DIR)/unit/$*/build.log 2>&1 || { tail -n 40 $(COV_DIR)/unit/$*/build.log; exit 1; }
-	$(COV_DIR)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  +outdir=$(COV_DIR)/unit/$*/out +verilator+coverage+file+$@ >$(COV_DIR)/unit/$*/run.log 2>&1 \
-	  || { tail -n 40 $(COV_DIR)/unit/$*/run.log; exit 1; }
-	grep -q "TEST PASSED" $(COV_DIR)/unit/$*/run.log \
-	  || { tail -n 40 $(COV_DIR)/unit/$*/run.log; exit 1; }
-	@test -s $@ || { echo "coverage: unit $* left no data file $@" >&2; exit 1; }
+$(COV_DATA)/unit_%.dat: $(UNIT_DEPENDS) | check-unit-list
+	$(UNIT_TEST)
 
-coverage-units: $(COV_UNIT_DATA)
+COV_UNIT_GOAL = $(if $(filter test test-units test-unit-$(1),$(MAKECMDGOALS)),test-unit-$(1),$(2))
 
-coverage-report: coverage-units coverage-top
+coverage-units: $(foreach unit,$(UNITS),$(call COV_UNIT_GOAL,$(unit),$(COV_DATA)/unit_$(unit).dat))
+
+coverage-report: coverage-top coverage-units
 	@$(call need,verilator_coverage)
 	verilator_coverage -write $(COV_DIR)/merged.dat $(COV_UNIT_DATA) $(COV_TOP_DATA)
 	rm -rf $(COV_DIR)/annotated

@@ -612,13 +612,18 @@ and repeated frames are printed for the record.
 Running
 ~~~~~~~
 
-Each target builds both Verilator models once (``build/tb/large``, ``build/tb/small``), expands
-its cases with the model into ``build/cases/<case>`` and runs each case on the build named in its
-JSON file. A case passes only if the simulation exits with 0 and prints ``TEST PASSED``. A failed
-expansion, a missing file or model, or a run longer than ``TB_TIMEOUT`` (default 4 h) counts as a
-failure. Logs go to ``build/tb/logs/<target>/<case>.log`` and the ``MEASURE`` lines of the passing
-cases to ``build/tb/logs/<target>/measure.txt``. The make variables ``TB_DIR`` and ``TB_CASES``
-move the binaries and logs, and the expanded cases, so that two runs can share a checkout.
+Each target builds both Verilator models once, expands its cases with the model into
+``build/cases/<case>`` and runs each case on the build named in its JSON file. ``make test-top``
+uses the instrumented builds of the Coverage section (``build/coverage/tb/large`` and
+``small``), and the long targets use builds without counters (``build/tb/large`` and
+``small``). Cases run side by side on ``JOBS`` workers, the case with the most events first, and
+are reported in name order. A case passes only if the simulation exits with 0 and prints
+``TEST PASSED``. A failed expansion, a missing file or model, or a run longer than ``TB_TIMEOUT``
+(default 4 h) counts as a failure, and so does a ``test-top`` case that leaves no coverage data
+file. Logs go to ``<dir>/logs/<target>/<case>.log`` and the ``MEASURE`` lines of the passing
+cases to ``<dir>/logs/<target>/measure.txt``, with ``<dir>`` the folder of the binaries. The make
+variables ``TB_DIR`` and ``TB_CASES`` move the binaries and logs of the long targets, and the
+expanded cases, so that two runs can share a checkout.
 
 .. list-table::
    :header-rows: 1
@@ -683,9 +688,10 @@ Build flow
 ----------
 
 Every check runs from the ``Makefile`` at the repository root, and every output goes under
-``build/``. CI runs ``.ci/run``, which installs its Debian and PyPI packages, stops if Verilator,
-slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` with an empty
-``HOME``.
+``build/``. CI runs ``.ci/run``, which installs its Debian and PyPI packages, stops if a tool it
+calls is missing, and then runs ``make lint``, ``elab``, ``test``, ``formal``, ``coverage`` and
+``mutants`` in that order, each with as many jobs as the machine has cores, with an empty
+``HOME``. It prints the time of each target.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -712,9 +718,10 @@ slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` wi
      - ``verible-verilog-format --verify`` on the SystemVerilog in ``rtl`` and ``dv``
      - no file would change (not part of CI)
    * - ``coverage``
-     - the unit tests and the CI top-level cases on instrumented builds, then
-       ``verilator_coverage`` and ``dv/coverage/report.py`` (see Coverage below)
-     - lines and branches reach 90 % in total and every cover point is hit (not part of CI)
+     - the data files of the unit tests and the CI top-level cases, each test run again only if
+       its data file is missing or older than its sources, then ``verilator_coverage`` and
+       ``dv/coverage/report.py`` (see Coverage below)
+     - lines and branches reach 90 % in total and every cover point is hit
    * - ``synth-unit UNIT=<module>``
      - Yosys synthesis to the ASAP7 RVT slow-corner cells, then OpenSTA at ``PERIOD`` ps
        (default 2500)
@@ -729,10 +736,15 @@ Unit testbenches
 A unit testbench lives in ``dv/unit/<unit>`` and is listed in ``UNITS`` in the ``Makefile``.
 ``make test`` fails on a folder that is not listed. The folder holds ``files.f`` (paths from the
 repository root) and ``tb_<unit>.sv``, and may hold ``gen.py``, which is run first as
-``python3 dv/unit/<unit>/gen.py build/unit/<unit>/out``. The simulation is built with
+``python3 dv/unit/<unit>/gen.py build/unit/<unit>/out``. The simulation is built in
+``build/coverage/unit/<unit>`` with
 ``verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique``
-and run with ``+verilator+rand+reset+2 +verilator+seed+1 +outdir=build/unit/<unit>/out``.
-Verilator warnings do not stop the build, so ``make lint`` is the warning check.
+and the coverage counters (Coverage below), and run with ``+verilator+rand+reset+2
++verilator+seed+1 +outdir=build/unit/<unit>/out``. The log goes to ``build/unit/<unit>/run.log``.
+Verilator warnings do not stop the build, so ``make lint`` is the warning check. The runs take
+seconds, so the generated C++ is compiled at ``-O1`` (``TEST_OPT``) rather than Verilator's
+``-Os``. ``make unit-bin-<unit>`` builds the same testbench without counters in
+``build/unit/<unit>/obj`` for the mutants.
 
 The top-level tests are added by ``dv/tb/top.mk``, which defines ``test-top``.
 
@@ -752,12 +764,18 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL under the CI tests and checks the
-test plan's cover points. It builds instrumented copies of every unit testbench and of both
-top-level testbenches under ``build/coverage``, so the binaries of ``make test`` are never
-replaced. The unit tests run with the same seed and plusargs as in ``make test``, and each CI
-top-level case runs through ``dv/tb/run_top.sh`` on its own build. Every run must pass and must
-leave its own data file. The files are merged with ``verilator_coverage -write``, annotated
-sources go to ``build/coverage/annotated``, and ``dv/coverage/report.py`` prints the report.
+test plan's cover points. The unit tests and the CI top-level cases of ``make test`` already run
+on instrumented builds under ``build/coverage``, with assertions on, and each run that passes
+leaves its own data file in ``build/coverage/data/seed<seed>``. A run that fails leaves none, and
+neither does a known-issue case, which is left out of the merge. ``make coverage`` reuses these files and runs a test again only where its file
+is missing or older than the RTL, the testbench or the ``Makefile``. The top-level cases are taken
+as a set. Their stamp ``top.passed`` is written only after every CI case has passed, and they all
+run again if the stamp is missing or older than the builds, the model or a case file. So after
+``make test`` the target only merges and reports, and on a clean checkout it builds and runs
+every test itself. When ``test`` and ``coverage`` are goals of the same ``make`` call, coverage
+waits for the runs of ``test`` instead of starting its own. The files are merged with
+``verilator_coverage -write``, annotated sources go to ``build/coverage/annotated``, and
+``dv/coverage/report.py`` prints the report.
 
 We use Verilator's ``--coverage-line`` and ``--coverage-user``. Toggle coverage is off.
 
@@ -924,10 +942,8 @@ width test in ``cct_div`` and a tree guard in ``cct_sums`` that are constant for
 sizes, and the side of ``sums_present`` in ``cct_sort_out`` that releases a frame without the
 sums of its event, which no test reaches.
 
-A full run from an empty ``build/coverage`` took 11 minutes 32 seconds with ``make -j2`` on two
-cores (``taskset -c 0,1``), builds included, and gave the same figures as above. Splitting the
-generated code matters here: without it, one file of the large build compiled for over 20
-minutes on its own.
+Splitting the generated code matters for the instrumented top-level builds. Without it, one file
+of the large build compiled for over 20 minutes on its own.
 
 Mutants
 -------

@@ -38,18 +38,23 @@ PY
 fi
 
 # RUNS
-failed=0
-known=0
-summary=()
-: >"$logs/measure.txt"
-for name in "${cases[@]}"; do
-  json=$case_dir/$name.json
-  out=${TB_CASES:-build/cases}/$name
-  log=$logs/$name.log
+# Cases run side by side on TB_JOBS workers, the longest first, and report in name order.
+# TB_COVERAGE, when set, is a folder that takes one coverage data file per case.
+run_case() {
+  local name=$1
+  local json=$case_dir/$name.json
+  local out=${TB_CASES:-build/cases}/$name
+  local log=$logs/$name.log
+  local start result=FAIL reason="" build issue rc seconds figure
+  local data=${TB_COVERAGE:+$TB_COVERAGE/top_$name.dat}
+  local coverage=()
   start=$(date +%s)
-  result=FAIL
-  reason=""
-  rm -f "$log" "$out/stim.txt" "$out/expect.txt" "$out/spy.txt"
+  rm -f "$log" "$out/stim.txt" "$out/expect.txt" "$out/spy.txt" "$logs/$name.result" \
+    "$logs/$name.report" "$logs/$name.measure"
+  if [ -n "$data" ]; then
+    rm -f "$data"
+    coverage=("+verilator+coverage+file+$data")
+  fi
 
   build=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["build"])' "$json" 2>/dev/null)
   issue=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("known_issue", ""))' \
@@ -69,7 +74,7 @@ for name in "${cases[@]}"; do
     timeout "${TB_TIMEOUT:-4h}" "$tb_dir/$build/Vtb_top" +stim="$out/stim.txt" +expect="$out/expect.txt" \
       +spy="$out/spy.txt" \
       +target="$target" +case="$name" +verilator+rand+reset+2 +verilator+seed+"${TB_SEED:-1}" \
-      "${plusargs[@]}" >"$log" 2>&1
+      "${coverage[@]}" "${plusargs[@]}" >"$log" 2>&1
     rc=$?
     if [ $rc -eq 124 ]; then
       reason="timed out after ${TB_TIMEOUT:-4h}"
@@ -78,6 +83,10 @@ for name in "${cases[@]}"; do
     else
       reason="simulation failed (exit $rc), see $log"
     fi
+  fi
+  if [ $result = PASS ] && [ -n "$data" ] && [ ! -s "$data" ]; then
+    result=FAIL
+    reason="no coverage data file $data"
   fi
 
   # A case listed as a known issue may fail in simulation without failing the target. Any
@@ -89,27 +98,82 @@ for name in "${cases[@]}"; do
     reason="passes, so its known_issue entry can go"
   fi
 
-  seconds=$(($(date +%s) - start))
-  summary+=("$(printf '%-6s %-32s %-6s %6ss  %s' "$result" "$name" "${build:-?}" "$seconds" "$reason")")
-  if [ $result = PASS ]; then
-    grep '^MEASURE ' "$log" | tee -a "$logs/measure.txt"
-    # Every frame header matched the model, so the model's convergence figure and list hold for
-    # the design too.
-    if [ "$target" = test-convergence ]; then
-      figure=$(grep -E '^(convergence|unconverged events)' "$out/summary.txt" || true)
-      echo "$figure" | tee -a "$logs/measure.txt"
-      grep -q '^convergence' <<<"$figure" \
-        || { echo "$target: $name has no convergence figure"; failed=$((failed + 1)); }
+  {
+    if [ $result = PASS ]; then
+      grep '^MEASURE ' "$log" >"$logs/$name.measure"
+      # Every frame header matched the model, so the model's convergence figure and list hold for
+      # the design too.
+      if [ "$target" = test-convergence ]; then
+        figure=$(grep -E '^(convergence|unconverged events)' "$out/summary.txt" || true)
+        echo "$figure" >>"$logs/$name.measure"
+        if ! grep -q '^convergence' <<<"$figure"; then
+          echo "$target: $name has no convergence figure"
+          result=FAIL
+          reason="no convergence figure in $out/summary.txt"
+        fi
+      fi
+    elif [ $result = KNOWN ]; then
+      echo "$target: $name failed as a known issue: $issue"
+      [ -f "$log" ] && grep -v '^- ' "$log" | tail -n 25
+    else
+      echo "$target: $name FAILED: $reason"
+      [ -f "$log" ] && grep -v '^- ' "$log" | tail -n 25
     fi
-  elif [ $result = KNOWN ]; then
-    known=$((known + 1))
-    echo "$target: $name failed as a known issue: $issue"
-    [ -f "$log" ] && grep -v '^- ' "$log" | tail -n 25
-  else
-    failed=$((failed + 1))
-    echo "$target: $name FAILED: $reason"
-    [ -f "$log" ] && grep -v '^- ' "$log" | tail -n 25
+  } >"$logs/$name.report"
+
+  # A known issue passes the target, but its data file is no result
+  if [ -n "$data" ] && [ $result != PASS ]; then
+    rm -f "$data"
   fi
+
+  seconds=$(($(date +%s) - start))
+  printf '%s\n%-6s %-32s %-6s %6ss  %s\n' "$result" "$result" "$name" "${build:-?}" "$seconds" \
+    "$reason" >"$logs/$name.result"
+}
+
+order=$(python3 - "$case_dir" "${cases[@]}" <<'PY'
+import json, os, sys
+
+def events(name):
+    try:
+        with open(os.path.join(sys.argv[1], name + ".json")) as f:
+            return int(json.load(f).get("events", 0))
+    except (OSError, ValueError, TypeError):
+        return 0
+
+print(" ".join(sorted(sys.argv[2:], key=lambda name: -events(name))))
+PY
+) || order="${cases[*]}"
+
+running=0
+for name in $order; do
+  if [ $running -ge "$workers" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  run_case "$name" &
+  running=$((running + 1))
+done
+wait
+
+failed=0
+known=0
+summary=()
+: >"$logs/measure.txt"
+for name in "${cases[@]}"; do
+  if [ ! -f "$logs/$name.result" ]; then
+    summary+=("$(printf '%-6s %-32s %-6s %6s   %s' FAIL "$name" ? - "the runner left no result")")
+    failed=$((failed + 1))
+    continue
+  fi
+  result=$(head -n 1 "$logs/$name.result")
+  summary+=("$(sed -n 2p "$logs/$name.result")")
+  cat "$logs/$name.report"
+  case $result in
+    PASS) tee -a "$logs/measure.txt" <"$logs/$name.measure" ;;
+    KNOWN) known=$((known + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
 done
 
 # SUMMARY

@@ -1,7 +1,7 @@
 # TOP-LEVEL TESTBENCH
 
 SEED ?= 1
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 TB_TIMEOUT ?= 4h
 TOP_LATENCY_CASE ?= latency_20k
 TOP_LATENCY_FRAMES := 20000
@@ -45,8 +45,9 @@ tb-build: $(TB_DIR)/large/Vtb_top $(TB_DIR)/small/Vtb_top
 test-model:
 	python3 -m dv.model.selftest
 
-test-top: tb-build test-model
-	$(TB_RUN) test-top
+# The CI cases run on the instrumented builds below, so that make coverage reuses their data files
+test-top: coverage-tb-build test-model
+	$(TOP_CI_RUN)
 
 test-latency: tb-build
 	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE); status=$$?; \
@@ -61,16 +62,18 @@ test-convergence: tb-build
 	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
 
 # COVERAGE BUILDS
-# Line, branch and cover-point counters, in folders of their own so that the normal binaries are
-# never replaced by instrumented ones. Each CI case writes its own data file. The generated code
-# is split because the unsplit large build spends over 20 minutes compiling one file.
+# Line, branch and cover-point counters, in folders of their own so that the long runs above keep
+# uninstrumented binaries. The generated code is split because the unsplit large build spends
+# over 20 minutes compiling one file.
 COV_DIR ?= build/coverage
+COV_DATA ?= $(COV_DIR)/data/seed$(SEED)
 COV_TB_DIR := $(COV_DIR)/tb
-COV_TB_CASES := $(COV_DIR)/cases
-COV_FLAGS := --coverage-line --coverage-user
+COV_TOP_STAMP := $(COV_DATA)/top.passed
+# A known-issue case keeps no data file, so it is left out of the merge
 COV_TOP_CASES := $(shell python3 -c 'import glob, json; \
 	print(" ".join(p.split("/")[-1][:-5] for p in sorted(glob.glob("dv/tests/cases/*.json")) \
-	if json.load(open(p)).get("ci") is True))')
+	if json.load(open(p)).get("ci") is True and not json.load(open(p)).get("known_issue")))')
+COV_TOP_DATA := $(addprefix $(COV_DATA)/top_,$(addsuffix .dat,$(COV_TOP_CASES)))
 
 .PHONY: coverage-top coverage-tb-build
 
@@ -88,16 +91,19 @@ $(COV_TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f
 
 coverage-tb-build: $(COV_TB_DIR)/large/Vtb_top $(COV_TB_DIR)/small/Vtb_top
 
-# A stale data file must not stand in for a failed run, so it is removed before the case runs.
-$(COV_DIR)/data/top_%.dat: coverage-tb-build
-	@test -f dv/tests/cases/$*.json || { echo "no case file dv/tests/cases/$*.json" >&2; exit 1; }
-	rm -f $@
-	mkdir -p $(@D)
-	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
-	  TB_DIR=$(COV_TB_DIR) TB_CASES=$(COV_TB_CASES) dv/tb/run_top.sh coverage-$* \
-	  +verilator+coverage+file+$@ $*
-	@test -s $@ || { echo "coverage-top: case $* left no data file $@" >&2; exit 1; }
+# Every case removes its own data file before it runs and keeps a new one only if it passed. The
+# stamp is written once every case has passed, and make coverage takes the data files only with
+# a stamp newer than the binaries, the model and the case files.
+define TOP_CI_RUN
+rm -f $(COV_TOP_STAMP)
+mkdir -p $(COV_DATA)
+TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
+  TB_DIR=$(COV_TB_DIR) TB_CASES=$(TB_CASES) TB_COVERAGE=$(COV_DATA) dv/tb/run_top.sh test-top
+touch $(COV_TOP_STAMP)
+endef
 
-COV_TOP_DATA := $(addprefix $(COV_DIR)/data/top_,$(addsuffix .dat,$(COV_TOP_CASES)))
+$(COV_TOP_STAMP): $(COV_TB_DIR)/large/Vtb_top $(COV_TB_DIR)/small/Vtb_top dv/tb/run_top.sh \
+  $(wildcard dv/model/*.py) $(wildcard dv/tests/cases/*.json)
+	$(TOP_CI_RUN)
 
-coverage-top: $(COV_TOP_DATA)
+coverage-top: $(if $(filter test test-top,$(MAKECMDGOALS)),test-top,$(COV_TOP_STAMP))
