@@ -87,20 +87,25 @@ check-unit-list:
 
 # The mutant runner builds its copies with unit-bin-<name>, which takes the flags of the unit
 # tests without the coverage counters. UNIT_OPT sets the C++ optimization; the mutant runner
-# lowers it because its copies are built once and run briefly.
+# lowers it because its copies are built once and run briefly. A copy differs from the tree in
+# one line, so its model is compiled in eight groups and ccache reuses every group that did not
+# change. With one job Verilator would make a single group, compiled in full for every copy.
 UNIT_OPT ?=
+UNIT_GROUPS ?= 8
 $(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 	@$(call need,verilator)
 	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
 	mkdir -p $(BUILD)/unit/$*
 	verilator $(UNIT_FLAGS) \
 	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
+	  --output-groups $(UNIT_GROUPS) \
 	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
 	  >$(BUILD)/unit/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 # The unit tests run on builds with coverage counters, so that make coverage reuses their data
 # files instead of building and running every unit again. Data files go to a folder per seed,
 # and a run that fails leaves none. The runs are short, so TEST_OPT keeps the C++ compile cheap.
+# The code that runs once at start-up stays at Verilator's default of no optimization.
 TEST_OPT ?= -O1
 COV_FLAGS := --coverage-line --coverage-user
 COV_DIR ?= $(BUILD)/coverage
@@ -114,7 +119,7 @@ rm -rf $(BUILD)/unit/$*/out $(BUILD)/unit/$*/run.log $(COV_DATA)/unit_$*.dat
 mkdir -p $(BUILD)/unit/$*/out $(COV_DIR)/unit/$* $(COV_DATA)
 verilator $(UNIT_FLAGS) $(COV_FLAGS) \
   -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(COV_DIR)/unit/$*/obj -j $(JOBS) $(SPLIT) \
-  -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_SLOW=$(TEST_OPT) OPT_GLOBAL=$(TEST_OPT)" \
+  -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_GLOBAL=$(TEST_OPT)" \
   >$(COV_DIR)/unit/$*/build.log 2>&1 || { tail -n 40 $(COV_DIR)/unit/$*/build.log; exit 1; }
 if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
 $(COV_DIR)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \

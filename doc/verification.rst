@@ -743,8 +743,8 @@ and the coverage counters (Coverage below), and run with ``+verilator+rand+reset
 +verilator+seed+1 +outdir=build/unit/<unit>/out``. The log goes to ``build/unit/<unit>/run.log``.
 Verilator warnings do not stop the build, so ``make lint`` is the warning check. The runs take
 seconds, so the generated C++ is compiled at ``-O1`` (``TEST_OPT``) rather than Verilator's
-``-Os``. ``make unit-bin-<unit>`` builds the same testbench without counters in
-``build/unit/<unit>/obj`` for the mutants.
+``-Os``, and the start-up code is left unoptimized as usual. ``make unit-bin-<unit>`` builds
+the same testbench without counters in ``build/unit/<unit>/obj`` for the mutants.
 
 The top-level tests are added by ``dv/tb/top.mk``, which defines ``test-top``.
 
@@ -767,17 +767,19 @@ Coverage
 test plan's cover points. The unit tests and the CI top-level cases of ``make test`` already run
 on instrumented builds under ``build/coverage``, with assertions on, and each run that passes
 leaves its own data file in ``build/coverage/data/seed<seed>``. A run that fails leaves none, and
-neither does a known-issue case, which is left out of the merge. ``make coverage`` reuses these files and runs a test again only where its file
-is missing or older than the RTL, the testbench or the ``Makefile``. The top-level cases are taken
-as a set. Their stamp ``top.passed`` is written only after every CI case has passed, and they all
-run again if the stamp is missing or older than the builds, the model or a case file. So after
-``make test`` the target only merges and reports, and on a clean checkout it builds and runs
-every test itself. When ``test`` and ``coverage`` are goals of the same ``make`` call, coverage
-waits for the runs of ``test`` instead of starting its own. The files are merged with
-``verilator_coverage -write``, annotated sources go to ``build/coverage/annotated``, and
-``dv/coverage/report.py`` prints the report.
+neither does a known-issue case, which is left out of the merge. ``make coverage`` reuses these
+files and runs a test again only where its file is missing or older than the RTL, the testbench or
+the ``Makefile``. The top-level cases are taken as a set. Their stamp ``top.passed`` is written
+only after every CI case has passed, and they all run again if the stamp is missing or older than
+the builds, the model or a case file. So after ``make test`` the target only merges and reports,
+and on a clean checkout it builds and runs every test itself. When ``test`` and ``coverage`` are
+goals of the same ``make`` call, coverage waits for the runs of ``test`` instead of starting its
+own. The files are merged with ``verilator_coverage -write``, annotated sources go to
+``build/coverage/annotated``, and ``dv/coverage/report.py`` prints the report.
 
-We use Verilator's ``--coverage-line`` and ``--coverage-user``. Toggle coverage is off.
+We use Verilator's ``--coverage-line`` and ``--coverage-user``. Toggle coverage is off. The
+instrumented builds compile the per-cycle code at ``-O1`` (``TEST_OPT``), which for the small
+top-level build took about 30 % less time than Verilator's ``-Os`` and ran no slower.
 
 * A line point is a block of statements. Every arm of an ``if``, ``else``, ``case`` item and
   ``default`` is a point of its own, so the line figure also counts the arms of every decision.
@@ -956,12 +958,13 @@ draw added 30 rows for the jet finder and the sums (rows 31 to 60). Each table w
 before any of its rows ran.
 
 ``make mutants`` (``dv/mutants/run.sh``) first checks that the unit tests pass on the unchanged
-tree, then applies every row to a copy of the tree, never to the product, builds only the unit
-testbench named in the row (through ccache, at a lower C++ optimization level) and runs it until
-its first failed check. A failed check, an assertion or the testbench's cycle watchdog counts as
-a kill. A build error, an elaboration error or a wall-clock time-out does not, and the target
-fails on it. It prints one line per row and fails on any survivor without a waiver. It runs in
-CI.
+tree, taking the log of ``make test`` where it is newer than the sources, then applies every row
+to a copy of the tree, never to the product, builds only the unit testbench named in the row
+(through ccache, at a lower C++ optimization level) and runs it until its first failed check. The
+copy's model is compiled in eight groups of files, so ccache recompiles only the groups that hold
+the changed line. A failed check, an assertion or the testbench's cycle watchdog counts as a kill.
+A build error, an elaboration error or a wall-clock time-out does not, and the target fails on it.
+It prints one line per row and fails on any survivor without a waiver. It runs in CI.
 
 ``make mutants-relocate`` (``dv/mutants/relocate.py``) moves a row whose unchanged text now
 stands on another line and takes out a row whose text is gone, recording both in the table's
