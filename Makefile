@@ -77,7 +77,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 SPLIT := --output-split 5000 --output-split-cfuncs 500
 UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
 
-test-units: check-unit-list $(addprefix test-unit-,$(UNITS))
+# The units with the longest builds go first, so that none of them is left running alone at the
+# end of make test
+UNIT_HEAVY := sweep cluster front queue
+test-units: check-unit-list \
+  $(addprefix test-unit-,$(filter $(UNITS),$(UNIT_HEAVY)) $(filter-out $(UNIT_HEAVY),$(UNITS)))
 
 check-unit-list:
 	@for dir in dv/unit/*/; do \
