@@ -972,8 +972,10 @@ history note. After the rework of the sweeps, the queue and the properties, 18 r
 eight left the table (rows 1, 2, 5, 18, 19, 22, 23 and 25), so it holds 52 rows. Two are waived:
 row 4 as equivalent, and row 26, whose fault leaves a combinational sum unassigned so that
 Verilator cannot settle the model before any check runs and ``make elab`` rejects the latch. Both
-reasons are in the table. In the last CI run (``.ci/run`` on a clean clone) the 52 rows gave 50
-caught, 2 waived and no survivor.
+reasons are in the table. In the last CI run (``.ci/run`` on a clean clone) the 52 rows gave 49
+caught, 2 waived and no survivor, and row 27 was reported as not run. The runner had started
+reading the row's log before the simulation created it, so it missed the failed check that the
+log holds. The target failed on that row.
 
 Formal
 ------

@@ -66,11 +66,12 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 ## Building and testing
 
 The test command is `.ci/run`. It installs its Debian and Python packages (GNU make, ccache,
-Python 3, NumPy, SciPy) and runs `make lint`, `make elab`, `make test`, `make formal`,
+g++, Perl, Python 3, NumPy, SciPy) and runs `make lint`, `make elab`, `make test`, `make formal`,
 `make coverage` and `make mutants` on a clean checkout with as many jobs as the machine has
 cores, printing the time of each. Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 Yices and Bitwuzla, and Verible must be on the path. Verilator compiles through ccache, whose
-cache is kept in `build/ccache`.
+cache is kept in `build/ccache`. The unit tests and the top-level CI cases of `make test` run on
+builds with coverage counters, and `make coverage` reuses their data files.
 
 | target | what it does |
 | --- | --- |
@@ -176,9 +177,16 @@ Each line is an open item of this release, with its reason.
 - No layout or gate-level simulation has been run (`make pnr` does not exist yet), and
   `cct_split_delay` has not been synthesized on its own, because its five-event delay line would
   be flops in a unit run.
-- CI takes 32 minutes on two cores against the half-hour aim (`.ci/run` on a clean clone pinned
-  to two cores: 1,944 s, of which `make test` 650 s, `make coverage` 626 s and `make mutants`
-  528 s) and 15 minutes on eight (900 s).
+- CI takes 31 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone pinned
+  to two cores (`taskset -c 6,7`, empty `HOME`) took 1,879 s while a whole-design synthesis also
+  ran on those cores: `make lint` 31 s, `make elab` 149 s, `make test` 991 s, `make formal` 35 s,
+  `make coverage` 2 s (it reuses the data files of `make test`) and `make mutants` 671 s. The
+  eight-core figure (900 s) was taken before `make coverage` reused those files and has not been
+  measured again.
+- In that run `make mutants` failed because row 27 was reported as not run. The runner's `tail`
+  opened the row's log before the simulation had created it, so the failed check in the log
+  (`cluster_bench.sv` line 284) was never read. An earlier run under the same load lost rows 11,
+  20, 21 and 55 the same way, and there row 27 was caught.
 - Mutant rows 4 and 26 are waived with their reasons in the table. Eight rows left the table
   because the queue, sweep and properties rework removed their lines, and no rows have been drawn
   on the new queue and readout files yet.
