@@ -725,13 +725,18 @@ and repeated frames are printed for the record.
 Running
 ~~~~~~~
 
-Each target builds both Verilator models once (``build/tb/large``, ``build/tb/small``), expands
-its cases with the model into ``build/cases/<case>`` and runs each case on the build named in its
-JSON file. A case passes only if the simulation exits with 0 and prints ``TEST PASSED``. A failed
-expansion, a missing file or model, or a run longer than ``TB_TIMEOUT`` (default 4 h) counts as a
-failure. Logs go to ``build/tb/logs/<target>/<case>.log`` and the ``MEASURE`` lines of the passing
-cases to ``build/tb/logs/<target>/measure.txt``. The make variables ``TB_DIR`` and ``TB_CASES``
-move the binaries and logs, and the expanded cases, so that two runs can share a checkout.
+Each target builds both Verilator models once, expands its cases with the model into
+``build/cases/<case>`` and runs each case on the build named in its JSON file. ``make test-top``
+uses the instrumented builds of the Coverage section (``build/coverage/tb/large`` and
+``small``), and the long targets use builds without counters (``build/tb/large`` and
+``small``). Cases run side by side on ``JOBS`` workers, the case with the most events first, and
+are reported in name order. A case passes only if the simulation exits with 0 and prints
+``TEST PASSED``. A failed expansion, a missing file or model, or a run longer than ``TB_TIMEOUT``
+(default 4 h) counts as a failure, and so does a ``test-top`` case that leaves no coverage data
+file. Logs go to ``<dir>/logs/<target>/<case>.log`` and the ``MEASURE`` lines of the passing
+cases to ``<dir>/logs/<target>/measure.txt``, with ``<dir>`` the folder of the binaries. The make
+variables ``TB_DIR`` and ``TB_CASES`` move the binaries and logs of the long targets, and the
+expanded cases, so that two runs can share a checkout.
 
 .. list-table::
    :header-rows: 1
@@ -796,9 +801,10 @@ Build flow
 ----------
 
 Every check runs from the ``Makefile`` at the repository root, and every output goes under
-``build/``. CI runs ``.ci/run``, which installs its Debian and PyPI packages, stops if Verilator,
-slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` with an empty
-``HOME``.
+``build/``. CI runs ``.ci/run``, which installs its Debian and PyPI packages, stops if a tool it
+calls is missing, and then runs ``make lint``, ``elab``, ``test``, ``formal``, ``coverage`` and
+``mutants`` in that order, each with as many jobs as the machine has cores, with an empty
+``HOME``. It prints the time of each target.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -825,9 +831,10 @@ slang, Yosys or Verible is missing, and then runs ``make -j2 lint elab test`` wi
      - ``verible-verilog-format --verify`` on the SystemVerilog in ``rtl`` and ``dv``
      - no file would change (not part of CI)
    * - ``coverage``
-     - the unit tests and the CI top-level cases on instrumented builds, then
-       ``verilator_coverage`` and ``dv/coverage/report.py`` (see Coverage below)
-     - lines and branches reach 90 % in total and every cover point is hit (not part of CI)
+     - the data files of the unit tests and the CI top-level cases, each test run again only if
+       its data file is missing or older than its sources, then ``verilator_coverage`` and
+       ``dv/coverage/report.py`` (see Coverage below)
+     - lines and branches reach 90 % in total and every cover point is hit
    * - ``formal``
      - SymbiYosys on every ``.sby`` file in ``dv/formal``, one after another (see Formal below)
      - every proof ends in PASS
@@ -854,10 +861,15 @@ Unit testbenches
 A unit testbench lives in ``dv/unit/<unit>`` and is listed in ``UNITS`` in the ``Makefile``.
 ``make test`` fails on a folder that is not listed. The folder holds ``files.f`` (paths from the
 repository root) and ``tb_<unit>.sv``, and may hold ``gen.py``, which is run first as
-``python3 dv/unit/<unit>/gen.py build/unit/<unit>/out``. The simulation is built with
+``python3 dv/unit/<unit>/gen.py build/unit/<unit>/out``. The simulation is built in
+``build/coverage/unit/<unit>`` with
 ``verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique``
-and run with ``+verilator+rand+reset+2 +verilator+seed+1 +outdir=build/unit/<unit>/out``.
-Verilator warnings do not stop the build, so ``make lint`` is the warning check.
+and the coverage counters (Coverage below), and run with ``+verilator+rand+reset+2
++verilator+seed+1 +outdir=build/unit/<unit>/out``. The log goes to ``build/unit/<unit>/run.log``.
+Verilator warnings do not stop the build, so ``make lint`` is the warning check. The runs take
+seconds, so the generated C++ is compiled at ``-O1`` (``TEST_OPT``) rather than Verilator's
+``-Os``, and the start-up code is left unoptimized as usual. ``make unit-bin-<unit>`` builds
+the same testbench without counters in ``build/unit/<unit>/obj`` for the mutants.
 
 A folder may also hold ``stop_cases.sh``, which runs the same binary again for cases that the
 specification ends with an assertion, and passes only if the run stops on that assertion before
@@ -921,14 +933,22 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL under the CI tests and checks the
-test plan's cover points. It builds instrumented copies of every unit testbench and of both
-top-level testbenches under ``build/coverage``, so the binaries of ``make test`` are never
-replaced. The unit tests run with the same seed and plusargs as in ``make test``, and each CI
-top-level case runs through ``dv/tb/run_top.sh`` on its own build. Every run must pass and must
-leave its own data file. The files are merged with ``verilator_coverage -write``, annotated
-sources go to ``build/coverage/annotated``, and ``dv/coverage/report.py`` prints the report.
+test plan's cover points. The unit tests and the CI top-level cases of ``make test`` already run
+on instrumented builds under ``build/coverage``, with assertions on, and each run that passes
+leaves its own data file in ``build/coverage/data/seed<seed>``. A run that fails leaves none, and
+neither does a known-issue case, which is left out of the merge. ``make coverage`` reuses these
+files and runs a test again only where its file is missing or older than the RTL, the testbench or
+the ``Makefile``. The top-level cases are taken as a set. Their stamp ``top.passed`` is written
+only after every CI case has passed, and they all run again if the stamp is missing or older than
+the builds, the model or a case file. So after ``make test`` the target only merges and reports,
+and on a clean checkout it builds and runs every test itself. When ``test`` and ``coverage`` are
+goals of the same ``make`` call, coverage waits for the runs of ``test`` instead of starting its
+own. The files are merged with ``verilator_coverage -write``, annotated sources go to
+``build/coverage/annotated``, and ``dv/coverage/report.py`` prints the report.
 
-We use Verilator's ``--coverage-line`` and ``--coverage-user``. Toggle coverage is off.
+We use Verilator's ``--coverage-line`` and ``--coverage-user``. Toggle coverage is off. The
+instrumented builds compile the per-cycle code at ``-O1`` (``TEST_OPT``), which for the small
+top-level build took about 30 % less time than Verilator's ``-Os`` and ran no slower.
 
 * A line point is a block of statements. Every arm of an ``if``, ``else``, ``case`` item and
   ``default`` is a point of its own, so the line figure also counts the arms of every decision.
@@ -1086,12 +1106,8 @@ without the sums of its event. Only the sort and output stop case reaches that s
 ``make coverage`` does not run it, because Verilator aborts at the assertion and writes no
 coverage data. None of them is excluded.
 
-A full run from an empty ``build/coverage`` took 11 minutes 32 seconds with ``make -j2`` on two
-cores (``taskset -c 0,1``), builds included, before the elaboration-only functions were
-excluded. The run above took 11 minutes 48 seconds with ``JOBS=2`` on two cores
-(``taskset -c 4,5``), after an interrupted run had built the unit testbenches and part of the
-compiler cache. Splitting the generated code matters here: without it, one file of the large build
-compiled for over 20 minutes on its own.
+Splitting the generated code matters for the instrumented top-level builds. Without it, one file
+of the large build compiled for over 20 minutes on its own.
 
 Mutants
 -------
@@ -1109,13 +1125,14 @@ the unit testbench that instantiates it (``test-unit-front`` for calibration, pi
 register and spy files, ``test-unit-cluster`` for the splitter, the delay line and the divider).
 
 ``make mutants`` (``dv/mutants/run.sh``) first checks that the unit tests pass on the unchanged
-tree, then applies every row to a copy of the tree, never to the product, builds only the unit
-testbench named in the row (through ccache, at a lower C++ optimization level) and runs it until
-its first failed check. A failed check, an assertion or the testbench's cycle watchdog counts as
-a kill. A build error, an elaboration error or a wall-clock time-out does not, and the target
-fails on it. Only Verilator's own settle message (``DIDNOTCONVERGE``) marks a run that stopped
-before any check. It prints one line per row and fails on any survivor without a waiver. It runs
-in CI.
+tree, taking the log of ``make test`` where it is newer than the sources, then applies every row
+to a copy of the tree, never to the product, builds only the unit testbench named in the row
+(through ccache, at a lower C++ optimization level) and runs it until its first failed check. The
+copy's model is compiled in eight groups of files, so ccache recompiles only the groups that hold
+the changed line. A failed check, an assertion or the testbench's cycle watchdog counts as a kill.
+A build error, an elaboration error or a wall-clock time-out does not, and the target fails on it.
+Only Verilator's own settle message (``DIDNOTCONVERGE``) marks a run that stopped before any
+check. It prints one line per row and fails on any survivor without a waiver. It runs in CI.
 
 A row whose test is ``eqy`` is closed by equivalence proofs instead of a test. Its configurations
 in ``dv/mutants/eqy`` read the tree as gold and the faulted copy as gate with hierarchy kept, and

@@ -164,7 +164,9 @@ run_one() {
 
   # RUN
   # The simulation is stopped at the first failed check. A wall-clock time-out is not a kill,
-  # while the testbench's own cycle watchdog is.
+  # while the testbench's own cycle watchdog is. The log is created before the run, so that tail
+  # never opens it too early, and read again in full once the run has ended.
+  : >"$log"
   timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" +outdir="$stimulus" >"$log" 2>&1 &
   local pid=$!
@@ -173,6 +175,7 @@ run_one() {
   [ -n "$first" ] && kill "$pid" 2>/dev/null || true
   local status=0
   wait "$pid" || status=$?
+  [ -n "$first" ] || first=$(grep -E -m1 "$fail_lines" "$log" || true)
 
   if [ -n "$first" ]; then
     if grep -Eq "$settle_lines" <<<"$first"; then

@@ -10,6 +10,7 @@ log=$dir/sums_missing.log
 
 status=0
 "$dir/obj/Vtb_sort_out" +verilator+rand+reset+2 +verilator+seed+"$seed" +sums_missing \
+  +verilator+coverage+file+"$dir/sums_missing.dat" \
   >"$log" 2>&1 || status=$?
 
 seq=$(sed -n 's/^sums of event \([0-9]*\) withheld past T0+L-24 at cycle [0-9]*$/\1/p' "$log")
