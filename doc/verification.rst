@@ -1714,10 +1714,9 @@ check fails. ``cct_top_small`` lists ``out_tlast_o`` in the same way, so ``gate-
 to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
-The whole-netlist parts have not been run for this release. The small-build netlist has not been
-made on the current RTL, because the large-build synthesis held most of the machine's memory, so
-``gate-small`` and ``gate-top`` fail on the missing netlist and ``make gate`` fails with them. The
-other parts ran on their own targets with a limit of 2.5 GB per process, and these did not fit
+The whole-netlist parts have not been run for this release. The small-build netlist was made by
+``make synth-small``, but the large-build synthesis held most of the machine's memory while it
+could have run, so ``make gate`` has not passed. The other parts ran on their own targets with a limit of 2.5 GB per process, and these did not fit
 it:
 
 * The reset checks of the ``synth-unit`` netlists of ``cct_csr_spy`` and ``cct_pileup``, whose

@@ -130,17 +130,23 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | `cct_sort_out` (with the jet and sums store) | +1,130 ps | `make synth-unit UNIT=cct_sort_out` |
 
 The unit runs synthesize the RAM wrappers as flops, so their areas and memory paths are
-approximate. `make synth` synthesizes both whole builds one after the other and keeps each unit
-as its own hierarchy, so its summary (`build/synth/<build>/summary.txt`) gives cells, flops,
-macros and worst slack per unit, the macro list, the worst paths and the two large flop arrays.
+approximate. `make synth` synthesizes both whole builds one after the other. Each build is
+elaborated once, and every kept unit is then mapped in its own Yosys process with the kept units
+below it as black boxes, several at a time as the cores and free memory allow (`SYNTH_JOBS`). No
+optimization crosses a unit boundary in either case, and on the small build one process keeping
+the same hierarchy gave 1,433,160 cells and +439 ps against 1,433,535 cells and +445 ps here, with
+the same 203,111 flops. One process on the large build passed 12 GB and was stopped, while a unit
+process stays under 3 GB. The unit netlists are joined and OpenSTA times the
+whole build. The summary (`build/synth/<build>/summary.txt`) gives cells, flops, macros and worst
+slack per unit, the macro list, the worst paths and the two large flop arrays.
 Every RAM wrapper over 4,096 bits is tiled onto the platform's `fakeregfile` (one read and one
 write port) or `fakeram7` (one port) macros, and OpenSTA reads their Liberty. The wrappers switch
 to the macros only under `CCT_RAM_MACROS`, which the synthesis script alone defines, so lint and
 simulation see the behavioural arrays.
 
-| build | cells | flops | macros | worst setup slack at 2.5 ns | Yosys time and peak memory | make target |
+| build | cells | flops | macros | worst setup slack at 2.5 ns | time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| small | 1,433,160 | 203,111 | 103 `fakeregfile` | +439 ps (`cct_props` seed FIFO read pointer) | 39 min, 6.1 GB | `make synth` |
+| small | 1,433,535 | 203,111 | 103 `fakeregfile` | +445 ps (`cct_props` seed FIFO read pointer) | 12 min on two parts at a time, 1.7 GB per part; OpenSTA 2 min, 4.9 GB | `make synth-small` |
 | large | not finished here (292,092 flops before mapping, on the RTL before the queue rework) | | | not timed | more than 9 GB before mapping | `make synth` |
 
 The two largest flop arrays are the queue frame (27,648 flops in the small build, 69,120 in the
@@ -214,7 +220,7 @@ per process. The verification notes describe the checks.
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
 | `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
-| whole small build | reset from X, and `small_registers` | not run, the netlist has not been made on this RTL | `make gate-small`, `make gate-top` |
+| whole small build | reset from X, and `small_registers` | not run, for lack of memory beside the large-build synthesis | `make gate-small`, `make gate-top` |
 
 ## Known issues
 
@@ -251,8 +257,9 @@ Each line is an open item of this release, with its reason.
   the larger units were not run (tables above). Timing after routing, the reset tree and hold are
   therefore known for one unit only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
-  `make gate-top`) have not been run, because that netlist has not been made on this RTL, so
-  `make gate` fails. The unit netlists pass the reset check and the top-level case where they
+  `make gate-top`) have not been run. The netlist was made (`make synth-small`, table above), but
+  these runs did not fit in the machine's memory beside the large-build synthesis, so `make gate`
+  fails. The unit netlists pass the reset check and the top-level case where they
   ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
   its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
