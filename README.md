@@ -110,7 +110,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
-| coverage | 90 % of lines and branches, cover points hit | 96.7 % of lines (783 of 810) and 97.7 % of branches (991 of 1,014), all 9 cover points hit, one exclusion (assertion and cover code) | `make coverage` |
+| coverage | 90 % of lines and branches, cover points hit | 98.9 % of lines (783 of 792) and 98.7 % of branches (991 of 1,004), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
 | mutants | every row caught or waived with a reason | 70 rows: 66 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
 
@@ -147,7 +147,7 @@ simulation see the behavioural arrays.
 | build | cells | flops | macros | worst setup slack at 2.5 ns | time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
 | small | 1,433,535 | 203,111 | 103 `fakeregfile` | +445 ps (`cct_props` seed FIFO read pointer) | 12 min on two parts at a time, 1.7 GB per part; OpenSTA 2 min, 4.9 GB | `make synth-small` |
-| large | not finished here (292,092 flops before mapping, on the RTL before the queue rework) | | | not timed | more than 9 GB before mapping | `make synth` |
+| large | 2,672,132 | 365,003 | 213 `fakeregfile` (135 32x46, 76 128x64, 2 64x64) | -811 ps, not met (`cct_props` seed FIFO count, table below) | 31 min on four parts at a time, 2.8 GB per part; OpenSTA 4 min, 9.1 GB | `make synth-large` |
 
 The two largest flop arrays are the queue frame (27,648 flops in the small build, 69,120 in the
 large one by its three copies of 72 x 40 x 8 bits) and the calibration tables (18,688 in the small
@@ -245,10 +245,20 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- Whole-design synthesis of the large build has not finished here. It passed 9 GB before
-  technology mapping and was stopped, so its cells and timing are not shown. The small build meets
-  2.5 ns (+439 ps), and every unit of the large build meets it in its own synthesis (table
-  above).
+- The large build misses 2.5 ns in `make synth-large` (worst slack -811 ps, TNS -4,699 ns over
+  378,148 endpoints), while the small build meets it (+445 ps) and every unit meets it in its own
+  synthesis (`make synth-unit`, table above), where its RAMs are flops. Three groups of endpoints
+  fail, and each needs an RTL change that has not been made in this release:
+
+  | unit | failing endpoints | worst slack | path |
+  | --- | --- | --- | --- |
+  | `cct_props` | 80 | -811 ps | the seed FIFO's remaining count to its entry count, read pointer and the read enables of its `fakeregfile` tiles, about 35 gates deep at 40 towers in eta |
+  | `cct_calib` | 23,360 | -242 ps | the register writes into the shadow gain and mask tables (`cal_shadow_q`, `mask_shadow_q`), whose address decode and data fan out to every entry in one cycle |
+  | `cct_csr_spy` | 6,502 | -125 ps | the writes into the spy frame buffer, which is below the macro size and so is flops (`u_frame_ram.g_flops`), and the register snapshots (`snap_q`) |
+
+  The failing endpoints of `cct_calib` are every entry of its shadow tables, so we read its misses
+  as the table write fan-out. The small build has the same structures at 16 towers in eta and
+  meets the period.
 - `make pnr` has not passed, because only `cct_queue_readout` has been laid out. It passes
   (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
   and +14 ps hold at the slow corner). The detailed router of `cct_seed`, `cct_sweep`, `cct_jet`
@@ -265,12 +275,13 @@ Each line is an open item of this release, with its reason.
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
   the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
   `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
-- CI takes 31 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone pinned
-  to two cores (`taskset -c 6,7`, empty `HOME`) took 1,879 s while a whole-design synthesis also
-  ran on those cores: `make lint` 31 s, `make elab` 149 s, `make test` 991 s, `make formal` 35 s,
-  `make coverage` 2 s (it reuses the data files of `make test`) and `make mutants` 671 s. The
-  eight-core figure (900 s) was taken before `make coverage` reused those files and has not been
-  measured again.
+- CI takes 38 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone pinned
+  to two cores (`taskset -c 6,7`, empty `HOME`, while the large-build synthesis ran on the other
+  six) took 2,282 s: `make lint` 21 s, `make elab` 115 s, `make test` 734 s, `make formal` 240 s,
+  `make coverage` 2 s (it reuses the data files of `make test`) and `make mutants` 1,170 s. The
+  time goes to the mutants (70 rows, of which the two eqy rows take 97 s and 168 s), the unit and
+  top-level builds, and the queue proofs at the large build's size (99 s). The eight-core figure
+  has not been measured on this release.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
