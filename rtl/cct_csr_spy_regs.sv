@@ -240,6 +240,8 @@ module cct_csr_spy_regs
   logic            bvalid_q;
   logic     [ 1:0] bresp_q;
   logic            b_free;
+  logic            aw_ready;
+  logic            w_ready;
   logic            aw_fire;
   logic            w_fire;
   logic            wr_fire;
@@ -258,11 +260,17 @@ module cct_csr_spy_regs
   logic            spy_several;
   logic            spy_refused;
 
+  // The reset gates the ready ports only, never the fire terms, because before layout it is one
+  // unbuffered net whose slew would reach every register enable through the write decode. A fire
+  // in reset changes no state, as every register it enables is held in reset (the calibration
+  // tables too) or is read only after a later handshake.
   assign b_free = !bvalid_q || s_axil_bready_i;
-  assign s_axil_awready_o = rst_ni && !aw_held_q && b_free;
-  assign s_axil_wready_o = rst_ni && !w_held_q && b_free;
-  assign aw_fire = s_axil_awvalid_i && s_axil_awready_o;
-  assign w_fire = s_axil_wvalid_i && s_axil_wready_o;
+  assign aw_ready = !aw_held_q && b_free;
+  assign w_ready = !w_held_q && b_free;
+  assign s_axil_awready_o = rst_ni && aw_ready;
+  assign s_axil_wready_o = rst_ni && w_ready;
+  assign aw_fire = s_axil_awvalid_i && aw_ready;
+  assign w_fire = s_axil_wvalid_i && w_ready;
   assign wr_fire = (aw_fire || aw_held_q) && (w_fire || w_held_q);
 
   assign wr_addr = aw_held_q ? awaddr_q : s_axil_awaddr_i;
@@ -458,6 +466,7 @@ module cct_csr_spy_regs
   end
 
   // READ CHANNEL
+  logic            ar_ready;
   logic            ar_fire;
   reg_sel_t        rd_sel;
   logic     [31:0] rd_word;
@@ -466,8 +475,9 @@ module cct_csr_spy_regs
   logic     [ 1:0] rresp_q;
   logic            rd_table_q;
 
-  assign s_axil_arready_o = rst_ni && (!rvalid_q || s_axil_rready_i);
-  assign ar_fire = s_axil_arvalid_i && s_axil_arready_o;
+  assign ar_ready = !rvalid_q || s_axil_rready_i;
+  assign s_axil_arready_o = rst_ni && ar_ready;
+  assign ar_fire = s_axil_arvalid_i && ar_ready;
   assign rd_sel = decode(s_axil_araddr_i);
 
   always_comb begin
