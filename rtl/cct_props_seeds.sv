@@ -33,7 +33,6 @@ module cct_props_seeds
   localparam int unsigned NumSlots = NumEta / 2;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned BankWidth = $clog2(NumLanes);
-  localparam int unsigned RankWidth = $clog2(NumLanes + 1);
   localparam int unsigned FifoDepth = 32;
   localparam int unsigned FifoAddrWidth = $clog2(FifoDepth);
   localparam in_row_t InProbe = '0;
@@ -81,50 +80,97 @@ module cct_props_seeds
   );
 
   // HEAD ROW
-  in_row_t                               head_q;
-  logic                                  head_valid_q;
-  logic    [NumSlots-1:0]                remaining_q;
-  logic    [NumSlots-1:0][RankWidth-1:0] rank;
-  logic    [NumSlots-1:0]                taken;
-  logic    [NumSlots-1:0]                remaining_next;
-  logic                                  head_finishing;
-  logic                                  load;
-  logic    [NumSlots-1:0]                fifo_out_mask;
-  logic    [NumLanes-1:0]                lane_hit;
+  // The seed count of the head row is kept beside its mask, so that the row's last cycle, and
+  // with it the FIFO read, is known from a register instead of from the ranks of its seeds.
+  localparam int unsigned CountWidth = $clog2(NumSlots + 1);
 
-  // Rank of each remaining seed in the row, saturating at the lane count
-  always_comb begin
-    logic [RankWidth-1:0] seen;
-    seen = '0;
-    for (int slot = 0; slot < NumSlots; slot++) begin
-      rank[slot] = seen;
-      seen = seen + RankWidth'(remaining_q[slot] && seen < RankWidth'(NumLanes));
+  typedef logic [NumLanes-1:0] tally_t;  // bit k: more than k seeds, saturating
+
+  function automatic tally_t add_tallies(tally_t low, tally_t high);
+    tally_t sum;
+    sum = low | high;
+    for (int k = 1; k < NumLanes; k++) begin
+      for (int i = 0; i < k; i++) begin
+        sum[k] |= low[i] & high[k-1-i];
+      end
     end
+    return sum;
+  endfunction
+
+  function automatic logic [CountWidth-1:0] count_seeds(logic [NumSlots-1:0] mask);
+    logic [NumSlots-1:0][CountWidth-1:0] partial;
     for (int slot = 0; slot < NumSlots; slot++) begin
-      taken[slot] = remaining_q[slot] && rank[slot] < RankWidth'(NumLanes);
+      partial[slot] = CountWidth'(mask[slot]);
+    end
+    for (int span = 1; span < NumSlots; span *= 2) begin
+      for (int slot = 0; slot + span < NumSlots; slot += 2 * span) begin
+        partial[slot] += partial[slot+span];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  in_row_t                                head_q;
+  logic                                   head_valid_q;
+  logic    [  NumSlots-1:0]               remaining_q;
+  logic    [CountWidth-1:0]               remaining_count_q;
+  tally_t  [  NumSlots-1:0]               ahead;
+  logic    [  NumSlots-1:0]               taken;
+  logic    [  NumLanes-1:0][NumSlots-1:0] lane_pick;
+  logic    [  NumSlots-1:0]               remaining_next;
+  logic                                   head_finishing;
+  logic                                   load;
+  logic    [  NumSlots-1:0]               fifo_out_mask;
+  logic    [  NumLanes-1:0]               lane_hit;
+
+  // Seeds ahead of each slot
+  // A parallel prefix over the slots, because a serial count is too deep at 20 slots.
+  always_comb begin
+    tally_t [NumSlots-1:0] upto;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      upto[slot] = tally_t'(remaining_q[slot]);
+    end
+    for (int span = 1; span < NumSlots; span *= 2) begin
+      for (int slot = NumSlots - 1; slot >= span; slot--) begin
+        upto[slot] = add_tallies(upto[slot-span], upto[slot]);
+      end
+    end
+    ahead[0] = '0;
+    for (int slot = 1; slot < NumSlots; slot++) begin
+      ahead[slot] = upto[slot-1];
+    end
+  end
+
+  // Up to four leading seeds
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      logic [NumLanes:0] at_least;  // bit k: at least k seeds ahead
+      at_least = {ahead[slot], 1'b1};
+      taken[slot] = remaining_q[slot] && !ahead[slot][NumLanes-1];
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        lane_pick[lane][slot] = taken[slot] && at_least[lane] && !at_least[lane+1];
+      end
       fifo_out_mask[slot] = fifo_out.slot[slot].valid;
     end
     remaining_next = remaining_q & ~taken;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_hit[lane] = 1'b0;
-      for (int slot = 0; slot < NumSlots; slot++) begin
-        lane_hit[lane] |= taken[slot] && rank[slot] == RankWidth'(lane);
-      end
+      lane_hit[lane] = remaining_count_q > CountWidth'(lane);
     end
   end
 
-  assign head_finishing = head_valid_q && remaining_next == '0;
+  assign head_finishing = head_valid_q && remaining_count_q <= CountWidth'(NumLanes);
   assign load = fifo_out_valid_q && (!head_valid_q || head_finishing);
   assign issue = count_q != '0 && (!fifo_out_valid_q || load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q      <= '0;
-      read_ptr_q       <= '0;
-      count_q          <= '0;
-      fifo_out_valid_q <= 1'b0;
-      head_valid_q     <= 1'b0;
-      remaining_q      <= '0;
+      write_ptr_q       <= '0;
+      read_ptr_q        <= '0;
+      count_q           <= '0;
+      fifo_out_valid_q  <= 1'b0;
+      head_valid_q      <= 1'b0;
+      remaining_q       <= '0;
+      remaining_count_q <= '0;
     end else begin
       if (push) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -135,13 +181,18 @@ module cct_props_seeds
       count_q <= count_q + (FifoAddrWidth + 1)'(push) - (FifoAddrWidth + 1)'(issue);
       fifo_out_valid_q <= issue || (fifo_out_valid_q && !load);
       if (load) begin
-        head_valid_q <= 1'b1;
-        remaining_q  <= fifo_out_mask;
+        head_valid_q      <= 1'b1;
+        remaining_q       <= fifo_out_mask;
+        remaining_count_q <= count_seeds(fifo_out_mask);
       end else if (head_finishing) begin
-        head_valid_q <= 1'b0;
-        remaining_q  <= '0;
+        head_valid_q      <= 1'b0;
+        remaining_q       <= '0;
+        remaining_count_q <= '0;
       end else begin
         remaining_q <= remaining_next;
+        if (head_valid_q) begin
+          remaining_count_q <= remaining_count_q - CountWidth'(NumLanes);
+        end
       end
     end
   end
@@ -163,10 +214,8 @@ module cct_props_seeds
       lane_t selected;
       selected = '0;
       for (int slot = 0; slot < NumSlots; slot++) begin
-        logic pick;
-        pick = taken[slot] && rank[slot] == RankWidth'(lane);
-        selected.slot |= pick ? SlotWidth'(slot) : '0;
-        selected.seed |= pick ? head_q.slot[slot] : '0;
+        selected.slot |= lane_pick[lane][slot] ? SlotWidth'(slot) : '0;
+        selected.seed |= lane_pick[lane][slot] ? head_q.slot[slot] : '0;
       end
       selected.parity = head_q.parity;
       selected.phi = head_q.phi;
@@ -371,6 +420,10 @@ module cct_props_seeds
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < (FifoAddrWidth + 1)'(FifoDepth))
   else $error("seed row FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(remaining_count_q) == $countones(
+      remaining_q
+  ))
+  else $error("head row seed count differs from its mask");
   logic [NumLanes-1:0][NumLanes-1:0] bank_hit;
 
   always_comb begin
