@@ -256,6 +256,12 @@ Each line is an open item of this release, with its reason.
   | `cct_calib` | 23,360 | -242 ps | the register writes into the shadow gain and mask tables (`cal_shadow_q`, `mask_shadow_q`), whose address decode and data fan out to every entry in one cycle |
   | `cct_csr_spy` | 6,502 | -125 ps | the writes into the spy frame buffer, which is below the macro size and so is flops (`u_frame_ram.g_flops`), and the register snapshots (`snap_q`) |
 
+  The seed FIFO of `cct_props` has since been changed: it takes the read decision from a seed
+  count kept for the head row, and it ranks the seeds of the head row with a parallel prefix
+  instead of a serial count. The count equals the number of seeds left in the head row's mask,
+  which an assertion checks, so the FIFO reads in the same cycles as before. `make synth-large`
+  has not been rerun, so the `cct_props` row above is the figure of the earlier RTL.
+
   The failing endpoints of `cct_calib` are every entry of its shadow tables, so we read its misses
   as the table write fan-out. The small build has the same structures at 16 towers in eta and
   meets the period.
