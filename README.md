@@ -260,7 +260,11 @@ Each line is an open item of this release, with its reason.
   count kept for the head row, and it ranks the seeds of the head row with a parallel prefix
   instead of a serial count. The count equals the number of seeds left in the head row's mask,
   which an assertion checks, so the FIFO reads in the same cycles as before. `make synth-large`
-  has not been rerun, so the `cct_props` row above is the figure of the earlier RTL.
+  has not been rerun, so the `cct_props` row above is the figure of the earlier RTL. A synthesis
+  of the unit alone as it sits in the large build (`syn/synth_instance.sh`, timed with
+  `syn/sta.tcl`) still misses the period. Its failing paths now end behind the FIFO's push net,
+  which a single inverter drives into the write enables of all 65 `fakeregfile` tiles, with six
+  gates of logic ahead of it. Fixing that needs the enable buffered or split per tile group.
 
   The failing endpoints of `cct_calib` are every entry of its shadow tables, so we read its misses
   as the table write fan-out. The small build has the same structures at 16 towers in eta and
