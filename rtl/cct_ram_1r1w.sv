@@ -86,24 +86,57 @@ module cct_ram_1r1w #(
 
     assign rd_data_o = Width'(rd_data_rows[rd_row_q]);
 
+    // FAN-OUT
+    localparam int unsigned Tiles = Rows * Columns;
+
+    logic [Tiles-1:0][TileAddrWidth-1:0] wr_addr_copies;
+    logic [Tiles-1:0][TileAddrWidth-1:0] rd_addr_copies;
+
+    cct_ram_fanout #(
+        .Width (TileAddrWidth),
+        .Copies(Tiles)
+    ) u_wr_addr_fanout (
+        .in_i (wr_tile_addr),
+        .out_o(wr_addr_copies)
+    );
+
+    cct_ram_fanout #(
+        .Width (TileAddrWidth),
+        .Copies(Tiles)
+    ) u_rd_addr_fanout (
+        .in_i (rd_tile_addr),
+        .out_o(rd_addr_copies)
+    );
+
     // TILES
     for (genvar row = 0; row < Rows; row++) begin : g_row
-      logic tile_wr_en;
-      logic tile_rd_en;
+      logic                    tile_wr_en;
+      logic                    tile_rd_en;
+      logic [Columns-1:0][1:0] enable_copies;
 
       assign tile_wr_en = wr_en_i && wr_row == RowWidth'(row);
       assign tile_rd_en = rd_en_i && rd_row == RowWidth'(row);
 
+      cct_ram_fanout #(
+          .Width (2),
+          .Copies(Columns)
+      ) u_enable_fanout (
+          .in_i ({tile_wr_en, tile_rd_en}),
+          .out_o(enable_copies)
+      );
+
       for (genvar column = 0; column < Columns; column++) begin : g_column
+        localparam int unsigned Tile = row * Columns + column;
+
         if (Macro == 0) begin : g_32x46
           fakeregfile_32x46 u_tile (
               .rclk     (clk_i),
               .wclk     (clk_i),
-              .ren_in   (tile_rd_en),
-              .raddr_in (rd_tile_addr),
+              .ren_in   (enable_copies[column][0]),
+              .raddr_in (rd_addr_copies[Tile]),
               .rdata_out(rd_data_rows[row][column*TileWidth+:TileWidth]),
-              .wen_in   (tile_wr_en),
-              .waddr_in (wr_tile_addr),
+              .wen_in   (enable_copies[column][1]),
+              .waddr_in (wr_addr_copies[Tile]),
               .wdata_in (wr_data_padded[column*TileWidth+:TileWidth]),
               .wmask_in ('1)
           );
@@ -111,11 +144,11 @@ module cct_ram_1r1w #(
           fakeregfile_64x64 u_tile (
               .rclk     (clk_i),
               .wclk     (clk_i),
-              .ren_in   (tile_rd_en),
-              .raddr_in (rd_tile_addr),
+              .ren_in   (enable_copies[column][0]),
+              .raddr_in (rd_addr_copies[Tile]),
               .rdata_out(rd_data_rows[row][column*TileWidth+:TileWidth]),
-              .wen_in   (tile_wr_en),
-              .waddr_in (wr_tile_addr),
+              .wen_in   (enable_copies[column][1]),
+              .waddr_in (wr_addr_copies[Tile]),
               .wdata_in (wr_data_padded[column*TileWidth+:TileWidth]),
               .wmask_in ('1)
           );
@@ -123,11 +156,11 @@ module cct_ram_1r1w #(
           fakeregfile_128x64 u_tile (
               .rclk     (clk_i),
               .wclk     (clk_i),
-              .ren_in   (tile_rd_en),
-              .raddr_in (rd_tile_addr),
+              .ren_in   (enable_copies[column][0]),
+              .raddr_in (rd_addr_copies[Tile]),
               .rdata_out(rd_data_rows[row][column*TileWidth+:TileWidth]),
-              .wen_in   (tile_wr_en),
-              .waddr_in (wr_tile_addr),
+              .wen_in   (enable_copies[column][1]),
+              .waddr_in (wr_addr_copies[Tile]),
               .wdata_in (wr_data_padded[column*TileWidth+:TileWidth]),
               .wmask_in ('1)
           );

@@ -1,4 +1,5 @@
 rtl/cct_pkg.sv
+rtl/cct_ram_fanout.sv
 rtl/cct_ram_1r1w.sv
 rtl/cct_ram_1p.sv
 rtl/cct_rst_sync.sv
