@@ -52,6 +52,7 @@ def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
         check_jets_and_sums(tag, result, settings, report)
     stats = {
         "seeds": len(result.seed_positions),
+        "seed_positions": tuple(result.seed_positions),
         "mask": int(result.mask.sum()),
         "pops": result.queue_pops,
         "queue_drop": result.queue_drop,

@@ -1,9 +1,12 @@
 import numpy as np
 
 from . import registers as reg
-from .build import BUILDS, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
-from .events import (GENERATORS, convergence_images, deadline_images, occupancy_event,
-                     overflow_ladders, random_calibration, random_ladder, tower_words)
+from .build import (BUILDS, FRAME_BEATS, FRAME_WORDS, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS,
+                    SLOT_CYCLES)
+from .events import (GENERATORS, burst, convergence_images, deadline_images, edge_rows,
+                     every_row, first_seeds, full_rows, last_seeds, occupancy_event,
+                     overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
+                     seed_image, seed_rows_random, separated, tower_words)
 from .jet_cases import JET_CASES
 from .jet_events import JET_GENERATORS
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
@@ -29,6 +32,7 @@ class Scenario:
         self.orbit = 3564
         self.intended = {}  # T0 -> lane-failure mask the case is built to produce
         self.queue_plan = {}  # T0 -> (queue buffers that must overflow, unconverged flag)
+        self.seed_plan = {}  # T0 -> seed positions in raster order that the image is built for
         self.generator = options.get("generator_event", "showers")
         self.event_options = options.get("event_options", {})
         self.masks = {}
@@ -235,6 +239,128 @@ def queue_overflow_case(sc, count):
         sc.intended[t0] = 0
         if i < len(plan):
             sc.queue_plan[t0] = plan[i][1:]
+    sc.finish(t0s[-1])
+
+
+# SEED ROWS
+
+# Rows with up to the most seeds a row can hold, every row seeded, seeds on both eta edges,
+# events at and one past the 64-seed limit back to back, and seeded rows in bursts. Each layout
+# is a dict of row to seed rings, and the expansion checks that the model finds exactly the
+# planned seeds, so a layout that loses a seed fails the case.
+
+BACKGROUNDS = ("empty", "skirt", "fill")
+
+
+def limit_rows(ne):
+    """Full rows two apart from row 0 that hold exactly 64 seeds."""
+    cap = row_capacity(ne)
+    rows = -(-MAX_SEEDS // cap)
+    return [cap] * (rows - 1) + [MAX_SEEDS - cap * (rows - 1)]
+
+
+def seed_rows_layouts(rng, ne, count):
+    cap = row_capacity(ne)
+    counts = limit_rows(ne)
+    tail = counts[::-1]
+    short = -(-(MAX_SEEDS + 1) // (cap - 1))
+    directed = [
+        # 64 seeds in full rows from row 0, and in full rows that end at row 71
+        first_seeds(full_rows(rng, ne, 0, len(counts), how="first"), MAX_SEEDS),
+        full_rows(rng, ne, NUM_PHI + 1 - 2 * len(tail), len(tail), tail, how="last"),
+        # Both eta edges, and a full row that holds both
+        edge_rows(ne, 0, 12),
+        edge_rows(ne, 59, 7),
+        # Every row seeded: 72 seeds on alternate edges, then the quarter pattern
+        every_row(rng, ne, "edges"),
+        every_row(rng, ne, "quarter"),
+        # The 65th seed in the row of the 64th
+        first_seeds(full_rows(rng, ne, 4, short, [cap - 1], how="first"), MAX_SEEDS + 1),
+    ]
+    # Rows of every count from 1 to the most a row holds, paired so that an event stays in the
+    # limit
+    group = []
+    for k in range(1, cap // 2 + 1):
+        if sum(group) + cap + 1 > MAX_SEEDS:
+            directed.append(full_rows(rng, ne, 1, len(group), group))
+            group = []
+        group += [k, cap + 1 - k]
+    directed.append(full_rows(rng, ne, 1, len(group), group))
+    return (directed + [seed_rows_random(rng, ne) for _ in range(count)])[:count]
+
+
+def seed_limit_layouts(rng, ne, count):
+    """Exactly 64 seeds in every event, every third one 65."""
+    layouts = []
+    for i in range(count):
+        total = MAX_SEEDS + int(i % 3 == 2)
+        rows = seed_rows_random(rng, ne)
+        seeds = sum(len(etas) for etas in rows.values())
+        if seeds > total:
+            rows = first_seeds(rows, total) if i % 2 else last_seeds(rows, total)
+        else:
+            rows = scatter(rng, ne, rows, total)
+        layouts.append(rows)
+    return layouts
+
+
+def seed_bursts_layouts(rng, ne, count):
+    cap = row_capacity(ne)
+    quarter = len(range(0, ne, 4))
+    span = -(-MAX_SEEDS // quarter)
+    directed = [
+        # 64 seeds in consecutive rows at the end, across the seam and from row 0
+        last_seeds(burst(rng, ne, NUM_PHI - span, span), MAX_SEEDS),
+        last_seeds(burst(rng, ne, NUM_PHI - span // 2, span), MAX_SEEDS),
+        first_seeds(burst(rng, ne, 0, span), MAX_SEEDS),
+        # Full rows two apart at the end
+        full_rows(rng, ne, NUM_PHI + 1 - 2 * len(limit_rows(ne)), len(limit_rows(ne)),
+                  limit_rows(ne)[::-1]),
+        # Three bursts of four rows, and one burst of rows with one seed each
+        {**burst(rng, ne, 2, 4, count=min(quarter, MAX_SEEDS // 12)),
+         **burst(rng, ne, 34, 4, count=min(quarter, MAX_SEEDS // 12)),
+         **burst(rng, ne, 66, 4, count=min(quarter, MAX_SEEDS // 12))},
+        burst(rng, ne, 8, 64, count=1),
+        # Rows of more than four seeds in a burst of full rows, one burst two rows after another
+        {**full_rows(rng, ne, 40, 3), **full_rows(rng, ne, 47, 3)},
+    ]
+    layouts = directed[:count]
+    while len(layouts) < count:
+        rows = {}
+        for _ in range(int(rng.integers(1, 4))):
+            first = int(rng.integers(0, NUM_PHI))
+            length = int(rng.integers(2, 2 * span))
+            part = burst(rng, ne, first, length) if rng.random() < 0.6 else \
+                full_rows(rng, ne, first, int(rng.integers(2, 5)),
+                          [int(c) for c in rng.integers(5, cap + 1, size=4)])
+            trial = {**rows, **part}
+            if not set(part) & set(rows) and separated(trial):
+                rows = trial
+        layouts.append(rows)
+    return layouts
+
+
+SEED_LAYOUTS = {
+    "seed_rows": seed_rows_layouts,
+    "seed_limit": seed_limit_layouts,
+    "seed_bursts": seed_bursts_layouts,
+}
+
+
+def seed_case(sc, count, kind):
+    ne = sc.build.num_eta
+    words = []
+    plans = []
+    for i, rows in enumerate(SEED_LAYOUTS[kind](sc.rng, ne, count)):
+        background = BACKGROUNDS[i % len(BACKGROUNDS)]
+        image, positions = seed_image(sc.rng, ne, rows, background, equal=i % 4 == 3)
+        words.append(tower_words(sc.rng, image))
+        plans.append(positions)
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3500), images=words)
+    for t0, positions in zip(t0s, plans):
+        sc.intended[t0] = 0
+        sc.seed_plan[t0] = positions
     sc.finish(t0s[-1])
 
 
@@ -1091,6 +1217,7 @@ CASES = {
     "convergence": convergence_case,
     "deadline": deadline_case,
     "queue_overflow": queue_overflow_case,
+    **{kind: (lambda sc, count, kind=kind: seed_case(sc, count, kind)) for kind in SEED_LAYOUTS},
 }
 GENERATORS = {**GENERATORS, **JET_GENERATORS}
 

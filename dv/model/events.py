@@ -419,6 +419,162 @@ def random_ladder(rng, ne):
     return np.maximum(image, np.minimum(carpet(rng, ne, mean=0.3, forward=0.0), 4))
 
 
+# SEED ROWS
+
+SEED_FILL = (16, 41)  # mask towers that are never seeds and never enter the density
+
+
+def row_capacity(ne):
+    """Most seeds one row can hold: every other ring."""
+    return (ne + 1) // 2
+
+
+def pick(rng, slots, count, how):
+    slots = list(slots)
+    if count >= len(slots):
+        return slots
+    if how == "first":
+        return slots[:count]
+    if how == "last":
+        return slots[-count:]
+    return sorted(int(e) for e in rng.choice(slots, count, replace=False))
+
+
+def separated(rows):
+    """True when no two seeds are neighbours, phi wrapping."""
+    taken = {(p % NUM_PHI, e) for p, etas in rows.items() for e in etas}
+    for p, e in taken:
+        for dp in (-1, 0, 1):
+            for de in (-1, 0, 1):
+                if (dp or de) and ((p + dp) % NUM_PHI, e + de) in taken:
+                    return False
+    return True
+
+
+def seed_image(rng, ne, rows, background="empty", equal=False):
+    """Seeds at the listed rings of each row, and their positions in raster order.
+
+    Every other tower is zero, a mask tower next to a seed (skirt) or a mask tower everywhere
+    (fill). Fill towers are at most SEED_THR, so they are never seeds, and at least PU_CUT, so
+    every density stays zero and the seeds keep the ET they are given."""
+    if not separated(rows):
+        raise ValueError("two seeds of a seed-row image are neighbours")
+    positions = sorted({(p % NUM_PHI, int(e)) for p, etas in rows.items() for e in etas})
+    image = np.zeros((NUM_PHI, ne))
+    if background == "fill":
+        image[:] = rng.integers(*SEED_FILL, size=image.shape)
+    elif background == "skirt":
+        for p, e in positions:
+            lo, hi = max(0, e - 1), min(ne, e + 2)
+            image[np.ix_(np.arange(p - 1, p + 2) % NUM_PHI, np.arange(lo, hi))] = \
+                rng.integers(*SEED_FILL, size=(3, hi - lo))
+    value = int(rng.integers(41, 2000))
+    for p, e in positions:
+        image[p, e] = value if equal else int(rng.integers(41, 2000))
+    return image, positions
+
+
+def full_rows(rng, ne, first_row, rows, counts=None, how="random"):
+    """Rows two apart, each with seeds on every other ring (count per row from counts)."""
+    out = {}
+    for k in range(rows):
+        parity = int(rng.integers(0, 2))
+        count = row_capacity(ne) if counts is None else counts[k % len(counts)]
+        out[(first_row + 2 * k) % NUM_PHI] = pick(rng, range(parity, ne, 2), count, how)
+    return out
+
+
+def edge_rows(ne, first_row, rows):
+    """Rows two apart with seeds on both eta edges, the full row first."""
+    shapes = [list(range(0, ne - 3, 2)) + [ne - 1], [0, ne - 1], [0], [ne - 1],
+              [0, 2, ne - 3, ne - 1], list(range(1, ne, 2))]
+    return {(first_row + 2 * k) % NUM_PHI: shapes[k % len(shapes)] for k in range(rows)}
+
+
+def burst(rng, ne, first_row, rows, count=None, how="random"):
+    """Consecutive rows with seeds every fourth ring, offset by two from row to row."""
+    out = {}
+    for k in range(rows):
+        slots = range(2 * ((first_row + k) % 2), ne, 4)
+        n = len(slots) if count is None else count
+        out[(first_row + k) % NUM_PHI] = pick(rng, slots, n, how)
+    return out
+
+
+def every_row(rng, ne, style):
+    """A seed in every row: one on alternate eta edges, a full quarter pattern, or a random
+    number of rings from the quarter pattern."""
+    out = {}
+    for p in range(NUM_PHI):
+        slots = list(range(2 * (p % 2), ne, 4))
+        if style == "edges":
+            out[p] = [0] if p % 2 == 0 else [ne - 1]
+        elif style == "quarter":
+            out[p] = slots
+        else:
+            out[p] = pick(rng, slots, int(rng.integers(1, len(slots) + 1)), "random")
+    return out
+
+
+def scatter(rng, ne, rows, total):
+    """Adds lone seeds at random places until the image holds total seeds."""
+    rows = {p: list(etas) for p, etas in rows.items()}
+    count = sum(len(etas) for etas in rows.values())
+    while count < total:
+        p = int(rng.integers(0, NUM_PHI))
+        e = int(rng.integers(0, ne))
+        trial = {**rows, p: sorted(set(rows.get(p, [])) | {e})}
+        if len(trial[p]) > len(rows.get(p, [])) and separated(trial):
+            rows = trial
+            count += 1
+    return rows
+
+
+def first_seeds(rows, total):
+    """Keeps the first total seeds in raster order."""
+    out = {}
+    left = total
+    for p in sorted(rows):
+        take = sorted(rows[p])[:left]
+        if take:
+            out[p] = take
+        left -= len(take)
+    return out
+
+
+def last_seeds(rows, total):
+    """Keeps the last total seeds in raster order."""
+    flipped = first_seeds({NUM_PHI - 1 - p: [-e for e in etas] for p, etas in rows.items()},
+                          total)
+    return {NUM_PHI - 1 - p: sorted(-e for e in etas) for p, etas in flipped.items()}
+
+
+def seed_rows_random(rng, ne):
+    """One of the seed-row layouts at random, with a random total."""
+    cap = row_capacity(ne)
+    kind = int(rng.integers(0, 5))
+    start = int(rng.integers(0, NUM_PHI))
+    if kind == 0:
+        counts = [int(c) for c in rng.integers(5, cap + 1, size=8)]
+        rows = full_rows(rng, ne, start, int(rng.integers(3, 9)), counts)
+    elif kind == 1:
+        rows = edge_rows(ne, start, int(rng.integers(3, 13)))
+    elif kind == 2:
+        rows = {}
+        for _ in range(int(rng.integers(1, 4))):
+            first = int(rng.integers(0, NUM_PHI))
+            trial = {**rows, **burst(rng, ne, first, int(rng.integers(3, 12)))}
+            if separated(trial):
+                rows = trial
+    elif kind == 3:
+        rows = every_row(rng, ne, ("edges", "quarter", "random")[int(rng.integers(0, 3))])
+    else:
+        rows = full_rows(rng, ne, start, int(rng.integers(2, 5)))
+        rows = scatter(rng, ne, rows, sum(len(e) for e in rows.values())
+                       + int(rng.integers(0, 30)))
+    return rows
+
+
 def random_calibration(rng, ne, spread=24, offsets=(-3, 2)):
     gain = rng.integers(0x100 - spread, 0x100 + spread + 1, size=(ne, 16))
     offset = rng.integers(offsets[0], offsets[1] + 1, size=(ne, 16))

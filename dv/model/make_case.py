@@ -7,6 +7,7 @@ from pathlib import Path
 import numpy as np
 
 from .block import AmbiguousStimulus, BlockModel, evaluate_event
+from .build import MAX_SEEDS, NUM_PHI
 from .event import QUEUE_BUFFERS, frame_beats
 from .cases import build_case
 from .check import CheckReport
@@ -101,6 +102,7 @@ def summarise(name, spec, build, model, scenario, frames):
             f"{total('jets_over_limit')}, sat jets {total('sat_jets')}, jets above 65535 "
             f"{total('big_jets')}, events with HT {total('ht_nonzero')}, met clamped "
             f"{total('met_clamped')}")
+        lines.append(seed_row_line(evaluated, build.num_eta))
         seam = edge = 0
         for s in evaluated:
             seam |= s.summary.stats["seam_rows"]
@@ -152,6 +154,17 @@ def summarise(name, spec, build, model, scenario, frames):
             problems.append(f"slot T0 {t0}: queue drops in {sorted(found) or 'none'}, "
                             f"unconverged {int(slot.summary.unconverged)}, case built for "
                             f"{sorted(kinds) or 'none'} and {int(flag)}")
+    for t0, positions in sorted(scenario.seed_plan.items()):
+        slot = slots_by_t0.get(t0)
+        if slot is None or slot.summary is None:
+            problems.append(f"slot T0 {t0}: no event for the seed plan")
+            continue
+        found = list(slot.summary.stats["seed_positions"])
+        if found != positions:
+            missing = sorted(set(positions) - set(found))[:4]
+            extra = sorted(set(found) - set(positions))[:4]
+            problems.append(f"slot T0 {t0}: {len(found)} seeds, case built for {len(positions)}"
+                            f" (missing {missing or 'none'}, extra {extra or 'none'})")
     if scenario.locks is not None:
         locks = [a.h0 for a in model.attempts if a.success]
         if locks != scenario.locks:
@@ -163,6 +176,27 @@ def summarise(name, spec, build, model, scenario, frames):
                             f"{scenario.resync_frames}")
     return lines, problems, (len(evaluated), len(unconverged), len(report.accuracy),
                              len(report.met_beyond) + len(report.angle_beyond))
+
+
+def seed_row_line(evaluated, num_eta):
+    """Labelled seeds per row, and the events at and past the seed limit."""
+    per_row = []
+    edges = [0, 0]
+    every = 0
+    for slot in evaluated:
+        positions = slot.summary.stats["seed_positions"]
+        every += len({p for p, _ in positions}) == NUM_PHI
+        labelled = positions[:MAX_SEEDS]
+        counts = np.bincount([p for p, _ in labelled], minlength=NUM_PHI)
+        per_row.append(counts)
+        edges[0] += sum(e == 0 for _, e in labelled)
+        edges[1] += sum(e == num_eta - 1 for _, e in labelled)
+    seeds = [slot.summary.stats["seeds"] for slot in evaluated]
+    return (f"seed rows: most labelled seeds in one row {max(c.max() for c in per_row)}, rows "
+            f"with more than four {sum(int((c > 4).sum()) for c in per_row)}, events with every "
+            f"row seeded {every}, events at {MAX_SEEDS} seeds "
+            f"{seeds.count(MAX_SEEDS)} and past it {sum(n > MAX_SEEDS for n in seeds)}, labelled "
+            f"seeds on eta 0 {edges[0]} and on eta {num_eta - 1} {edges[1]}")
 
 
 def missing_et_lines(report):
