@@ -6,7 +6,7 @@ from .build import (BUILDS, FRAME_BEATS, FRAME_WORDS, MAX_SEEDS, NUM_PHI, NUM_SE
 from .events import (GENERATORS, burst, convergence_images, deadline_images, edge_rows,
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
-                     seed_image, seed_rows_random, separated, tower_words)
+                     seed_bursts_random, seed_image, seed_rows_random, tower_words)
 from .jet_cases import JET_CASES
 from .jet_events import JET_GENERATORS
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
@@ -291,21 +291,30 @@ def seed_rows_layouts(rng, ne, count):
 
 def seed_limit_layouts(rng, ne, count):
     """Exactly 64 seeds in every event, every third one 65."""
-    layouts = []
-    for i in range(count):
-        total = MAX_SEEDS + int(i % 3 == 2)
-        rows = seed_rows_random(rng, ne)
-        seeds = sum(len(etas) for etas in rows.values())
-        if seeds > total:
-            rows = first_seeds(rows, total) if i % 2 else last_seeds(rows, total)
-        else:
-            rows = scatter(rng, ne, rows, total)
-        layouts.append(rows)
+    cap = row_capacity(ne)
+    counts = limit_rows(ne)
+    quarter = len(range(0, ne, 4))
+    span = -(-MAX_SEEDS // quarter)
+    short = -(-(MAX_SEEDS + 1) // (cap - 1))
+    # Seeds that finish late, then early, in turn
+    layouts = [
+        full_rows(rng, ne, NUM_PHI + 1 - 2 * len(counts), len(counts), counts[::-1]),
+        first_seeds(full_rows(rng, ne, 0, len(counts)), MAX_SEEDS),
+        last_seeds(full_rows(rng, ne, NUM_PHI + 1 - 2 * short, short, [cap - 1]),
+                   MAX_SEEDS + 1),
+        last_seeds(burst(rng, ne, NUM_PHI - span, span), MAX_SEEDS),
+        first_seeds(burst(rng, ne, 0, span), MAX_SEEDS),
+        first_seeds(burst(rng, ne, 0, span + 1), MAX_SEEDS + 1),
+        burst(rng, ne, NUM_PHI - MAX_SEEDS, MAX_SEEDS, count=1),
+        burst(rng, ne, 0, MAX_SEEDS, count=1),
+    ][:count]
+    for i in range(len(layouts), count):
+        rows = seed_rows_random(rng, ne) if i % 2 else seed_bursts_random(rng, ne)
+        layouts.append(at_limit(rng, ne, rows, MAX_SEEDS + int(i % 3 == 2), i % 4 < 2))
     return layouts
 
 
 def seed_bursts_layouts(rng, ne, count):
-    cap = row_capacity(ne)
     quarter = len(range(0, ne, 4))
     span = -(-MAX_SEEDS // quarter)
     directed = [
@@ -320,22 +329,27 @@ def seed_bursts_layouts(rng, ne, count):
         {**burst(rng, ne, 2, 4, count=min(quarter, MAX_SEEDS // 12)),
          **burst(rng, ne, 34, 4, count=min(quarter, MAX_SEEDS // 12)),
          **burst(rng, ne, 66, 4, count=min(quarter, MAX_SEEDS // 12))},
-        burst(rng, ne, 8, 64, count=1),
+        burst(rng, ne, NUM_PHI - MAX_SEEDS, MAX_SEEDS, count=1),
         # Rows of more than four seeds in a burst of full rows, one burst two rows after another
         {**full_rows(rng, ne, 40, 3), **full_rows(rng, ne, 47, 3)},
     ]
-    layouts = directed[:count]
-    while len(layouts) < count:
-        rows = {}
-        for _ in range(int(rng.integers(1, 4))):
-            first = int(rng.integers(0, NUM_PHI))
-            length = int(rng.integers(2, 2 * span))
-            part = burst(rng, ne, first, length) if rng.random() < 0.6 else \
-                full_rows(rng, ne, first, int(rng.integers(2, 5)),
-                          [int(c) for c in rng.integers(5, cap + 1, size=4)])
-            trial = {**rows, **part}
-            if not set(part) & set(rows) and separated(trial):
-                rows = trial
+    return (directed + [seed_bursts_random(rng, ne) for _ in range(count)])[:count]
+
+
+def at_limit(rng, ne, rows, total, from_start):
+    """Trims or scatters a layout to exactly total seeds."""
+    if sum(len(etas) for etas in rows.values()) > total:
+        return first_seeds(rows, total) if from_start else last_seeds(rows, total)
+    return scatter(rng, ne, rows, total)
+
+
+def seed_mix_layouts(rng, ne, count):
+    """Random layouts of every kind, half of them at the limit or one past it."""
+    layouts = []
+    for _ in range(count):
+        rows = seed_rows_random(rng, ne) if rng.random() < 0.5 else seed_bursts_random(rng, ne)
+        if rng.random() < 0.5:
+            rows = at_limit(rng, ne, rows, MAX_SEEDS + int(rng.integers(0, 2)), rng.random() < 0.5)
         layouts.append(rows)
     return layouts
 
@@ -344,6 +358,7 @@ SEED_LAYOUTS = {
     "seed_rows": seed_rows_layouts,
     "seed_limit": seed_limit_layouts,
     "seed_bursts": seed_bursts_layouts,
+    "seed_mix": seed_mix_layouts,
 }
 
 

@@ -2,7 +2,7 @@ import math
 
 import numpy as np
 
-from .build import ET_MAX, NUM_PHI, SWEEP_BREAKS
+from .build import ET_MAX, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS
 
 
 def tower_words(rng, et, sat=None):
@@ -572,6 +572,24 @@ def seed_rows_random(rng, ne):
         rows = full_rows(rng, ne, start, int(rng.integers(2, 5)))
         rows = scatter(rng, ne, rows, sum(len(e) for e in rows.values())
                        + int(rng.integers(0, 30)))
+    return rows
+
+
+def seed_bursts_random(rng, ne):
+    """One to three bursts of quarter rows or of full rows two apart."""
+    cap = row_capacity(ne)
+    span = -(-MAX_SEEDS // len(range(0, ne, 4)))
+    rows = {}
+    for _ in range(int(rng.integers(1, 4))):
+        first = int(rng.integers(0, NUM_PHI))
+        if rng.random() < 0.6:
+            part = burst(rng, ne, first, int(rng.integers(2, 2 * span)))
+        else:
+            part = full_rows(rng, ne, first, int(rng.integers(2, 5)),
+                             [int(c) for c in rng.integers(5, cap + 1, size=4)])
+        trial = {**rows, **part}
+        if not set(part) & set(rows) and separated(trial):
+            rows = trial
     return rows
 
 
