@@ -69,11 +69,12 @@ it needs before the lock event, and then drives one slot every 90 cycles. The st
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every
 lane, release no frame before the end.
 
-Every case except ``showers_20k``, ``latency_20k`` and ``occupancy_10k``
-carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add about 72,000 simulated
-cycles, and the six cases of the control path and the spy (``axi``, ``lock_corners``,
-``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and take about 20
-seconds together, expansion included.
+Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak`` and
+``small_seed_soak`` carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add about
+72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
+``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
+take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
+cycles and take 20 seconds together on two cores (Seed rows, below).
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -143,6 +144,23 @@ model.
      - large
      - 60
      - 60 to 200 isolated peaks, 64 and 65 included
+   * - ``seed_rows``, ``small_seed_rows``
+     - large, small
+     - 30, 30
+     - full seed rows, seeds on both eta edges, every row seeded, rows of every seed count, the
+       65th seed in the row of the 64th (Seed rows, below)
+   * - ``seed_limit``, ``small_seed_limit``
+     - large, small
+     - 24, 24
+     - 64 seeds in every event, every third one 65, seeds that finish late and early in turn
+   * - ``seed_bursts``, ``small_seed_bursts``
+     - large, small
+     - 30, 30
+     - seeded rows in bursts at the end, across the seam and from row 0
+   * - ``seed_soak``, ``small_seed_soak``
+     - large, small
+     - 2,000, 2,000
+     - random seed-row layouts of the three cases above, outside CI
    * - ``saturation``
      - large
      - 80
@@ -367,6 +385,134 @@ run that brings the label, the two rows hold at most 17 candidates between them 
 (both runs, one gap and one tower at each end), so they cannot both hold nine. We have not
 proved that no other image fills the staging.
 
+Seed rows
+~~~~~~~~~
+
+The seed cases drive the seed path of the properties, which takes the seeds of each final-label
+row from a FIFO, up to four a cycle in eta order. Because a seed beats all eight neighbours, no
+two seeds are neighbours. A row therefore holds at most every other ring (20 seeds in the large
+build, 8 in the small one), and consecutive rows hold at most every fourth ring each, offset by
+two from row to row (10 and 4). We call these full rows and quarter rows. Every layout is a list
+of seed rings per row, built from them:
+
+* full rows two rows apart, with any number of seeds up to the row's maximum, taken from the
+  start, the end or anywhere in the row
+* rows with seeds on eta 0 and NE-1, among them a full row that holds both
+* every row seeded, with one seed per row on alternate eta edges (72 seeds) or with full quarter
+  rows (720 seeds in the large build, 288 in the small one)
+* bursts of consecutive quarter rows, or of full rows two apart, at the end of the event, across
+  the seam (rows 68 to 71 and 0 to 3 are read twice in the final-label readout) and from row 0
+* layouts trimmed to their first or last 64 or 65 seeds in raster order, or filled up to that
+  count with lone seeds at random places
+
+The seeds get random ET from 41 to 1,999 counts, except in every fourth event, where all seeds
+of the event share one ET so that the cluster order falls to the own label. The other towers
+take three backgrounds in turn: zero (every seed is a cluster of its own), a 3x3 skirt around
+each seed (towers between seeds two apart are shared), or the whole image (one component, with
+far records and pools). Background towers are 16 to 40 counts, so they are never seeds and never
+enter the density, and every seed keeps its ET through the subtraction.
+
+The expansion compares the seeds that the model finds in each event with the layout, position by
+position, and fails the case if they differ. The summary's ``seed rows`` line gives what each
+case reached. The rows above four seeds and the seeds on the eta edges count labelled seeds, and
+the other columns count every seed of an event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - most in a row
+     - rows above four
+     - every row seeded
+     - events with 64, with more
+     - on eta 0, on eta NE-1
+   * - ``seed_rows``
+     - 20
+     - 118
+     - 8
+     - 2, 20
+     - 139, 104
+   * - ``small_seed_rows``
+     - 8
+     - 81
+     - 7
+     - 2, 9
+     - 195, 128
+   * - ``seed_limit``
+     - 20
+     - 105
+     - 0
+     - 16, 8
+     - 90, 52
+   * - ``small_seed_limit``
+     - 8
+     - 60
+     - 0
+     - 16, 8
+     - 165, 88
+   * - ``seed_bursts``
+     - 20
+     - 163
+     - 0
+     - 5, 21
+     - 83, 8
+   * - ``small_seed_bursts``
+     - 8
+     - 68
+     - 0
+     - 5, 12
+     - 165, 29
+   * - ``seed_soak``
+     - 20
+     - 9,200
+     - 107
+     - 502, 1,206
+     - 7,517, 4,272
+   * - ``small_seed_soak``
+     - 8
+     - 3,766
+     - 114
+     - 496, 933
+     - 13,423, 6,458
+
+Every case passed on the RTL of this branch, every frame bit-exact and at L = 630. The two soak
+cases gave 2,000 exact frames each. The CI cases take 4 to 5 seconds each when run alone on two
+cores (``taskset -c 2,3``, ``TB_JOBS=2``, instrumented builds with the coverage file, expansion
+included), and the six take 18 seconds together with two workers, which is how ``make test-top``
+runs them. ``seed_soak`` took 159 seconds and ``small_seed_soak`` 108 seconds on the same two
+cores. No make target runs the soak cases. They are run with the runner directly::
+
+    TB_DIR=build/coverage/tb dv/tb/run_top.sh seed-soak seed_soak small_seed_soak
+
+The frames show the clusters and the header, not the FIFO. A lost, doubled or reordered seed
+changes them, but how full the FIFO got is not seen, so its depth is not checked. To see which
+frames depend on the seed path, we expanded the CI cases with deliberate test bugs in a copy of
+the model, never in the model itself, and ran the unchanged RTL against one case of each.
+
+.. list-table:: Deliberate test bugs in a copy of the model
+   :header-rows: 1
+
+   * - fault
+     - frames that change in ``seed_rows``, ``seed_limit``, ``seed_bursts``
+     - the same in the small build
+     - top-level testbench on the unchanged RTL
+   * - seeds past the fourth of a row are lost
+     - 28 of 30, 21 of 24, 29 of 30
+     - 20 of 30, 14 of 24, 14 of 30
+     - ``seed_rows``, mismatch in frame 0
+   * - the seeds of a row are labelled in descending eta
+     - 22, 17, 26
+     - 17, 13, 17
+     - ``small_seed_rows``, mismatch in frame 1
+   * - the overflow flag is set only past 65 seeds
+     - 1, 8, 0
+     - 1, 8, 0
+     - ``seed_limit``, mismatch in frame 2
+   * - the clusters of the last seeded row are lost
+     - every frame
+     - every frame
+     - ``small_seed_bursts``, mismatch in frame 0
+
 Open behaviour
 ~~~~~~~~~~~~~~
 
@@ -566,6 +712,10 @@ SystemVerilog without classes, built by Verilator (``--binary --timing --assert`
 sizes and L of the build come from ``cct_pkg``. Every flop starts from a random value
 (``--x-assign unique --x-initial unique`` with ``+verilator+rand+reset+2``) under a fixed seed,
 the make variable ``SEED`` (default 1). The testbench computes no expected value itself.
+Other seeds are not part of CI. With ``SEED`` 3 or 4, ``registers``, ``small_registers`` and the
+six seed-row cases all stop before the first clock edge on the assertion "spy word offered during
+reset" in ``cct_csr_spy``. Seed 2 passes all eight, and seeds 5 to 7 pass the two register
+cases. This is open.
 
 .. list-table:: Testbench files (``dv/tb``)
    :header-rows: 1
