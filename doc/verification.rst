@@ -479,8 +479,9 @@ Every case passed on the RTL of this branch, every frame bit-exact and at L = 63
 cases gave 2,000 exact frames each. The CI cases take 4 to 5 seconds each when run alone on two
 cores (``taskset -c 2,3``, ``TB_JOBS=2``, instrumented builds with the coverage file, expansion
 included), and the six take 18 seconds together with two workers, which is how ``make test-top``
-runs them. ``seed_soak`` took 159 seconds and ``small_seed_soak`` 108 seconds on the same two
-cores. No make target runs the soak cases. They are run with the runner directly::
+runs them. A whole ``make test-top`` with ``JOBS=2`` on the same two cores, with the six cases
+in its set, passed in 247 seconds: 4,593 frames in 48 cases, 4,572 of them exact, every one
+bit-exact. ``seed_soak`` took 159 seconds and ``small_seed_soak`` 108 seconds. No make target runs the soak cases. They are run with the runner directly::
 
     TB_DIR=build/coverage/tb dv/tb/run_top.sh seed-soak seed_soak small_seed_soak
 

@@ -187,7 +187,7 @@ def seed_row_line(evaluated, num_eta):
         positions = slot.summary.stats["seed_positions"]
         every += len({p for p, _ in positions}) == NUM_PHI
         labelled = positions[:MAX_SEEDS]
-        counts = np.bincount([p for p, _ in labelled], minlength=NUM_PHI)
+        counts = np.bincount(np.array([p for p, _ in labelled], dtype=int), minlength=NUM_PHI)
         per_row.append(counts)
         edges[0] += sum(e == 0 for _, e in labelled)
         edges[1] += sum(e == num_eta - 1 for _, e in labelled)
