@@ -367,6 +367,12 @@ Memories
    * - delay line
      - subtracted ET and own label per tower
      - circular ``cct_ram_1r1w`` over several events
+   * - seed row FIFO
+     - up to 32 rows that hold a seed or close the event
+     - ``cct_ram_1r1w``, 32 deep
+   * - seed store
+     - seed records of two events by own label
+     - four ``cct_ram_1r1w`` banks by the low bits of the label
    * - calibration tables and mask
      - shadow and active sets
      - flops
@@ -400,6 +406,13 @@ Memories
    * - output spy
      - one 40-beat frame
      - two ``cct_ram_1r1w``, 40 x 64, for the low and high half of each beat
+
+In synthesis every ``cct_ram_1r1w`` over 4,096 bits is tiled onto ``fakeregfile`` macros. The
+mapper takes the pins of the tiles for one small load, so an array more than eight tiles wide
+drives its enables and addresses through a buffer tree of one root and one leaf per eight tiles
+(``cct_ram_fanout``). The seed row FIFO of the properties stage is the widest array, with 65 tiles
+in the large build, and without the tree its write and read enables took about 2 ns before
+placement.
 
 Spy
 ---

@@ -713,10 +713,12 @@ SystemVerilog without classes, built by Verilator (``--binary --timing --assert`
 sizes and L of the build come from ``cct_pkg``. Every flop starts from a random value
 (``--x-assign unique --x-initial unique`` with ``+verilator+rand+reset+2``) under a fixed seed,
 the make variable ``SEED`` (default 1). The testbench computes no expected value itself.
-Other seeds are not part of CI. With ``SEED`` 3 or 4, ``registers``, ``small_registers`` and the
-six seed-row cases all stop before the first clock edge on the assertion "spy word offered during
-reset" in ``cct_csr_spy``. Seed 2 passes all eight, and seeds 5 to 7 pass the two register
-cases. This is open.
+Other seeds are not part of CI. With seeds 3 and 4 the assertion "spy word offered during reset"
+in ``cct_csr_spy`` used to stop ``registers``, ``small_registers`` and the six seed-row cases at
+the first clock edge. The synchronized reset can start low with no falling edge, so in simulation
+the spy's flops took their reset values only at that edge, where the assertion sampled them. The
+assertion now starts at the second edge in reset, and the eight cases pass with seeds 2 to 7
+(``dv/tb/run_top.sh test-top`` with ``TB_SEED``).
 
 .. list-table:: Testbench files (``dv/tb``)
    :header-rows: 1

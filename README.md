@@ -100,7 +100,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 42 CI cases, variation 0 | `make test-top` |
+| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 48 CI cases, variation 0 | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
@@ -119,7 +119,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | `cct_ingest` | +1,291 ps | `make synth-unit UNIT=cct_ingest` |
 | `cct_calib` | +646 ps | `make synth-unit UNIT=cct_calib` |
 | `cct_pileup` | +861 ps | `make synth-unit UNIT=cct_pileup` |
-| `cct_csr_spy` | +660 ps | `make synth-unit UNIT=cct_csr_spy` |
+| `cct_csr_spy` | +632 ps | `make synth-unit UNIT=cct_csr_spy` |
 | `cct_seed` | +1,297 ps | `make synth-unit UNIT=cct_seed` |
 | `cct_sweep` (pass 2 of the overlapped schedule) | +1,514 ps | `make synth-unit UNIT=cct_sweep SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"` |
 | `cct_queue` (two engines, three copies) | +888 ps (pop pipeline 1,601 ps) | `make synth-unit UNIT=cct_queue` |
@@ -127,7 +127,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | `cct_props` | +328 ps | `make synth-unit UNIT=cct_props` |
 | `cct_jet` | +938 ps | `make synth-unit UNIT=cct_jet` |
 | `cct_sums` | +194 ps | `make synth-unit UNIT=cct_sums` |
-| `cct_sort_out` (with the jet and sums store) | +1,130 ps | `make synth-unit UNIT=cct_sort_out` |
+| `cct_sort_out` (with the jet and sums store) | +1,180 ps | `make synth-unit UNIT=cct_sort_out` |
 
 The unit runs synthesize the RAM wrappers as flops, so their areas and memory paths are
 approximate. `make synth` synthesizes both whole builds one after the other. Each build is
