@@ -287,6 +287,8 @@ GATE_MACROS := dv/gate/gate_regfile.v dv/gate/fakeregfile_32x46.v dv/gate/fakere
 GATE_VL_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_CELLS)/*RVT*.v)) \
 	$(GATE_CELLS)/empty.v dv/gate/gate_flops.v
 GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
+GATE_COMB_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_CELLS)/*RVT*.v))
+GATE_WHOLE := $(GATE_DIR)/whole/netlist.v
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
@@ -323,8 +325,8 @@ GATE_PART_DIR := $(BUILD)/synth/small_parts
 # instances of cct_sweep by the netlist of one.
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
-.PHONY: gate gate-flops gate-self gate-units gate-small-units gate-top-units gate-small gate-top
-.PHONY: gate-netlist-check
+.PHONY: gate gate-flops gate-cells gate-self gate-units gate-small-units gate-top-units gate-small
+.PHONY: gate-top gate-netlist-check
 
 # Every part runs even after an earlier one failed. The summary lists each check.
 gate:
@@ -332,7 +334,8 @@ gate:
 	mkdir -p $(GATE_DIR)
 	rm -f $(GATE_DIR)/summary.txt
 	status=0; \
-	for part in gate-flops gate-self gate-units gate-small-units gate-top-units gate-small gate-top; do \
+	for part in gate-flops gate-cells gate-self gate-units gate-small-units gate-top-units gate-small \
+	  gate-top; do \
 	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
 	done; \
 	echo "gate summary:"; cat $(GATE_DIR)/summary.txt; exit $$status
@@ -402,21 +405,58 @@ gate-small-units: $(addprefix $(GATE_PART_DIR)/,$(addsuffix /netlist.v,$(GATE_PA
 	  $(GATE_MACROS) || status=1;) \
 	exit $$status
 
-gate-small: gate-netlist-check
+# COMBINATIONAL CELLS AS ASSIGNMENTS
+# The whole netlist is simulated with each combinational cell written out as one assignment of
+# the cell model's own gate primitives, because a million cell instances do not fit the memory of
+# either simulator. gate-cells compares every such assignment with its cell model in Icarus for
+# each combination of 0, 1, X and Z on the inputs.
+define GATE_CELL_CHECK
+@$(call need,iverilog)
+rm -rf $(GATE_DIR)/cells
+mkdir -p $(GATE_DIR)/cells
+python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) \
+  --selftest $(GATE_DIR)/cells/gate_cells_tb.v
+iverilog -g2005 -o $(GATE_DIR)/cells/cells.vvp -s gate_cells_tb \
+  $(GATE_DIR)/cells/gate_cells_tb.v $(GATE_COMB_CELLS) >$(GATE_DIR)/cells/icarus.log 2>&1 \
+  || { tail -n 20 $(GATE_DIR)/cells/icarus.log; exit 1; }
+vvp -n $(GATE_DIR)/cells/cells.vvp | tee -a $(GATE_DIR)/cells/icarus.log
+grep -q "^GATE CELLS PASSED" $(GATE_DIR)/cells/icarus.log
+endef
+
+gate-cells:
+	mkdir -p $(GATE_DIR)
+	status=0; $(MAKE) --no-print-directory gate-cell-check || status=1; \
+	if [ $$status = 0 ]; then \
+	  echo "PASS  combinational cells as assignments" >>$(GATE_DIR)/summary.txt; \
+	else \
+	  echo "FAIL  combinational cells as assignments" >>$(GATE_DIR)/summary.txt; \
+	fi; \
+	exit $$status
+
+.PHONY: gate-cell-check
+gate-cell-check:
+	$(GATE_CELL_CHECK)
+
+$(GATE_WHOLE): $(GATE_NETLIST) dv/gate/inline_cells.py
+	$(MAKE) --no-print-directory gate-netlist-check gate-cell-check
+	mkdir -p $(@D)
+	python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) --netlist $< --out $@
+
+gate-small: gate-netlist-check $(GATE_WHOLE)
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	$(GATE_RESET) --netlist $(GATE_NETLIST) --top cct_top_small --out $(GATE_DIR)/small \
+	$(GATE_RESET) --netlist $(GATE_WHOLE) --top cct_top_small --out $(GATE_DIR)/small \
 	  --cycles $(GATE_TOP_CYCLES) $(GATE_MACROS)
 
 # The testbench reads the netlist in place of the RTL. CCT_GATE turns counter deposits, which
 # name RTL registers, into a test failure.
-gate-top: gate-netlist-check
+gate-top: gate-netlist-check $(GATE_WHOLE)
 	@$(call need,verilator)
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
 	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
 	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
-	  $(GATE_NETLIST) $(GATE_VL_CELLS) $(GATE_MACROS) \
+	  $(GATE_WHOLE) $(GATE_VL_CELLS) $(GATE_MACROS) \
 	  $(TB_SOURCES) --Mdir $(GATE_DIR)/tb/small -o Vtb_top >$(GATE_DIR)/tb/small/build.log 2>&1 \
 	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }
 	cat $(GATE_DIR)/tb/small/build.time
