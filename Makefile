@@ -407,9 +407,9 @@ gate-small-units: $(addprefix $(GATE_PART_DIR)/,$(addsuffix /netlist.v,$(GATE_PA
 
 # COMBINATIONAL CELLS AS ASSIGNMENTS
 # The whole netlist is simulated with each combinational cell written out as one assignment of
-# the cell model's own gate primitives, because a million cell instances do not fit the memory of
-# either simulator. gate-cells compares every such assignment with its cell model in Icarus for
-# each combination of 0, 1, X and Z on the inputs.
+# the cell model's own gate primitives, because both simulators need several kilobytes for each
+# cell instance. gate-cells compares every such assignment with its cell model in Icarus for each
+# combination of 0, 1, X and Z on the inputs.
 define GATE_CELL_CHECK
 @$(call need,iverilog)
 rm -rf $(GATE_DIR)/cells

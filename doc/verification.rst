@@ -1570,6 +1570,9 @@ and 6 GB for the whole build. Timing is not run on them.
    * - ``gate-flops``
      - none
      - shift chains of the flop cells on the platform's models in Icarus and on ours in Verilator
+   * - ``gate-cells``
+     - none
+     - every combinational cell model against its assignment (below), in Icarus
    * - ``gate-self``
      - ``synth-unit`` netlist of ``cct_ingest``
      - the reset check with reset withheld, which must see X
@@ -1586,10 +1589,10 @@ and 6 GB for the whole build. Timing is not run on them.
      - one of them (``GATE_UNIT``, default ``sums``) inside the RTL top
      - ``small_registers`` (``GATE_CASE``) through ``dv/tb/run_top.sh`` in Verilator
    * - ``gate-small``
-     - the whole small build
+     - the whole small build, combinational cells as assignments
      - the reset check, for 700 cycles
    * - ``gate-top``
-     - the whole small build
+     - the whole small build, combinational cells as assignments
      - ``small_registers`` as for ``gate-top-unit``
 
 ``make gate`` runs every target but ``gate-top-unit`` on its own, each one even after an earlier
@@ -1653,6 +1656,34 @@ every cycle. It must pass in Icarus on the platform's models and in Verilator on
 Verilator on the platform's models instead, it fails in 5 of its 6 checked cycles, the first
 with the new input already in two stages. The Icarus reset checks keep the platform's models.
 
+Combinational cells as assignments
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole small-build netlist holds about 1.4 million cells, 1.2 million of them combinational.
+Both simulators need several kilobytes for each cell instance, so ``gate-small`` and ``gate-top``
+read a copy with fewer instances, ``build/gate/whole/netlist.v``, written by
+``dv/gate/inline_cells.py``. In the copy every combinational cell instance is replaced by one
+continuous assignment per output, built from the ``and``, ``or``, ``not`` and ``buf`` primitives
+of the cell's own model, with the cell's connections in place of its pins. Flops and macros stay
+instances of their models. The copy is remade when the netlist or the script changes.
+
+The operators ``&``, ``|`` and ``~`` have the truth tables of the primitives for 0, 1, X and Z,
+with one exception: an expression would pass Z through where a ``buf`` turns it into X. A ``buf``
+is therefore written as an AND with 1. The models have no delays, so the assignment settles to the
+value of the primitives.
+
+``gate-cells`` checks the translation. For each of the 169 combinational cells of the RVT files,
+it drives the cell model and its assignment with every combination of 0, 1, X and Z on the
+inputs (2,184,022 in all) in Icarus, and fails if any output differs. The copy is written only
+after this check has passed. With the ``buf`` written without the AND, the check fails on the Z
+input of each of the 16 buffer cells, so it can fail.
+
+The two forms were also compared on whole modules cut from the small-build netlist. The reset
+check (``dv/gate/reset_check.py`` run by hand) of ``cct_seed`` and ``cct_sums`` gave the same
+verdict and the same X lines in both forms, with and without reset. ``cct_sums`` as assignments
+passed ``small_registers`` inside the RTL top with all 8 frames exact (``make gate-top-unit
+GATE_UNIT=sums`` with ``GATE_PART_DIR`` pointing at the cut module).
+
 Reset from X
 ~~~~~~~~~~~~
 
@@ -1714,10 +1745,20 @@ check fails. ``cct_top_small`` lists ``out_tlast_o`` in the same way, so ``gate-
 to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
-The whole-netlist parts have not been run for this release. The small-build netlist was made by
-``make synth-small``, but the large-build synthesis held most of the machine's memory while it
-could have run, so ``make gate`` has not passed. The other parts ran on their own targets with a limit of 2.5 GB per process, and these did not fit
-it:
+The whole-netlist parts have run only on the small-build netlist of the RTL before the latest
+changes to ``cct_csr_spy_regs`` and ``cct_props_seeds``, with ``GATE_MEM_GB=5``, and neither
+finished, so ``make gate`` has not passed:
+
+* ``gate-small`` stopped when Icarus reached the limit while compiling, after 68 s.
+* ``gate-top`` stopped when the Verilator build reached the limit after 31 s, before it had
+  written any code.
+
+Both read the netlist with its combinational cells as assignments. Before that change the same
+commands on the cell instances reached the limit sooner, after 43 s in Icarus and 22 s in
+Verilator. No choice of case changes this, because both stop before the simulation starts.
+
+The other parts ran on their own targets with a limit of 2.5 GB per process, and these did not
+fit it:
 
 * The reset checks of the ``synth-unit`` netlists of ``cct_csr_spy`` and ``cct_pileup``, whose
   RAMs are flops, and of the small-build netlists of ``cct_queue`` (with its 27,648-flop frame)

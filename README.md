@@ -198,7 +198,8 @@ and the kept units of the small build, each synthesized alone with its macros by
 holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
 200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
 jets, 41 register writes), checked against the model as on the RTL. Runs were limited to 2.5 GB
-per process. The verification notes describe the checks.
+per process, and the runs on the whole netlist to 5 GB. The verification notes describe the
+checks.
 
 | unit | check | result | make target |
 | --- | --- | --- | --- |
@@ -220,7 +221,8 @@ per process. The verification notes describe the checks.
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
 | `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
-| whole small build | reset from X, and `small_registers` | not run, for lack of memory beside the large-build synthesis | `make gate-small`, `make gate-top` |
+| whole small build, RTL before the latest `cct_csr_spy_regs` and `cct_props_seeds` changes | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 68 s | `make gate-small GATE_MEM_GB=5` |
+| whole small build, RTL before the latest `cct_csr_spy_regs` and `cct_props_seeds` changes | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 31 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
 
 ## Known issues
 
@@ -277,9 +279,12 @@ Each line is an open item of this release, with its reason.
   the larger units were not run (tables above). Timing after routing, the reset tree and hold are
   therefore known for one unit only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
-  `make gate-top`) have not been run. The netlist was made (`make synth-small`, table above), but
-  these runs did not fit in the machine's memory beside the large-build synthesis, so `make gate`
-  fails. The unit netlists pass the reset check and the top-level case where they
+  `make gate-top`) have not passed, so `make gate` fails. They ran only on the netlist of the RTL
+  before the latest `cct_csr_spy_regs` and `cct_props_seeds` changes, with a limit of 5 GB, and
+  both stopped at that limit (table above), Icarus while compiling and Verilator before it had
+  written any code. This is with every combinational cell written as an assignment, which needs
+  less memory than the cell instances. No result of either check exists for this release. The
+  unit netlists pass the reset check and the top-level case where they
   ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
   its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
