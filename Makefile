@@ -326,7 +326,7 @@ GATE_PART_DIR := $(BUILD)/synth/small_parts
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
 .PHONY: gate gate-flops gate-cells gate-self gate-units gate-small-units gate-top-units gate-small
-.PHONY: gate-top gate-netlist-check
+.PHONY: gate-top gate-netlist-check gate-whole
 
 # Every part runs even after an earlier one failed. The summary lists each check.
 gate:
@@ -437,19 +437,29 @@ gate-cells:
 gate-cell-check:
 	$(GATE_CELL_CHECK)
 
-$(GATE_WHOLE): $(GATE_NETLIST) dv/gate/inline_cells.py
-	$(MAKE) --no-print-directory gate-netlist-check gate-cell-check
-	mkdir -p $(@D)
-	python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) --netlist $< --out $@
+# The netlist is not a prerequisite, because the synth-unit pattern rule would take it for the
+# netlist of a unit named small. The copy is remade when it is older than the netlist or the
+# script, or was written from another netlist.
+gate-whole: gate-netlist-check
+	if [ ! -f $(GATE_WHOLE) ] || [ $(GATE_NETLIST) -nt $(GATE_WHOLE) ] \
+	  || [ dv/gate/inline_cells.py -nt $(GATE_WHOLE) ] \
+	  || [ "$$(cat $(GATE_WHOLE).source 2>/dev/null)" != "$(abspath $(GATE_NETLIST))" ]; then \
+	  rm -f $(GATE_WHOLE) $(GATE_WHOLE).source; \
+	  $(MAKE) --no-print-directory gate-cell-check; \
+	  mkdir -p $(dir $(GATE_WHOLE)); \
+	  python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) --netlist $(GATE_NETLIST) \
+	    --out $(GATE_WHOLE); \
+	  echo "$(abspath $(GATE_NETLIST))" >$(GATE_WHOLE).source; \
+	fi
 
-gate-small: gate-netlist-check $(GATE_WHOLE)
+gate-small: gate-whole
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
 	$(GATE_RESET) --netlist $(GATE_WHOLE) --top cct_top_small --out $(GATE_DIR)/small \
 	  --cycles $(GATE_TOP_CYCLES) $(GATE_MACROS)
 
 # The testbench reads the netlist in place of the RTL. CCT_GATE turns counter deposits, which
 # name RTL registers, into a test failure.
-gate-top: gate-netlist-check $(GATE_WHOLE)
+gate-top: gate-whole
 	@$(call need,verilator)
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small

@@ -1665,7 +1665,8 @@ read a copy with fewer instances, ``build/gate/whole/netlist.v``, written by
 ``dv/gate/inline_cells.py``. In the copy every combinational cell instance is replaced by one
 continuous assignment per output, built from the ``and``, ``or``, ``not`` and ``buf`` primitives
 of the cell's own model, with the cell's connections in place of its pins. Flops and macros stay
-instances of their models. The copy is remade when the netlist or the script changes.
+instances of their models. The copy is remade when it is older than the netlist or the script,
+or was written from another netlist.
 
 The operators ``&``, ``|`` and ``~`` have the truth tables of the primitives for 0, 1, X and Z,
 with one exception: an expression would pass Z through where a ``buf`` turns it into X. A ``buf``
