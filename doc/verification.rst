@@ -1668,10 +1668,10 @@ of the cell's own model, with the cell's connections in place of its pins. Flops
 instances of their models. The copy is remade when it is older than the netlist or the script,
 or was written from another netlist.
 
-The operators ``&``, ``|`` and ``~`` have the truth tables of the primitives for 0, 1, X and Z,
-with one exception: an expression would pass Z through where a ``buf`` turns it into X. A ``buf``
-is therefore written as an AND with 1. The models have no delays, so the assignment settles to the
-value of the primitives.
+The operators ``&``, ``|`` and ``~`` have the truth tables of the ``and``, ``or`` and ``not``
+primitives for 0, 1, X and Z. A bare connection would pass Z through where a ``buf`` turns it
+into X, so a ``buf`` is written as an AND with 1. The models have no delays, so the assignment
+settles to the value of the primitives.
 
 ``gate-cells`` checks the translation. For each of the 169 combinational cells of the RVT files,
 it drives the cell model and its assignment with every combination of 0, 1, X and Z on the
