@@ -1746,17 +1746,18 @@ check fails. ``cct_top_small`` lists ``out_tlast_o`` in the same way, so ``gate-
 to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
-The whole-netlist parts have run only on the small-build netlist of the RTL before the latest
-changes to ``cct_csr_spy_regs`` and ``cct_props_seeds``, with ``GATE_MEM_GB=5``, and neither
-finished, so ``make gate`` has not passed:
+The whole-netlist parts ran on the ``make synth-small`` netlist of this release's RTL with
+``GATE_MEM_GB=5``, and neither finished, so ``make gate`` has not passed:
 
-* ``gate-small`` stopped when Icarus reached the limit while compiling, after 68 s.
-* ``gate-top`` stopped when the Verilator build reached the limit after 31 s, before it had
+* ``gate-small`` stopped when Icarus reached the limit while compiling, after 62 s.
+* ``gate-top`` stopped when the Verilator build reached the limit after 24 s, before it had
   written any code.
 
-Both read the netlist with its combinational cells as assignments. Before that change the same
-commands on the cell instances reached the limit sooner, after 43 s in Icarus and 22 s in
-Verilator. No choice of case changes this, because both stop before the simulation starts.
+Both read the netlist with its combinational cells as assignments. On the netlist of the RTL
+before the latest ``cct_csr_spy_regs`` and ``cct_props_seeds`` changes they stopped in the same
+way, and the same commands on the cell instances reached the limit sooner, after 43 s in Icarus
+and 22 s in Verilator. No choice of case changes this, because both stop before the simulation
+starts.
 
 The other parts ran on their own targets with a limit of 2.5 GB per process, and these did not
 fit it:

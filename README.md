@@ -221,8 +221,8 @@ checks.
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
 | `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
-| whole small build, RTL before the latest `cct_csr_spy_regs` and `cct_props_seeds` changes | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 68 s | `make gate-small GATE_MEM_GB=5` |
-| whole small build, RTL before the latest `cct_csr_spy_regs` and `cct_props_seeds` changes | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 31 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist of this release's RTL) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist of this release's RTL) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
 
 ## Known issues
 
@@ -279,12 +279,12 @@ Each line is an open item of this release, with its reason.
   the larger units were not run (tables above). Timing after routing, the reset tree and hold are
   therefore known for one unit only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
-  `make gate-top`) have not passed, so `make gate` fails. They ran only on the netlist of the RTL
-  before the latest `cct_csr_spy_regs` and `cct_props_seeds` changes, with a limit of 5 GB, and
-  both stopped at that limit (table above), Icarus while compiling and Verilator before it had
-  written any code. This is with every combinational cell written as an assignment, which needs
-  less memory than the cell instances. No result of either check exists for this release. The
-  unit netlists pass the reset check and the top-level case where they
+  `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
+  netlist of this release's RTL with a limit of 5 GB and stopped at that limit (table above),
+  Icarus while compiling and Verilator before it had written any code. This is with every
+  combinational cell written as an assignment, which needs less memory than the cell instances.
+  No result of either check exists for this release. The unit netlists pass the reset check and
+  the top-level case where they
   ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
   its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
