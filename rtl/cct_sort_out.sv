@@ -571,7 +571,9 @@ module cct_sort_out
       .out_data_o (out_data)
   );
 
-  assign out_tlast_o = out_data[OutWidth];
+  // TLAST is masked by TVALID because the FIFO's output data register has no reset, and TLAST
+  // would otherwise be unknown from reset until the first beat.
+  assign out_tlast_o = out_tvalid_o && out_data[OutWidth];
   assign out_tdata_o = out_data[OutWidth-1:0];
 
   // FRAME REPORT

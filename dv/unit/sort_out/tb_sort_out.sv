@@ -547,6 +547,9 @@ module tb_sort_out;
     if (out_tvalid !== 1'b0 && out_tvalid !== 1'b1) begin
       fail("TVALID unknown");
     end
+    if (out_tvalid === 1'b0 && out_tlast !== 1'b0) begin
+      fail($sformatf("TLAST is %b while TVALID is low", out_tlast));
+    end
   endtask
 
   // STIMULUS
