@@ -324,7 +324,8 @@ GATE_PART_DIR := $(BUILD)/synth/small_parts
 # instances of cct_sweep by the netlist of one.
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
-.PHONY: gate gate-flops gate-self gate-units gate-cone-units gate-small-units gate-top-units gate-small gate-top
+.PHONY: gate gate-flops gate-self gate-units gate-cone-units gate-small-units gate-top-units
+.PHONY: gate-small gate-top
 .PHONY: gate-netlist-check
 
 # Every part runs even after an earlier one failed. The summary lists each check.
