@@ -1576,6 +1576,10 @@ and 6 GB for the whole build. Timing is not run on them.
    * - ``gate-units``
      - ``synth-unit`` netlists of the units in ``GATE_UNITS``
      - the reset check of each
+   * - ``gate-cone-units``
+     - ``synth-unit`` netlists of the units in ``GATE_CONE_UNITS``, each cut to the fan-in cone
+       of its checked outputs
+     - the reset check of each cone, and the same with reset withheld
    * - ``gate-small-units``
      - every kept unit of the small build, synthesized alone (``GATE_PARTS``)
      - the reset check of each, and of the kept units inside ``cct_queue``
@@ -1679,6 +1683,14 @@ and the AXI-Lite responses are checked in every cycle, which is stricter than th
 ``gate-self`` shows that the check can fail. It runs the ``cct_ingest`` netlist with reset
 withheld and checks from the first edge, and passes only if X is seen.
 
+``gate-cone-units`` is for a ``synth-unit`` netlist that Icarus cannot compile within the memory
+we have (``GATE_CONE_UNITS``, now ``cct_sort_out`` alone). ``dv/gate/cone.py`` keeps the cells
+and flops in the transitive fan-in of the outputs that ``dv/gate/units.txt`` lists for the unit,
+through flops as well as logic, and drops the rest. The listed outputs depend on nothing else, so
+after reset they take exactly the values they have in the whole netlist. A driver that the cut
+misses leaves its net floating, which shows as X, so a faulty cut can fail the check but never
+pass it. The cone is also run with reset withheld, as in ``gate-self``, and X must be seen.
+
 ``gate-small-units`` checks each kept unit of the small build in its own netlist with the macro
 models. The ``cct_queue`` netlist holds its engines, frame and readout as kept modules, and each
 of them is checked too. Each unit's inputs are held idle, so this is weaker than the whole
@@ -1707,11 +1719,23 @@ Runs
 ~~~~
 
 The per-unit results are in the README, each with its make target. Every unit netlist that fitted
-the machine passed its reset check except ``cct_sort_out``. Its ``out_tlast_o`` comes straight
-from the output data register of ``cct_sort_out_fifo``, which has no reset, so it is X from reset
-until the first beat, while ``out_tvalid_o`` is 0. TLAST is checked in every cycle (above), so the
-check fails. ``cct_top_small`` lists ``out_tlast_o`` in the same way, so ``gate-small`` is expected
-to fail on it as well. It is a listed known issue, and the RTL is unchanged in this release.
+the machine passed its reset check. The small-build netlist of ``cct_sort_out`` first failed it,
+because ``out_tlast_o`` came straight from the output data register of ``cct_sort_out_fifo``,
+which has no reset, and was X from reset until the first beat while ``out_tvalid_o`` was 0.
+``cct_sort_out`` now drives ``out_tlast_o`` as ``out_tvalid_o`` and the FIFO's last bit, one AND
+gate in the netlist, so it is 0 whenever no beat is offered and the beats themselves are
+unchanged. The unit testbench fails on a ``TLAST`` of anything but 0 while ``TVALID`` is low.
+With the old line put back in a copy of the tree, it failed at its first check after reset with
+seed 1 (``make test-unit-sort_out``). We expect it to fail with any seed once the first frame
+has left, because the register then holds the last beat.
+
+The cone of the four checked outputs of the ``synth-unit`` netlist (4,586 of 299,442 cells, 728
+flops) passes the reset check for 200 cycles, and shows X on ``out_tvalid_o``, ``out_tlast_o``
+and ``frame_report_valid_o`` with reset withheld (``make gate-cone-units``). The whole netlists
+were not checked again. Icarus stopped on a failed allocation at 2 GB while compiling the
+``synth-unit`` netlist (``make gate-units GATE_UNITS=cct_sort_out``), and passed 2 GB on the
+small-build netlist (``make gate-small-units``), where the run was stopped. ``cct_top_small``
+lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
 The whole-netlist parts have not been run for this release. The small-build netlist was made by

@@ -208,7 +208,9 @@ per process. The verification notes describe the checks.
 | `cct_csr_spy`, `cct_pileup` (large parameters) | reset from X | not run, Icarus needs more than 2.5 GB for the flop RAMs | `make gate-units` |
 | `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split`, `cct_jet`, `cct_sums` (small build) | reset from X | pass | `make gate-small-units` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
-| `cct_sort_out` (small build) | reset from X | fails, `out_tlast_o` is X in every cycle after reset while `out_tvalid_o` is 0 | `make gate-small-units` |
+| `cct_sort_out` (large parameters), cut to the fan-in cone of its 4 checked outputs (4,586 of 299,442 cells, 728 flops) | reset from X, and reset withheld | pass, and X on 3 of 4 outputs without reset | `make gate-cone-units` |
+| `cct_sort_out` (large parameters, 299,442 cells) | reset from X | not run, Icarus needs more than 2 GB | `make gate-units GATE_UNITS=cct_sort_out` |
+| `cct_sort_out` (small build, 209,335 cells) | reset from X | not run since `out_tlast_o` was masked, Icarus passed 2 GB and was stopped | `make gate-small-units` |
 | `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
 | `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
@@ -280,8 +282,10 @@ Each line is an open item of this release, with its reason.
   `make gate-top`) have not been run. The netlist was made (`make synth-small`, table above), but
   these runs did not fit in the machine's memory beside the large-build synthesis, so `make gate`
   fails. The unit netlists pass the reset check and the top-level case where they
-  ran (table above), except that `cct_sort_out` leaves reset with `out_tlast_o` unknown, because
-  its output data register has no reset. The reset checks of `cct_queue`, `cct_props` and the
+  ran (table above). `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output
+  data register of its FIFO has no reset, and its four checked outputs are known after reset on
+  the fan-in cone cut from its netlist (`make gate-cone-units`). Its whole netlists need more than
+  2 GB in Icarus and have not been checked since. The reset checks of `cct_queue`, `cct_props` and the
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
   the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
   `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
