@@ -1731,8 +1731,10 @@ has left, because the register then holds the last beat.
 
 The cone of the four checked outputs of the ``synth-unit`` netlist (4,586 of 299,442 cells, 728
 flops) passes the reset check for 200 cycles, and shows X on ``out_tvalid_o``, ``out_tlast_o``
-and ``frame_report_valid_o`` with reset withheld (``make gate-cone-units``). The whole netlists
-were not checked again. Icarus stopped on a failed allocation at 2 GB while compiling the
+and ``frame_report_valid_o`` with reset withheld (``make gate-cone-units``). In a copy of the cone
+with the AND gate of ``out_tlast_o`` replaced by a buffer, as before the change, the check run by
+hand fails on ``out_tlast_o`` from the first cycle after reset. The whole netlists were not
+checked again. Icarus stopped on a failed allocation at 2 GB while compiling the
 ``synth-unit`` netlist (``make gate-units GATE_UNITS=cct_sort_out``), and passed 2 GB on the
 small-build netlist (``make gate-small-units``), where the run was stopped. ``cct_top_small``
 lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run since.
