@@ -142,12 +142,16 @@ slack per unit, the macro list, the worst paths and the two large flop arrays.
 Every RAM wrapper over 4,096 bits is tiled onto the platform's `fakeregfile` (one read and one
 write port) or `fakeram7` (one port) macros, and OpenSTA reads their Liberty. The wrappers switch
 to the macros only under `CCT_RAM_MACROS`, which the synthesis script alone defines, so lint and
-simulation see the behavioural arrays.
+simulation see the behavioural arrays. An array more than eight tiles wide drives its enables and
+addresses through a buffer tree (`cct_ram_fanout`), because the mapper takes the tile pins for one
+small load. Without it the 65 tiles of the large build's seed row FIFO cost about 2 ns on one
+minimum-size gate. Both builds were run on the RTL of this release while other jobs shared the
+machine, so the wall times are long.
 
 | build | cells | flops | macros | worst setup slack at 2.5 ns | time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| small | 1,433,535 | 203,111 | 103 `fakeregfile` | +445 ps (`cct_props` seed FIFO read pointer) | 12 min on two parts at a time, 1.7 GB per part; OpenSTA 2 min, 4.9 GB | `make synth-small` |
-| large | 2,672,132 | 365,003 | 213 `fakeregfile` (135 32x46, 76 128x64, 2 64x64) | -811 ps, not met (`cct_props` seed FIFO count, table below) | 31 min on four parts at a time, 2.8 GB per part; OpenSTA 4 min, 9.1 GB | `make synth-large` |
+| small | 1,432,019 | 203,115 | 103 `fakeregfile` | +518 ps (`cct_queue_engine` FIFO write from the queue input register) | 22 min on two parts at a time, 1.8 GB per part; OpenSTA 2 min, 4.9 GB | `make synth-small` |
+| large | 2,673,870 | 365,008 | 213 `fakeregfile` (135 32x46, 76 128x64, 2 64x64) | +574 ps (`cct_queue_engine` FIFO write from the queue input register) | 35 min on four parts at a time, 2.8 GB per part; OpenSTA 5 min, 9.1 GB | `make synth-large` |
 
 The two largest flop arrays are the queue frame (27,648 flops in the small build, 69,120 in the
 large one by its three copies of 72 x 40 x 8 bits) and the calibration tables (18,688 in the small
@@ -156,7 +160,9 @@ because every pop reads and writes a 3x3 neighbourhood in nine banks each cycle 
 and every tower reads its ring's table every cycle (see the architecture notes). Timing covers
 data pins only. The reset, the paths from its synchronizer and the recovery and removal checks
 are left to layout, because the synchronized reset is one unbuffered net of about 20,000 loads
-until the reset tree is built.
+until the reset tree is built. Its slew still passes through any gate that combines it with data,
+so the reset reaches logic only through the asynchronous pins of flops and, in the register unit,
+the three ready outputs.
 
 `make pnr` lays out every unit in `PNR_UNITS` with the stock OpenROAD flow from one config and
 one SDC (`syn/pnr`), at 2.5 ns with a maximum external delay of 500 ps and a minimum of 125 ps on
@@ -249,30 +255,6 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- The large build misses 2.5 ns in `make synth-large` (worst slack -811 ps, TNS -4,699 ns over
-  378,148 endpoints), while the small build meets it (+445 ps) and every unit meets it in its own
-  synthesis (`make synth-unit`, table above), where its RAMs are flops. Three groups of endpoints
-  fail, and each needs an RTL change that has not been made in this release:
-
-  | unit | failing endpoints | worst slack | path |
-  | --- | --- | --- | --- |
-  | `cct_props` | 80 | -811 ps | the seed FIFO's remaining count to its entry count, read pointer and the read enables of its `fakeregfile` tiles, about 35 gates deep at 40 towers in eta |
-  | `cct_calib` | 23,360 | -242 ps | the register writes into the shadow gain and mask tables (`cal_shadow_q`, `mask_shadow_q`), whose address decode and data fan out to every entry in one cycle |
-  | `cct_csr_spy` | 6,502 | -125 ps | the writes into the spy frame buffer, which is below the macro size and so is flops (`u_frame_ram.g_flops`), and the register snapshots (`snap_q`) |
-
-  The seed FIFO of `cct_props` has since been changed: it takes the read decision from a seed
-  count kept for the head row, and it ranks the seeds of the head row with a parallel prefix
-  instead of a serial count. The count equals the number of seeds left in the head row's mask,
-  which an assertion checks, so the FIFO reads in the same cycles as before. `make synth-large`
-  has not been rerun, so the `cct_props` row above is the figure of the earlier RTL. A synthesis
-  of the unit alone as it sits in the large build (`syn/synth_instance.sh`, timed with
-  `syn/sta.tcl`) still misses the period. Its failing paths now end behind the FIFO's push net,
-  which a single inverter drives into the write enables of all 65 `fakeregfile` tiles, with six
-  gates of logic ahead of it. Fixing that needs the enable buffered or split per tile group.
-
-  The failing endpoints of `cct_calib` are every entry of its shadow tables, so we read its misses
-  as the table write fan-out. The small build has the same structures at 16 towers in eta and
-  meets the period.
 - `make pnr` has not passed, because only `cct_queue_readout` has been laid out. It passes
   (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
   and +14 ps hold at the slow corner). The detailed router of `cct_seed`, `cct_sweep`, `cct_jet`
