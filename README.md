@@ -124,7 +124,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | `cct_sweep` (pass 2 of the overlapped schedule) | +1,514 ps | `make synth-unit UNIT=cct_sweep SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"` |
 | `cct_queue` (two engines, three copies) | +888 ps (pop pipeline 1,601 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_split` (with the divider) | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_props` | +328 ps | `make synth-unit UNIT=cct_props` |
+| `cct_props` | +420 ps | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
 | `cct_jet` | +938 ps | `make synth-unit UNIT=cct_jet` |
 | `cct_sums` | +194 ps | `make synth-unit UNIT=cct_sums` |
 | `cct_sort_out` (with the jet and sums store) | +1,180 ps | `make synth-unit UNIT=cct_sort_out` |
