@@ -267,8 +267,8 @@ Each line is an open item of this release, with its reason.
   netlist of this release's RTL with a limit of 5 GB and stopped at that limit (table above),
   Icarus while compiling and Verilator before it had written any code. This is with every
   combinational cell written as an assignment, which needs less memory than the cell instances.
-  A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist, with the machine otherwise
-  idle, held 9.4 GB in Verilator's front end for 23 minutes without writing code and was stopped
+  A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist, on four cores beside other
+  jobs, held 9.4 GB in Verilator's front end for 23 minutes without writing code and was stopped
   for lack of time. No result of either check exists for this release. The unit netlists pass the reset check and
   the top-level case where they
   ran (table above). `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output
