@@ -1197,8 +1197,9 @@ logic.
 Results
 ~~~~~~~
 
-We ran ``make coverage`` with seed 1 on the RTL of this branch. All eight unit testbenches and
-all 40 CI top-level cases passed on the instrumented builds, and every cover point was hit. A
+We ran ``make coverage`` with seed 1 on the release RTL, inside ``.ci/run`` on eight cores. All
+eight unit testbenches and all 48 CI top-level cases passed on the instrumented builds, and every
+cover point was hit. A
 point is Verilator's, so a line figure counts blocks and decision arms rather than source lines.
 
 .. list-table::
@@ -1209,16 +1210,16 @@ point is Verilator's, so a line figure counts blocks and decision arms rather th
      - measured
    * - lines
      - 90 %
-     - 98.9 % (783 of 792 points)
+     - 98.9 % (794 of 803 points)
    * - branches
      - 90 %
-     - 98.7 % (991 of 1,004 points)
+     - 98.7 % (993 of 1,006 points)
    * - cover points
      - every one hit
      - 9 of 9 hit
    * - excluded
      - a reason for each
-     - 232 points in ```ifndef SYNTHESIS`` blocks and 28 points in functions that run only at
+     - 240 points in ```ifndef SYNTHESIS`` blocks and 28 points in functions that run only at
        elaboration
 
 .. list-table:: Cover point hits
@@ -1227,17 +1228,17 @@ point is Verilator's, so a line figure counts blocks and decision arms rather th
    * - cover point
      - hits
    * - ``cover_seam_cluster``
-     - 1,424
+     - 1,596
    * - ``cover_plateau_seed``
      - 876
    * - ``cover_budget_exhausted``
-     - 57
+     - 81
    * - ``cover_seed_overflow``
-     - 35
+     - 113
    * - ``cover_saturated_tower``
      - 1,046
    * - ``cover_lane_failure``
-     - 330
+     - 378
    * - ``cover_frame_dropped``
      - 8
    * - ``cover_spy_backpressure``

@@ -110,7 +110,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
-| coverage | 90 % of lines and branches, cover points hit | 98.9 % of lines (783 of 792) and 98.7 % of branches (991 of 1,004), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
+| coverage | 90 % of lines and branches, cover points hit | 98.9 % of lines (794 of 803) and 98.7 % of branches (993 of 1,006), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
 | mutants | every row caught or waived with a reason | 70 rows: 66 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
 
@@ -278,13 +278,14 @@ Each line is an open item of this release, with its reason.
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
   the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
   `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
-- CI takes 38 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone pinned
-  to two cores (`taskset -c 6,7`, empty `HOME`, while the large-build synthesis ran on the other
-  six) took 2,282 s: `make lint` 21 s, `make elab` 115 s, `make test` 734 s, `make formal` 240 s,
-  `make coverage` 2 s (it reuses the data files of `make test`) and `make mutants` 1,170 s. The
-  time goes to the mutants (70 rows, of which the two eqy rows take 97 s and 168 s), the unit and
-  top-level builds, and the queue proofs at the large build's size (99 s). The eight-core figure
-  has not been measured on this release.
+- CI on two cores took 2,282 s on the previous release, over the half-hour aim (`taskset -c 6,7`,
+  with `make mutants` 1,170 s and `make test` 734 s), and it has not been measured on this one,
+  which adds six top-level CI cases of about 5 s each. `.ci/run` on a clean clone of this release
+  with eight cores and an empty `HOME`, while a three-core `make test-latency` ran beside it, took
+  1,164 s: `make lint` 26 s, `make elab` 122 s, `make test` 361 s, `make formal` 205 s,
+  `make coverage` 3 s (it reuses the data files of `make test`) and `make mutants` 447 s. The time
+  goes to building the mutant copies (70 rows, of which the two eqy rows take 125 s and 200 s), the
+  unit and top-level builds, and the queue proofs at the large build's size.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
