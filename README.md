@@ -205,7 +205,10 @@ holds the inputs idle and requires every control output of `dv/gate/units.txt` t
 200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
 jets, 41 register writes), checked against the model as on the RTL. Runs were limited to 2.5 GB
 per process, and the runs on the whole netlist to 5 GB. The verification notes describe the
-checks.
+checks. Of the units whose RTL or macro wiring changed in this release, `cct_csr_spy` and
+`cct_split_delay` were checked again in the small build (`make gate-small-units
+GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, while `cct_props` and
+`cct_sort_out` have only the results in the table.
 
 | unit | check | result | make target |
 | --- | --- | --- | --- |
