@@ -281,14 +281,13 @@ Each line is an open item of this release, with its reason.
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
   the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
   `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
-- CI on two cores took 2,282 s on the previous release, over the half-hour aim (`taskset -c 6,7`,
-  with `make mutants` 1,170 s and `make test` 734 s), and it has not been measured on this one,
-  which adds six top-level CI cases of about 5 s each. `.ci/run` on a clean clone of this release
-  with eight cores and an empty `HOME`, while a three-core `make test-latency` ran beside it, took
-  1,164 s: `make lint` 26 s, `make elab` 122 s, `make test` 361 s, `make formal` 205 s,
-  `make coverage` 3 s (it reuses the data files of `make test`) and `make mutants` 447 s. The time
-  goes to building the mutant copies (70 rows, of which the two eqy rows take 125 s and 200 s), the
-  unit and top-level builds, and the queue proofs at the large build's size.
+- CI takes 36 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone of this
+  release pinned to two cores (`taskset -c 6,7`, empty `HOME`, nothing else running) took 2,189 s:
+  `make lint` 23 s, `make elab` 136 s, `make test` 750 s, `make formal` 226 s, `make coverage` 2 s
+  (it reuses the data files of `make test`) and `make mutants` 1,052 s. On eight cores, beside a
+  three-core `make test-latency`, it took 1,164 s. The time goes to building the mutant copies
+  (70 rows, of which the two eqy rows take 125 s and 200 s on eight cores), the unit and
+  top-level builds, and the queue proofs at the large build's size.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
