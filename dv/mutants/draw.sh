@@ -9,6 +9,8 @@ per_class=${PER_CLASS:-15}
 units=${UNITS:-"ingest calib pileup csr_spy seed sweep queue split props sort_out"}
 # With FILL=1 only files without a row are drawn, one row each, half of them on control lines.
 fill=${FILL:-0}
+# With SINCE=<revision> only lines added or changed since that revision are drawn.
+since=${SINCE:-}
 
 # Unit files and the test that runs each unit's RTL
 declare -A test_of=(
@@ -42,6 +44,23 @@ for unit in $units; do
     ' "$file"
   done
 done >"$candidates"
+
+if [[ -n "$since" ]]; then
+  changed=$(mktemp)
+  for file in $(cut -f2 "$candidates" | sort -u); do
+    git diff -U0 "$since" -- "$file" | awk -v f="$file" '
+      /^@@/ {
+        split($3, range, ",")
+        first = substr(range[1], 2) + 0
+        count = (2 in range) ? range[2] + 0 : 1
+        for (k = 0; k < count; k++) print f "\t" first + k
+      }'
+  done >"$changed"
+  awk -F'\t' 'NR == FNR {keep[$1 "\t" $2] = 1; next} ($2 "\t" $3) in keep' "$changed" "$candidates" \
+    >"$candidates.since"
+  mv "$candidates.since" "$candidates"
+  rm -f "$changed"
+fi
 
 pick() {
   local class=$1 filter=$2 taken=0
