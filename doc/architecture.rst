@@ -110,15 +110,16 @@ frame of its own. The halo rows carry the phi seam, so every stage simply works 
 rows.
 
 * Each row is summed over nine towers along eta, as three sums of three.
-* The column sums run over nine line buffers. The row sums of the last nine rows sit in one
-  ``cct_ram_1r1w``, and the window sum of a column is kept as a running sum that adds the new row
-  and subtracts the row that leaves, so one RAM read per cycle is enough. It restarts at replay
-  index 0, so nothing of one event reaches the next.
-* The local-maximum test is separable on full-width sums. Along eta each centre is compared with
-  the maximum of the four towers on each side. Across rows, the maximum over the nine towers of a
-  row is paired with the previous row and then with the pair two rows back, which gives the
-  maximum of four rows. A centre is compared with the four rows above when it arrives and with
-  the four rows below four rows later.
+* The column sums run over nine line buffers. The row sums and the single towers of the last nine
+  rows sit in one ``cct_ram_1r1w``. The window sum of a column and the nine-row sum of single
+  towers at each eta are kept as running sums that add the new row and subtract the row that
+  leaves, so one RAM read per cycle is enough. They restart at replay index 0, so nothing of one
+  event reaches the next.
+* The local-maximum test is separable on the full-width key (see "Jet peak key"). Along eta each
+  centre is compared with the maximum of the four centres on each side. Across rows, the maximum
+  over the nine centres of a row is paired with the previous row and then with the pair two rows
+  back, which gives the maximum of four rows. A centre is compared with the four rows above when
+  it arrives and with the four rows below four rows later.
 * The area term is formed once per event from the density vector and loaded with the event's tag
   when its first centre row comes out of the test.
 * Two local maxima of one row are at least five towers apart, so each block of five towers holds
@@ -133,6 +134,32 @@ unit.
 
 The sums unit forms HT from the jets and missing ET from the subtracted replay, and joins the two
 by event number. The output unit keeps jets and sums by event number modulo 8 until the release.
+
+Jet peak key
+~~~~~~~~~~~~
+
+The first release compared window sums alone. A lone tower gives 81 equal sums, so the tie rule
+put its jet four rows and four rings before the tower, and no centre within four rings of the
+upper eta edge could win. Two deposits in one row five rings apart (40 at eta 10 and 30 at
+eta 15) still give 36 centres with equal window sums and empty centre towers, so adding the
+centre tower alone does not help. The test therefore compares a three-part key: the window sum,
+then the cross sum of the centre's row and column inside the window (centre counted once), then
+the centre tower. A narrow jet resolves to its core, two deposits up to eight towers apart in one
+row or column resolve to that row or column, and the tie rule decides only between centres whose
+three parts are all equal.
+
+The key is one 51-bit number (20 + 18 + 13 bits), so the separable maxima keep their structure
+and only widen.
+
+* The cross sum is the column part plus the centre row's nine-tower sum minus the centre tower.
+  The column part is the nine-row running sum of single towers per eta, beside the window sums,
+  fed from the same line buffer, which now holds 30 bits per eta instead of 17.
+* The centre row is four rows behind the newest one. Its nine-tower sum without the centre and
+  its centre tower wait in a four-row delay of flops, so the cross sum is ready in the same
+  cycle as the window sum and the latency does not change.
+* The row and column maxima, the centre rows they are compared with and the four held rows of
+  the test widen from 20 to 51 bits per centre. Jet ET, the area term, the top 12 and the jet
+  rate counter use the window sum as before.
 
 Sweep schedule and queue deadline
 ---------------------------------
@@ -377,10 +404,13 @@ Memories
      - shadow and active sets
      - flops
    * - jet line buffers
-     - row sums over nine towers of the last nine replay rows
-     - one ``cct_ram_1r1w``, 9 x 680 (9 x 272 in the small build)
+     - row sums over nine towers and single towers of the last nine replay rows
+     - one ``cct_ram_1r1w``, 9 x 1200 (9 x 480 in the small build)
+   * - jet centre rows
+     - nine-tower sum without the centre and the centre tower of four rows
+     - flops
    * - jet pipeline rows
-     - window sums and test bits of four centre rows, two pair-maximum rows, one row maximum
+     - keys and test bits of four centre rows, two pair-maximum rows, one row maximum
      - flops
    * - missing-ET hold
      - magnitude and angle of up to 8 events waiting for their jets

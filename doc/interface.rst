@@ -624,11 +624,26 @@ window centre.
 
 * The window sum ``W(p, e)`` is the sum of ``u`` over the 9x9 box ``p-4`` to ``p+4``,
   ``e-4`` to ``e+4``, kept at full width (20 bits).
-* A centre is a local maximum when its ``W`` beats the window sums of every other centre in the
-  9x9 box around it with the seed tie rule by relative position. Centres in rows ``p-4`` to
-  ``p-1``, and centres of row p at ``e-4`` to ``e-1``, must have a strictly lower sum. Centres in
-  rows ``p+1`` to ``p+4``, and centres of row p at ``e+1`` to ``e+4``, must have a lower or equal
-  sum. Positions beyond the eta edges are not centres and take no part in the test.
+* The cross sum ``X(p, e)`` is the sum of ``u`` over the 17 towers of the centre's row and
+  column inside the window, with the centre tower counted once: ``u(p, k)`` for k from ``e-4``
+  to ``e+4``, plus ``u(q, e)`` for q from ``p-4`` to ``p+4``, minus ``u(p, e)``. It is kept at
+  full width (18 bits, at most 17 x 8191 = 139,247).
+* The centre ET ``C(p, e)`` is ``u(p, e)`` (13 bits).
+* The key of a centre is ``K(p, e) = (W, X, C)``, compared in that order: ``X`` decides only
+  between equal ``W``, and ``C`` only between equal ``W`` and ``X``. This is the same as
+  comparing the 51-bit number ``W * 2^31 + X * 2^13 + C``. No part saturates, and a saturated
+  tower counts 8191 in every part.
+* A centre is a local maximum when its key beats the keys of every other centre in the 9x9 box
+  around it with the seed tie rule by relative position. Centres in rows ``p-4`` to ``p-1``, and
+  centres of row p at ``e-4`` to ``e-1``, must have a strictly lower key. Centres in rows
+  ``p+1`` to ``p+4``, and centres of row p at ``e+1`` to ``e+4``, must have a lower or equal
+  key. The tie rule therefore decides only between centres whose three parts are all equal.
+* Near the eta edges all three parts use ``u = 0`` beyond the edge, so the window, the row part
+  of the cross sum and the comparison box are cut at the edge. Positions beyond the eta edges
+  are not centres and take no part in the test.
+* As an example, a lone tower of ET v gives ``W = v`` at the 81 centres around it, ``X = v`` at
+  the 17 of them in its row or column, and ``C = v`` only at itself, so its jet is centred on
+  the tower wherever it lies, the eta edges and the phi seam included.
 * The area term is ``A(e) = 9 * sum(rho_k)`` over the rings ``k`` from ``e-4`` to ``e+4`` inside
   the detector, with ``rho`` the event's pile-up density of the Pile-up section.
 * The jet energy is ``J = max(0, W - A)`` at full width.
@@ -637,7 +652,7 @@ window centre.
 The candidates are ranked by ``J`` descending, ties by position (lower phi first, then lower
 eta), and the first 12 are the event's jets. A jet reports ``et = min(65535, J)``, its centre's
 phi and eta, and ``sat``, set if any tower of its window is saturated or ``J`` is above 65535.
-Saturation enters only the reported ``et`` and ``sat``. The window sums stay at full width, so a
+Saturation enters only the reported ``et`` and ``sat``. The key stays at full width, so a
 saturated tower can neither move its jet nor remove a neighbouring one.
 
 .. list-table:: Jet object (64 bits)
