@@ -74,8 +74,8 @@ def seam_sweep_event(rng, ne):
 # ETA EDGES
 
 def edge_jet_event(rng, ne):
-    """Jets near both eta edges. Window sums can only fall towards an edge, so a centre within
-    four rings of it wins only on an empty background, by the tie rule at the low edge."""
+    """Lone towers and peaked jets near both eta edges, half of the events on an empty
+    background."""
     empty = rng.random() < 0.5
     image = np.zeros((NUM_PHI, ne)) if empty else quiet(rng, ne)
     for side in (0, 1):

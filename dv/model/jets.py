@@ -8,7 +8,9 @@ JET_HALF = 4
 JET_SPAN = 2 * JET_HALF + 1
 MAX_JETS = 12
 OBJECT_MAX = 65535
-NOT_A_CENTRE = -1  # below every window sum, so an eta position beyond the edge never blocks
+CROSS_BITS = 18
+CENTRE_BITS = 13
+NOT_A_CENTRE = -1  # below every key, so an eta position beyond the edge never blocks
 
 
 @dataclass
@@ -28,17 +30,33 @@ class Jet:
         return self.et | (self.eta << 16) | (self.phi << 22) | (int(self.sat) << 62) | (1 << 63)
 
 
-# WINDOW SUMS
+# WINDOW SUMS AND KEY
 
-def window_sums(values):
-    """9x9 box sums from a running sum along eta, then one along phi with the seam wrapped."""
+def eta_sums(values):
+    """Nine-ring sums along eta, zero beyond the edges."""
     num_eta = values.shape[1]
     padded = np.pad(values.astype(np.int64), ((0, 0), (JET_HALF + 1, JET_HALF)))
     running = np.cumsum(padded, axis=1)
-    along_eta = running[:, JET_SPAN:] - running[:, :num_eta]
+    return running[:, JET_SPAN:] - running[:, :num_eta]
+
+
+def phi_sums(values):
+    """Nine-row sums along phi with the seam wrapped."""
     rows = np.arange(-JET_HALF - 1, NUM_PHI + JET_HALF) % NUM_PHI
-    running = np.cumsum(along_eta[rows], axis=0)
+    running = np.cumsum(values.astype(np.int64)[rows], axis=0)
     return running[JET_SPAN:] - running[:NUM_PHI]
+
+
+def window_sums(values):
+    """9x9 box sums from a running sum along eta, then one along phi."""
+    return phi_sums(eta_sums(values))
+
+
+def peak_keys(values, window):
+    """W, the cross sum and the centre ET packed into one number, in that order of weight."""
+    centre = values.astype(np.int64)
+    cross = eta_sums(centre) + phi_sums(centre) - centre
+    return (window << (CROSS_BITS + CENTRE_BITS)) | (cross << CENTRE_BITS) | centre
 
 
 def sliding_max(values, lo, hi, axis):
@@ -56,14 +74,14 @@ def sliding_max(values, lo, hi, axis):
     return view.max(axis=-1)
 
 
-def local_maxima(window):
+def local_maxima(key):
     """Seed tie rule over the 9x9 box of centres: earlier strictly lower, later lower or equal."""
-    across = sliding_max(window, -JET_HALF, JET_HALF, axis=1)
+    across = sliding_max(key, -JET_HALF, JET_HALF, axis=1)
     earlier_rows = sliding_max(across, -JET_HALF, -1, axis=0)
     later_rows = sliding_max(across, 1, JET_HALF, axis=0)
-    left = sliding_max(window, -JET_HALF, -1, axis=1)
-    right = sliding_max(window, 1, JET_HALF, axis=1)
-    return (window > np.maximum(earlier_rows, left)) & (window >= np.maximum(later_rows, right))
+    left = sliding_max(key, -JET_HALF, -1, axis=1)
+    right = sliding_max(key, 1, JET_HALF, axis=1)
+    return (key > np.maximum(earlier_rows, left)) & (key >= np.maximum(later_rows, right))
 
 
 def area_terms(rho):
@@ -76,7 +94,7 @@ def area_terms(rho):
 
 def find_jets(raw_et, raw_sat, rho, jet_thr):
     window = window_sums(raw_et)
-    maxima = local_maxima(window)
+    maxima = local_maxima(peak_keys(raw_et, window))
     energy = np.maximum(0, window - area_terms(rho)[None, :])
     saturated = window_sums(raw_sat.astype(np.int64)) > 0
     phis, etas = np.nonzero(maxima & (energy > jet_thr))

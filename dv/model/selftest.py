@@ -284,7 +284,7 @@ def test_frame_layout():
     # HT 300, met 300 towards 205 degrees (583.1 units)
     assert beats[1] == 300 | (300 << 50) | (300 << 66) | (583 << 82)
     assert beats[2] == c.word and not any(beats[3:34])
-    assert beats[34] == 300 | (3 << 16) | (1 << 22) | (1 << 63) and not any(beats[35:])
+    assert beats[34] == 300 | (7 << 16) | (5 << 22) | (1 << 63) and not any(beats[35:])
     resync = frame_beats(None, 7, 0x10, 0x3FF, True, False)
     assert resync[0] == 0x10 | (7 << 12) | (1 << 42) | (0xC7 << 120) and not any(resync[1:])
 
@@ -312,23 +312,88 @@ def jets_of(result):
 
 
 def test_jet_lone_tower():
-    # 81 equal window sums: the tie rule keeps the first centre in raster order
+    # 81 equal window sums and 17 equal cross sums, but the centre ET only at the tower
     result = process_event(image({(10, 20): 300}), 0, identity())
-    assert jets_of(result) == [(6, 16, 300, False)]
+    assert jets_of(result) == [(10, 20, 300, False)]
     assert result.window[6, 16] == result.window[14, 24] == 300 and result.window[5, 16] == 0
     assert result.ht == 300
-    assert result.jets[0].word == 300 | (16 << 16) | (6 << 22) | (1 << 63)
+    assert result.jets[0].word == 300 | (20 << 16) | (10 << 22) | (1 << 63)
 
 
 def test_jet_seam_and_edges():
-    # The plateau of a tower at phi 2 spans rows 70 to 6, so its first row is 70
-    assert jets_of(process_event(image({(2, 10): 300}), 0, identity())) == [(70, 6, 300, False)]
-    assert jets_of(process_event(image({(70, 10): 300}), 0, identity())) == [(66, 6, 300, False)]
-    # Beyond the eta edges there are no centres
-    assert jets_of(process_event(image({(30, 0): 300}), 0, identity())) == [(26, 0, 300, False)]
-    assert jets_of(process_event(image({(30, 39): 300}), 0, identity())) == [(26, 35, 300, False)]
+    assert jets_of(process_event(image({(2, 10): 300}), 0, identity())) == [(2, 10, 300, False)]
+    assert jets_of(process_event(image({(70, 10): 300}), 0, identity())) == [(70, 10, 300, False)]
+    assert jets_of(process_event(image({(30, 0): 300}), 0, identity())) == [(30, 0, 300, False)]
+    assert jets_of(process_event(image({(30, 39): 300}), 0, identity())) == [(30, 39, 300, False)]
     small = process_event(image({(30, 15): 250}, ne=16), 0, EventSettings.identity(16))
-    assert jets_of(small) == [(26, 11, 250, False)]
+    assert jets_of(small) == [(30, 15, 250, False)]
+
+
+def test_jet_lone_tower_everywhere():
+    # Every eta of both builds, on a middle row and on the rows next to the seam
+    for ne in (40, 16):
+        settings = EventSettings.identity(ne)
+        for eta in range(ne):
+            for phi in (36, 68, 69, 70, 71, 0, 1, 2, 3):
+                result = process_event(image({(phi, eta): 210 + eta}, ne=ne), 0, settings)
+                assert jets_of(result) == [(phi, eta, 210 + eta, False)], (ne, phi, eta)
+
+
+def test_jet_key_one_row():
+    # 40 at eta 10 and 30 at eta 15: W = 70 at rows 29 to 37 and etas 11 to 14, X = 70 only in
+    # row 33 and C = 0 at all four, so the tie rule takes the first of them
+    settings = identity()
+    settings.jet_thr = 50
+    result = process_event(image({(33, 10): 40, (33, 15): 30}), 0, settings)
+    assert jets_of(result) == [(33, 11, 70, False)]
+    # Up to four apart the higher tower's centre holds both, from five on the tie plateau starts
+    # four rings before the far tower
+    for gap in range(1, 9):
+        result = process_event(image({(33, 10): 40, (33, 10 + gap): 30}), 0, settings)
+        assert jets_of(result) == [(33, 10 if gap <= 4 else 6 + gap, 70, False)], gap
+        result = process_event(image({(33, 10): 40, (33 + gap, 10): 30}), 0, settings)
+        assert jets_of(result) == [(33 if gap <= 4 else 29 + gap, 10, 70, False)], gap
+    # The same at both eta edges
+    result = process_event(image({(33, 0): 40, (33, 5): 30}), 0, settings)
+    assert jets_of(result) == [(33, 1, 70, False)]
+    result = process_event(image({(33, 34): 30, (33, 39): 40}), 0, settings)
+    assert jets_of(result) == [(33, 35, 70, False)]
+
+
+def test_jet_key_centre_tower():
+    # Equal W and X for both centres, so one count of centre ET beats the tie rule
+    assert jets_of(process_event(image({(33, 10): 300, (33, 11): 301}), 0, identity())) == [
+        (33, 11, 601, False)]
+    assert jets_of(process_event(image({(33, 10): 300, (34, 10): 301}), 0, identity())) == [
+        (34, 10, 601, False)]
+    assert jets_of(process_event(image({(33, 10): 301, (33, 11): 300}), 0, identity())) == [
+        (33, 10, 601, False)]
+    # In a flat 3x3 block every tower has the full W, X = 5 towers and the same C, so the tie
+    # rule takes its first tower
+    cells = {(phi, eta): 250 for phi in (70, 71, 0) for eta in (37, 38, 39)}
+    assert jets_of(process_event(image(cells), 0, identity())) == [(70, 37, 2250, False)]
+    cells[(71, 38)] = 251
+    assert jets_of(process_event(image(cells), 0, identity())) == [(71, 38, 2251, False)]
+
+
+def test_jet_key_against_brute_force():
+    # Sparse towers of 20 to 22 counts, above PU_CUT, so that many centres tie in one or two key
+    # parts
+    from .jet_check import brute_force_jets
+    rng = np.random.default_rng(11)
+    total = 0
+    for ne in (40, 16):
+        settings = EventSettings.identity(ne)
+        settings.jet_thr = 0
+        for _ in range(6):
+            cells = {(int(p), int(e)): int(v) for p, e, v in zip(
+                rng.integers(0, NUM_PHI, 60), rng.integers(0, ne, 60), rng.integers(20, 23, 60))}
+            result = process_event(image(cells, ne=ne), 0, settings)
+            _, peak, jets, candidates, _ = brute_force_jets(result.raw_et, result.raw_sat,
+                                                             result.rho, 0, 0)
+            assert jets_of(result) == jets and result.jet_candidates == candidates
+            total += candidates
+    assert total > 100
 
 
 def test_jet_peak_across_seam():
@@ -345,21 +410,23 @@ def test_jet_peak_across_seam():
 
 
 def test_two_saturated_towers():
-    # Towers at phi 20 and 28 share only the centres of row 24, so row 24 takes both and phi 16
-    # is the first centre that sees the tower at 20 alone
+    # Towers at phi 20 and 28 share only the centres of row 24, and of those only (24, 20) has
+    # both in its cross. Each tower's own centre lies in that box and every centre that sees one
+    # tower alone lies in a tower's box, so there is one jet.
     raw = image({(20, 20): 0x2000, (28, 20): 0x2000})
     result = process_event(raw, 0, identity())
-    assert jets_of(result) == [(24, 16, 16382, True), (16, 16, 8191, True)]
-    assert result.ht == 24573
+    assert jets_of(result) == [(24, 20, 16382, True)]
+    assert result.ht == 16382
 
 
 def test_jet_area_and_thresholds():
     cells = {(phi, 5): 2 for phi in range(NUM_PHI)}
     cells[(40, 8)] = 400
     result = process_event(image(cells), 0, identity())
-    # rho of ring 5 is (144 * 910) >> 16 = 1, area 9 * 1 over rings 0 to 8
+    # rho of ring 5 is (144 * 910) >> 16 = 1, area 9 * 1 over rings 1 to 9. W = 418 at etas 4
+    # to 9, and the cross of (40, 5) holds the tower and nine towers of ring 5, X = 418.
     assert result.rho[5] == 1 and result.rho.sum() == 1
-    assert jets_of(result) == [(36, 4, 418 - 9, False)]
+    assert jets_of(result) == [(40, 5, 418 - 9, False)]
 
     settings = identity()
     settings.jet_thr = 409
@@ -373,8 +440,7 @@ def test_jet_area_and_thresholds():
 
 
 def test_jet_ranking():
-    # Lone towers 13 apart, so no plateau reaches another's box of centres. Each jet sits at its
-    # plateau's first centre (phi - 4, eta - 4, eta clipped at 0). Equal J ranks by position.
+    # Lone towers 13 apart, each jet on its tower. Equal J ranks by position.
     higher = [(0, 13), (13, 26), (26, 39), (39, 0), (52, 13), (0, 39)]
     equal = [(13, 0), (26, 13), (39, 26), (52, 39), (0, 26), (13, 13), (26, 26), (39, 39)]
     cells = {site: 600 + k for k, site in enumerate(higher)}
@@ -382,15 +448,15 @@ def test_jet_ranking():
     result = process_event(image(cells), 0, identity())
     assert result.jet_candidates == 14 and len(result.jets) == 12
     assert [(j.phi, j.eta, j.energy) for j in result.jets] == [
-        (68, 35, 605), (48, 9, 604), (35, 0, 603), (22, 35, 602), (9, 22, 601), (68, 9, 600),
-        (9, 0, 500), (9, 9, 500), (22, 9, 500), (22, 22, 500), (35, 22, 500), (35, 35, 500)]
+        (0, 39, 605), (52, 13, 604), (39, 0, 603), (26, 39, 602), (13, 26, 601), (0, 13, 600),
+        (0, 26, 500), (13, 0, 500), (13, 13, 500), (26, 13, 500), (26, 26, 500), (39, 26, 500)]
     assert result.ht == 600 * 6 + 15 + 500 * 6
 
 
 def test_jet_lane_failure():
     cells = {(10, 21): 300, (40, 30): 250}
     result = process_event(image(cells), 1 << 5, identity())
-    assert jets_of(result) == [(36, 26, 250, False)]
+    assert jets_of(result) == [(40, 30, 250, False)]
     assert result.raw_et[10, 21] == 0
 
 
@@ -399,7 +465,7 @@ def test_jet_full_scale():
     cells = {(phi, eta): 8191 for phi in (30, 31, 32) for eta in (10, 11, 12)}
     result = process_event(image(cells), 0, identity())
     jet = result.jets[0]
-    assert (jet.phi, jet.eta, jet.energy, jet.et, jet.sat) == (28, 8, 73719, 65535, True)
+    assert (jet.phi, jet.eta, jet.energy, jet.et, jet.sat) == (30, 10, 73719, 65535, True)
     assert result.ht == 65535 and not result.sat_flag
 
 
