@@ -31,18 +31,29 @@ def brute_force_jets(raw_et, raw_sat, rho, jet_thr, ht_thr):
     offsets = [(dphi, deta) for dphi in range(-HALF, HALF + 1) for deta in range(-HALF, HALF + 1)]
 
     window = np.zeros(raw_et.shape, dtype=np.int64)
+    cross = np.zeros(raw_et.shape, dtype=np.int64)
     saturated = np.zeros(raw_et.shape, dtype=bool)
     for dphi, deta in offsets:
-        window += shifted(raw_et, dphi, deta, 0)
+        tower = shifted(raw_et, dphi, deta, 0)
+        window += tower
+        if dphi == 0 or deta == 0:
+            cross += tower
         saturated |= shifted(raw_sat.astype(np.int64), dphi, deta, 0) > 0
+    centre = raw_et.astype(np.int64)
 
+    # Key parts compared one after the other, never packed into one number
     peak = np.ones(raw_et.shape, dtype=bool)
     for dphi, deta in offsets:
         if (dphi, deta) == (0, 0):
             continue
-        other = shifted(window, dphi, deta, -1)
+        other_window = shifted(window, dphi, deta, -1)
+        other_cross = shifted(cross, dphi, deta, -1)
+        other_centre = shifted(centre, dphi, deta, -1)
+        above = (window > other_window) | (window == other_window) & (
+            (cross > other_cross) | (cross == other_cross) & (centre > other_centre))
+        tied = (window == other_window) & (cross == other_cross) & (centre == other_centre)
         earlier = dphi < 0 or (dphi == 0 and deta < 0)
-        peak &= (window > other) if earlier else (window >= other)
+        peak &= above if earlier else (above | tied)
 
     found = []
     for phi in range(NUM_PHI):
