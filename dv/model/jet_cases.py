@@ -1,4 +1,6 @@
 from . import registers as reg
+from .event import EventSettings, process_event
+from .jet_layouts import key_events
 from .link import MODE_CRC, MODE_SILENT
 from .stimulus import Backpressure, LaneMod
 
@@ -42,7 +44,34 @@ def jet_counter_case(sc, count):
     sc.finish(t0s[-1])
 
 
+def jet_key_case(sc, count):
+    """The peak key patterns of jet_layouts, packed into as few events as they fit. Every event
+    must give exactly its planned jet centres in the model, or the case is not built."""
+    ne = sc.build.num_eta
+    events = key_events(ne, sc.rng)
+    if count != len(events):
+        raise ValueError(f"the key patterns fill {len(events)} events, the case file asks {count}")
+    settings = EventSettings.identity(ne)
+    for name, value in sc.options.get("settings", {}).items():
+        if hasattr(settings, name):
+            setattr(settings, name, value)
+    for number, (words, planned) in enumerate(events):
+        result = process_event(words, 0, settings)
+        found = sorted((jet.phi, jet.eta) for jet in result.jets)
+        if found != planned or result.jet_candidates != len(planned):
+            raise ValueError(f"key event {number}: jets at {found} of {result.jet_candidates} "
+                             f"candidates, planned {planned}")
+
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1200),
+                       images=[words for words, _ in events])
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    sc.finish(t0s[-1])
+
+
 JET_CASES = {
     "jet_links": jet_links_case,
     "jet_counter": jet_counter_case,
+    "jet_key": jet_key_case,
 }

@@ -1,0 +1,204 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .build import NUM_PHI
+
+SAT = 0x2000
+SPACING = 9  # a window holds towers of one pattern only from this distance on
+MAX_JETS = 12
+SEAM_ROWS = [68, 69, 70, 71, 0, 1, 2, 3]
+AWAY_ROWS = range(8, 64)  # no window or comparison box of these centres crosses the seam
+
+
+@dataclass
+class Pattern:
+    """Towers at (row offset, eta) and the jet centres they must give, placed on one anchor row."""
+    name: str
+    cells: dict
+    jets: list
+    rows: list = field(default_factory=lambda: list(AWAY_ROWS))
+
+    def reach(self):
+        """How far a jet centre lies from the nearest tower of its own pattern."""
+        return max([min(max(abs(dp - cp), abs(de - ce)) for cp, ce in self.cells)
+                    for dp, de in self.jets] + [0])
+
+
+def distance(a, b):
+    dphi = abs(a[0] - b[0]) % NUM_PHI
+    return max(min(dphi, NUM_PHI - dphi), abs(a[1] - b[1]))
+
+
+# PATTERNS
+
+def lone(eta, value, rows=None, word=None):
+    pattern = Pattern(f"lone tower at eta {eta}", {(0, eta): word or value}, [(0, eta)])
+    if rows is not None:
+        pattern.rows = rows
+    return pattern
+
+
+def equal_pair(direction, gap, eta, value):
+    """Two equal towers gap apart along eta, phi or the diagonal, worked out by hand from the
+    key: up to four apart the earlier tower's centre holds both with the higher centre ET, from
+    five apart no centre with both towers holds either, so the tie rule takes the first of them."""
+    dphi, deta = {"eta": (0, 1), "phi": (1, 0), "diagonal": (1, 1)}[direction]
+    cells = {(0, eta): value, (gap * dphi, eta + gap * deta): value}
+    if direction == "diagonal":
+        # X holds both only at the two corners of the pair's rectangle, up to four apart
+        centre = (0, eta + gap) if gap <= 4 else (gap - 4, eta + gap - 4)
+    else:
+        far = max(0, gap - 4)
+        centre = (far * dphi, eta + far * deta)
+    return Pattern(f"equal towers {gap} apart along {direction}", cells, [centre])
+
+
+def row_deposits(low_eta, low_value, high_eta, high_value):
+    """Two deposits in one row: only that row has both in X. Five or more apart no tower's
+    centre holds both, so the tie rule takes the first centre that does."""
+    if high_eta - low_eta >= 5:
+        centre = high_eta - 4
+    else:
+        centre = high_eta if high_value > low_value else low_eta
+    return Pattern(f"{low_value} at eta {low_eta} and {high_value} at eta {high_eta}",
+                   {(0, low_eta): low_value, (0, high_eta): high_value}, [(0, centre)])
+
+
+def block(eta, value, bump=None):
+    """Flat 3x3 block from (0, eta): every tower has the same three parts, so the tie rule takes
+    the first. A bump of one count on one tower raises its X and C, and its jet moves there."""
+    cells = {(dphi, eta + deta): value for dphi in range(3) for deta in range(3)}
+    centre = (0, eta)
+    if bump is not None:
+        cells[(bump[0], eta + bump[1])] += 1
+        centre = (bump[0], eta + bump[1])
+    name = "flat 3x3 block" if bump is None else f"3x3 block with {bump} one count higher"
+    return Pattern(name, cells, [centre])
+
+
+def neighbours(direction, eta, value, higher_last):
+    """Two neighbouring towers one count apart, so W and X tie and C decides."""
+    step = (0, 1) if direction == "eta" else (1, 0)
+    first, last = (value, value + 1) if higher_last else (value + 1, value)
+    cells = {(0, eta): first, (step[0], eta + step[1]): last}
+    centre = (step[0], eta + step[1]) if higher_last else (0, eta)
+    return Pattern(f"neighbours along {direction} one count apart", cells, [centre])
+
+
+def pyramid_pair(eta, gap_phi, gap_eta, peak=600, slope=70, radius=4):
+    """Two peaked showers whose windows overlap, each keeping its own centre. Along one axis
+    alone the window sums of two showers up to eight apart always peak between them, so the
+    second shower is offset in both."""
+    cells = {}
+    for centre_phi, centre_eta in ((0, eta), (gap_phi, eta + gap_eta)):
+        for dphi in range(-radius, radius + 1):
+            for deta in range(-radius, radius + 1):
+                key = (centre_phi + dphi, centre_eta + deta)
+                cells[key] = cells.get(key, 0) + peak - slope * max(abs(dphi), abs(deta))
+    return Pattern(f"peaked showers {gap_phi} rows and {gap_eta} rings apart", cells,
+                   [(0, eta), (gap_phi, eta + gap_eta)])
+
+
+# PACKING
+
+def fits(pattern, row, placed, num_eta):
+    cells = [((row + dp) % NUM_PHI, e) for dp, e in pattern.cells]
+    if any(not 0 <= e < num_eta for _, e in cells):
+        return None
+    for other, other_cells in placed:
+        apart = SPACING + max(pattern.reach(), other.reach())
+        if any(distance(a, b) < apart for a in cells for b in other_cells):
+            return None
+    return cells
+
+
+def place(pattern, event, num_eta):
+    if sum(len(p.jets) for p, _, _ in event) + len(pattern.jets) > MAX_JETS:
+        return False
+    placed = [(p, cells) for p, _, cells in event]
+    for row in pattern.rows:
+        cells = fits(pattern, row, placed, num_eta)
+        if cells is not None:
+            event.append((pattern, row, cells))
+            return True
+    return False
+
+
+def pack(patterns, num_eta):
+    """First fit, in the given order, into events of at most 12 expected jets."""
+    events = []
+    for pattern in patterns:
+        if any(place(pattern, event, num_eta) for event in events):
+            continue
+        event = []
+        if not place(pattern, event, num_eta):
+            raise ValueError(f"{pattern.name} fits no event")
+        events.append(event)
+    return events
+
+
+def render(event, num_eta):
+    """Tower words and the expected jet centres of one packed event."""
+    words = np.zeros((NUM_PHI, num_eta), dtype=np.int64)
+    jets = []
+    for pattern, row, _ in event:
+        for (dphi, eta), word in pattern.cells.items():
+            words[(row + dphi) % NUM_PHI, eta] = word
+        jets += [((row + dphi) % NUM_PHI, eta) for dphi, eta in pattern.jets]
+    return words.astype(np.uint16), sorted(jets)
+
+
+# THE KEY CASE
+
+def key_patterns(num_eta, rng):
+    """Every pattern of the peak key, for one build."""
+    top = num_eta - 1
+    mid = 10 if num_eta == 40 else 6
+    patterns = []
+
+    # Seam rows at both edges and a middle eta, the hardest to pack, first
+    for k, row in enumerate(SEAM_ROWS):
+        for eta in (0, top, 2 + (5 * k) % (num_eta - 4)):
+            patterns.append(lone(eta, int(rng.integers(210, 4000)), rows=[row]))
+
+    # Two jets whose windows share rows across the seam
+    patterns.append(pyramid_pair(4 if num_eta == 16 else 10, 6, 4))
+    patterns[-1].rows = [68]
+    patterns.append(pyramid_pair(4 if num_eta == 16 else 26, 5, 5))
+    patterns[-1].rows = [70]
+
+    # Every eta away from the seam
+    for eta in range(num_eta):
+        patterns.append(lone(eta, int(rng.integers(210, 8000))))
+
+    # Saturated towers at the upper edge, alone and beside a tower one count lower
+    patterns.append(lone(top, 8191, word=SAT | int(rng.integers(0, 8192))))
+    saturated = Pattern("saturated tower beside 8190", {(0, top - 1): 8190, (0, top): SAT},
+                        [(0, top)])
+    patterns.append(saturated)
+
+    # Equal pairs
+    for direction in ("eta", "phi", "diagonal"):
+        for gap in range(1, 9):
+            eta = int(rng.integers(0, num_eta - (gap if direction != "phi" else 0)))
+            patterns.append(equal_pair(direction, gap, eta, int(rng.integers(210, 3000))))
+
+    # Plateaus
+    patterns.append(block(mid, 250))
+    patterns.append(block(top - 2, 300, bump=(1, 1)))
+    patterns.append(block(0, 280, bump=(2, 2)))
+    for direction in ("eta", "phi"):
+        for higher_last in (False, True):
+            patterns.append(neighbours(direction, mid + 2, 400, higher_last))
+
+    # Two deposits five rings apart in one row, in the middle and at both edges
+    patterns.append(row_deposits(10, 40, 15, 30))
+    patterns.append(row_deposits(0, 40, 5, 30))
+    patterns.append(row_deposits(top - 5, 30, top, 40))
+    patterns.append(row_deposits(top - 5, 40, top, 30))
+    return patterns
+
+
+def key_events(num_eta, rng):
+    return [render(event, num_eta) for event in pack(key_patterns(num_eta, rng), num_eta)]
