@@ -7,6 +7,13 @@ import sys
 
 import numpy as np
 
+# The key layouts are shared stimulus. The model and the brute-force finder are imported only
+# to cross-check the expectations below, which come from this file's own finder.
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+from dv.model.jet_check import brute_force_jets  # noqa: E402
+from dv.model.jet_layouts import key_events  # noqa: E402
+from dv.model.jets import find_jets as model_jets  # noqa: E402
+
 NUM_PHI = 72
 HALF = 4
 SPAN = 2 * HALF + 1
@@ -36,21 +43,40 @@ def window_sums(u, ne):
     return total
 
 
-def local_maxima(w, ne):
-    """Seed tie rule: strict towards lower phi and, in the centre row, lower eta."""
-    padded = np.full((NUM_PHI, ne + 2 * HALF), -1, dtype=np.int64)
-    padded[:, HALF:HALF + ne] = w
-    peak = np.ones(w.shape, dtype=bool)
+def cross_sums(u, ne):
+    """The centre's row and column inside the window, the centre counted once."""
+    padded = np.zeros((NUM_PHI, ne + 2 * HALF), dtype=np.int64)
+    padded[:, HALF:HALF + ne] = u
+    total = -u.astype(np.int64)
+    for offset in range(-HALF, HALF + 1):
+        total += padded[:, HALF + offset:HALF + offset + ne]
+        total += np.roll(u, -offset, axis=0)
+    return total
+
+
+def local_maxima(parts, ne):
+    """Key (W, X, C) in that order, seed tie rule only where all three are equal: strict
+    towards lower phi and, in the centre row, lower eta."""
+    padded = []
+    for part in parts:
+        grid = np.full((NUM_PHI, ne + 2 * HALF), -1, dtype=np.int64)
+        grid[:, HALF:HALF + ne] = part
+        padded.append(grid)
+    peak = np.ones(parts[0].shape, dtype=bool)
     for dphi in range(-HALF, HALF + 1):
-        rows = np.roll(padded, -dphi, axis=0)
         for deta in range(-HALF, HALF + 1):
             if dphi == 0 and deta == 0:
                 continue
-            other = rows[:, HALF + deta:HALF + deta + ne]
+            above = np.zeros(peak.shape, dtype=bool)
+            equal = np.ones(peak.shape, dtype=bool)
+            for part, grid in zip(parts, padded):
+                other = np.roll(grid, -dphi, axis=0)[:, HALF + deta:HALF + deta + ne]
+                above |= equal & (part > other)
+                equal &= part == other
             if dphi < 0 or (dphi == 0 and deta < 0):
-                peak &= other < w
+                peak &= above
             else:
-                peak &= other <= w
+                peak &= above | equal
     return peak
 
 
@@ -60,7 +86,7 @@ def find_jets(et, sat, rho, jet_thr):
     u = np.where(sat, ET_MAX, et).astype(np.int64)
     w = window_sums(u, ne)
     window_sat = window_sums(sat.astype(np.int64), ne) > 0
-    peak = local_maxima(w, ne)
+    peak = local_maxima((w, cross_sums(u, ne), u), ne)
     area = np.array([9 * int(rho[max(0, e - HALF):min(ne, e + HALF + 1)].sum())
                      for e in range(ne)], dtype=np.int64)
     energy = np.maximum(0, w - area[None, :])
@@ -89,6 +115,7 @@ class Event:
         self.jet_thr = 200
         self.gap = SLOT
         self.reset_at = None  # replay index at which a reset interrupts the event
+        self.planned = None  # jet centres a directed event is built for
 
     def add(self, phi, eta, value):
         if 0 <= eta < self.ne:
@@ -264,6 +291,16 @@ def ev_empty(ne, rng):
     return Event(ne, "empty")
 
 
+def ev_key(ne, number, words, planned):
+    """One packed event of the peak key patterns, with its planned jet centres."""
+    ev = Event(ne, "key patterns {}".format(number))
+    ev.sat = (words & 0x2000) != 0
+    ev.et = np.where(ev.sat, ET_MAX, words & ET_MAX).astype(np.int64)
+    ev.jet_thr = 50
+    ev.planned = planned
+    return ev
+
+
 def build_events(ne, rng):
     events = []
     seam = [68, 69, 70, 71, 0, 1, 2, 3, 4]
@@ -276,6 +313,9 @@ def build_events(ne, rng):
                ev_band(ne, rng), ev_uniform(ne, rng), ev_dense_area(ne, rng), ev_empty(ne, rng)]
     for _ in range(16):
         events.append(ev_random(ne, rng))
+    layout = np.random.default_rng(rng.randrange(1 << 30))
+    for number, (words, planned) in enumerate(key_events(ne, layout)):
+        events.append(ev_key(ne, number, words.astype(np.int64), planned))
 
     # Spacing: one slot, no idle cycle between replays, or idle slots
     for index, ev in enumerate(events):
@@ -330,6 +370,7 @@ def write_build(outdir, ne, events, rng):
 
         if ev.reset_at is None:
             jets, candidates = find_jets(ev.et, ev.sat, ev.rho, ev.jet_thr)
+            cross_check(ev, jets, candidates)
             expect.append("X {} {} {} {} {}".format(
                 first_row, len(jets), candidates, hexw(tag, TAG_BITS), ev.name.replace(" ", "_")))
             for slot in range(NUM_JETS):
@@ -353,6 +394,21 @@ def write_build(outdir, ne, events, rng):
     with open(os.path.join(outdir, "expect.txt"), "w") as f:
         for line in expect:
             f.write(line + "\n")
+
+
+def cross_check(ev, jets, candidates):
+    """The same jets from the model and from the brute-force finder, and the planned centres."""
+    mine = [(phi, eta, j, sat) for j, phi, eta, sat in jets]
+    u = np.where(ev.sat, ET_MAX, ev.et).astype(np.int64)
+    found, count, _ = model_jets(u, ev.sat, ev.rho, ev.jet_thr)
+    if [(jet.phi, jet.eta, jet.energy, jet.sat) for jet in found] != mine or count != candidates:
+        sys.exit("{}: the model gives other jets than {}".format(ev.name, mine))
+    _, _, brute, count, _ = brute_force_jets(u, ev.sat, ev.rho, ev.jet_thr, 0)
+    if brute != mine or count != candidates:
+        sys.exit("{}: the brute-force finder gives other jets than {}".format(ev.name, mine))
+    if ev.planned is not None and (sorted((phi, eta) for phi, eta, _, _ in mine) != ev.planned
+                                   or candidates != len(ev.planned)):
+        sys.exit("{}: jets {}, planned {}".format(ev.name, mine, ev.planned))
 
 
 def self_check(rng):
