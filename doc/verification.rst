@@ -26,8 +26,9 @@ frames are released and whether they are dropped, and what every register access
        its 180 window cycles, the unconverged flag, split, far records and pools, cluster
        properties with weighted centroids, sorting and the 40-beat frame
    * - ``jets.py``
-     - window sums from running sums along eta and then phi, the local-maximum test from
-       sliding maxima, area terms, threshold, ranking and the jet object
+     - window and cross sums from running sums along eta and then phi, the peak key packed into
+       one number, the local-maximum test from sliding maxima of the key, area terms,
+       threshold, ranking and the jet object
    * - ``sums.py``
      - the cosine and sine tables computed from their formula, row sums, X and Y, and the
        CORDIC
@@ -43,8 +44,8 @@ frames are released and whether they are dropped, and what every register access
      - address map, shadow and active sets, byte strobes and reserved bits
    * - ``stimulus.py``
      - records, and the writers and readers of ``stim.txt`` and ``expect.txt``
-   * - ``events.py``, ``jet_events.py``, ``cases.py``, ``jet_cases.py``
-     - event images and the case builders
+   * - ``events.py``, ``jet_events.py``, ``jet_layouts.py``, ``cases.py``, ``jet_cases.py``
+     - event images, the patterns of the jet key cases and the case builders
    * - ``check.py``
      - independent clustering check, invariants and float centroids
    * - ``jet_check.py``
@@ -283,6 +284,13 @@ model.
      - 24
      - ``CNT_JETS`` at reset, after a write, over a dropped frame and at two snapshots, with 12
        jets per event
+   * - ``jets_key``, ``small_jets_key``
+     - large, small
+     - 12, 15
+     - the peak key at ``JET_THR`` 50 (Jets and sums, below): lone towers at every eta and on
+       the rows 68 to 71 and 0 to 3, equal pairs 1 to 8 apart, flat and one-count plateaus,
+       saturated towers at the upper eta edge, two showers whose windows overlap across the
+       seam, and 40 and 30 five rings apart in one row
 
 Queue overflow
 ~~~~~~~~~~~~~~
@@ -581,10 +589,12 @@ Jets and sums
 
 Every event of every case, whatever its lanes or convergence, is also checked by a second jet
 finder in ``jet_check.py``, written without the model's code. It adds the 81 shifted copies of
-the unsubtracted towers for the window sums, compares each centre with the 80 shifted copies of
-the window sums for the tie rule, sums the area term ring by ring per centre and ranks the
-candidates with a plain sort. The window sums, the candidate count, the 12 jets with their
-full-width J and sat bits, and HT must all agree with the model.
+the unsubtracted towers for the window sums and the 17 of them in the centre's row and column
+for the cross sums. It then compares each centre with the 80 shifted copies of the window sum,
+the cross sum and the centre ET one part after the other, where the model compares one packed
+number. It sums the area term ring by ring per centre and ranks the candidates with a plain
+sort. The window sums, the candidate count, the 12 jets with their full-width J and sat bits,
+and HT must all agree with the model.
 
 Missing ET is compared with a NumPy float computation from the same subtracted row sums with
 exact cosines and sines. The target is ``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))``
@@ -595,19 +605,53 @@ their magnitude is still compared. An event beyond either target is listed in th
 the centroid target, a miss fails the expansion only with ``--strict``, so a missed target shows
 in the figures rather than stopping the simulation.
 
-The window sums only fall towards an eta edge, because a window that reaches past the edge holds
-a subset of the towers of the window one ring further in. A centre within four rings of the
-lower edge therefore wins only when the towers beyond its window are zero (the tie rule then
-takes the lower eta), and a centre within four rings of the upper edge never wins. The edge cases
-use an empty background in half of their events so that jets at eta 0 to 3 occur.
+A lone tower gives equal window sums at the 81 centres around it and equal cross sums at the 17
+in its row and column, so its centre ET places the jet on the tower itself, at the eta edges and
+across the seam as well. Two saturated towers at phi 20 and 28 (eta 20) share only the centres
+of row 24, and of those only (24, 20) has both towers in its cross. They give one jet there,
+with J 16382 and sat set, because each tower's own centre lies in its box. The tie rule still
+decides where all three parts are equal. A flat 3x3 block puts its jet on its first tower, and
+two equal towers five to eight apart put it on the first centre whose window holds both, since
+no such centre is a tower.
 
-Because equal window sums go to the earliest centre, a lone tower's jet is placed at the first
-centre of its 9x9 plateau of equal sums, four rows and four rings before the tower (eta clipped
-at 0). Two saturated towers at phi 20 and 28 (eta 20)
-give a jet at (24, 16) with J 16382, where both towers are in the window, and one at (16, 16)
-with J 8191, both with sat set. The plateau of the tower at phi 28 alone loses to row 24, so
-neither jet is at a tower's own position. This follows the Jets section of the specification,
-and the selftest and ``jets_saturation`` expect it.
+The key cases ``jets_key`` and ``small_jets_key`` are built from the patterns of
+``jet_layouts.py``, each with the jet centres worked out by hand from the key:
+
+* A lone tower gives its own position. Every eta of the build is placed in rows 8 to 63, and
+  each of the rows 68 to 71 and 0 to 3 at eta 0, at the upper edge and at one other eta.
+* Two equal towers up to four apart along eta or phi give the earlier tower, because its
+  centre and the later one tie and the tie rule takes the earlier. Five to eight apart they give
+  the first centre that holds both, four towers before the later one.
+* Two equal towers d apart on the diagonal give, up to four apart, the centre in the earlier
+  tower's row and the later tower's column, the first of the two corners whose cross holds
+  both. From five apart no centre that holds both has either tower in its cross, and the first
+  of them wins.
+* A flat 3x3 block gives its first tower. With one tower one count higher, in the middle or at
+  the last corner, that tower wins on its cross sum and centre ET. Two neighbours one count
+  apart along eta or phi give the higher one, in both orders.
+* A saturated tower at the upper eta edge gives its own position, alone and beside a tower of
+  8190, which it beats on the centre ET.
+* Two showers falling by 70 per ring from 600, six rows and four rings apart from row 68 and
+  five rows and five rings apart from row 70, keep one jet each although their windows share
+  rows across the seam. Along one axis alone the window sums of two such showers always peak
+  between them.
+* Deposits of 40 and 30 five rings apart in one row (eta 10 and 15, 0 and 5, and the upper
+  edge in both orders) give the first centre of the row that holds both, one ring past the
+  lower eta. These need ``JET_THR`` below 70, so both key cases set it to 50.
+
+The patterns are placed first fit into events of at most 12 jets. Towers of different patterns
+are at least nine towers apart, plus the distance from a planned centre to its nearest tower, so
+that the box of every planned centre sees its own pattern only. The expansion runs the model on
+every event and stops unless it gives exactly the planned centres and no other candidate, so a
+case that no longer tests what it names cannot pass. The large case takes 12 events and the
+small one 15, because the small build fits only two seam towers per event.
+
+``make test-unit-jet`` drives the same key events (``JET_THR`` 50 in their tags) after the seam,
+edge, plateau, saturation, failed-lane and random events of ``gen.py``, 44 checked events in the
+large build and 53 in the small one. ``gen.py`` computes the expected jets with a finder of its
+own, which also compares the three key parts in turn, and stops before the simulation unless the
+model and ``jet_check.py`` give the same jets and candidate counts on every event and the key
+events give their planned centres.
 
 ``python3 -m dv.model.selftest`` runs hand-worked events and timing scenarios against the model.
 These cover CRC, calibration, the reciprocal density, the asymmetric seed rule across the seam,
@@ -619,14 +663,16 @@ dropped frame, an access right after reset, a window opened right after a discar
 old slot in the verdict cycle, a spy capture with refused reads, counter deposits that wrap and
 a write held by a waiting response. They also check that a corrupted label, or an unconverged
 flag on correct labels, makes the independent check fail. The jet and sums tests work through a
-lone tower (its jet sits at the first centre of its plateau of 81 equal sums), plateaus across
-the seam and at both eta edges, a peaked jet across the seam, two saturated towers eight rows
-apart, the area term and both thresholds at their edges, the ranking of 14 candidates with equal
-J, a failed lane, a full-scale block, the trig tables, CORDIC vectors on the axes, at 45 degrees,
-at the angle wrap and below the entry shift, missing ET of a subtracted event and of mirrored
-rows, the jet count in the header, sums and jet beats of a frame, and ``CNT_JETS`` with a dropped
-frame. They also check that a reordered jet list, a corrupted window sum and a shifted ``met``
-make the checks fail.
+lone tower (its jet is centred on it at every eta of both builds, on row 36 and on the rows 68
+to 3), two deposits in one row and in one column 1 to 8 apart and at both eta edges, neighbours
+one count apart, flat and bumped 3x3 blocks, the model against the brute-force finder on sparse
+events where many centres tie in one or two key parts, a peaked jet across the seam, two
+saturated towers eight rows apart, the area term and both thresholds at their edges, the
+ranking of 14 candidates with equal J, a failed lane, a full-scale block, the trig tables,
+CORDIC vectors on the axes, at 45 degrees, at the angle wrap and below the entry shift, missing
+ET of a subtracted event and of mirrored rows, the jet count in the header, sums and jet beats of
+a frame, and ``CNT_JETS`` with a dropped frame. They also check that a reordered jet list, a
+corrupted window sum and a shifted ``met`` make the checks fail.
 
 Results
 ~~~~~~~
