@@ -140,16 +140,25 @@ Jet peak key
 
 The first release compared window sums alone. A lone tower gives 81 equal sums, so the tie rule
 put its jet four rows and four rings before the tower, and no centre within four rings of the
-upper eta edge could win. Two deposits in one row five rings apart (40 at eta 10 and 30 at
-eta 15) still give 36 centres with equal window sums and empty centre towers, so adding the
-centre tower alone does not help. The test therefore compares a three-part key: the window sum,
-then the cross sum of the centre's row and column inside the window (centre counted once), then
-the centre tower. A narrow jet resolves to its core, two deposits up to eight towers apart in one
-row or column resolve to that row or column, and the tie rule decides only between centres whose
-three parts are all equal.
+upper eta edge could win. The test now compares a four-part key: the window sum, then the centre
+tower, then the cross sum of the centre's row and column inside the window (centre counted once),
+then a row bit that is set in rows 0 to 3. A narrow jet resolves to its core, and the tie rule
+decides only between centres whose four parts are all equal.
 
-The key is one 51-bit number (20 + 18 + 13 bits), so the separable maxima keep their structure
-and only widen.
+* The centre tower comes before the cross sum. With the cross sum first, a single count four
+  rings from a hot tower (1000 at phi 10, eta 8 and 1 at phi 14, eta 12) gave the empty centre
+  at (10, 12) a higher key than the hot tower, and the jet moved four rings off its energy.
+* The cross sum settles centres with equal window sums and empty centre towers. Two deposits in
+  one row five rings apart (40 at eta 10 and 30 at eta 15) give 36 such centres. The cross sum
+  takes the jet to that row, and two deposits up to eight towers apart in one row or column
+  resolve to that row or column.
+* The row bit breaks patterns that repeat around phi. In a ring lit evenly, a fully saturated
+  detector or a deposit on every fourth row, every centre with the highest key has an equal key
+  within four rows above it, so none passed the strict test and the event had no jet and HT = 0.
+  The bit is constant along a row, so the row and column maxima are unchanged by it.
+
+The key is one 52-bit number (20 + 13 + 18 + 1 bits), so the separable maxima keep their
+structure and only widen.
 
 * The cross sum is the column part plus the centre row's nine-tower sum minus the centre tower.
   The column part is the nine-row running sum of single towers per eta, beside the window sums,
@@ -158,7 +167,7 @@ and only widen.
   its centre tower wait in a four-row delay of flops, so the cross sum is ready in the same
   cycle as the window sum and the latency does not change.
 * The row and column maxima, the centre rows they are compared with and the four held rows of
-  the test widen from 20 to 51 bits per centre. Jet ET, the area term, the top 12 and the jet
+  the test widen from 20 to 52 bits per centre. Jet ET, the area term, the top 12 and the jet
   rate counter use the window sum as before.
 
 Sweep schedule and queue deadline

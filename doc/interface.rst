@@ -629,21 +629,25 @@ window centre.
   to ``e+4``, plus ``u(q, e)`` for q from ``p-4`` to ``p+4``, minus ``u(p, e)``. It is kept at
   full width (18 bits, at most 17 x 8191 = 139,247).
 * The centre ET ``C(p, e)`` is ``u(p, e)`` (13 bits).
-* The key of a centre is ``K(p, e) = (W, X, C)``, compared in that order: ``X`` decides only
-  between equal ``W``, and ``C`` only between equal ``W`` and ``X``. This is the same as
-  comparing the 51-bit number ``W * 2^31 + X * 2^13 + C``. No part saturates, and a saturated
-  tower counts 8191 in every part.
+* The row bit ``B(p)`` is 1 for centres in rows 0 to 3 and 0 in every other row.
+* The key of a centre is ``K(p, e) = (W, C, X, B)``, compared in that order: ``C`` decides only
+  between equal ``W``, ``X`` only between equal ``W`` and ``C``, and ``B`` only between equal
+  ``W``, ``C`` and ``X``. This is the same as comparing the 52-bit number
+  ``W * 2^32 + C * 2^19 + X * 2 + B``. No part saturates, and a saturated tower counts 8191 in
+  every part.
 * A centre is a local maximum when its key beats the keys of every other centre in the 9x9 box
   around it with the seed tie rule by relative position. Centres in rows ``p-4`` to ``p-1``, and
   centres of row p at ``e-4`` to ``e-1``, must have a strictly lower key. Centres in rows
   ``p+1`` to ``p+4``, and centres of row p at ``e+1`` to ``e+4``, must have a lower or equal
-  key. The tie rule therefore decides only between centres whose three parts are all equal.
-* Near the eta edges all three parts use ``u = 0`` beyond the edge, so the window, the row part
-  of the cross sum and the comparison box are cut at the edge. Positions beyond the eta edges
-  are not centres and take no part in the test.
-* As an example, a lone tower of ET v gives ``W = v`` at the 81 centres around it, ``X = v`` at
-  the 17 of them in its row or column, and ``C = v`` only at itself, so its jet is centred on
-  the tower wherever it lies, the eta edges and the phi seam included.
+  key. The tie rule therefore decides only between centres whose four parts are all equal.
+* Near the eta edges all parts use ``u = 0`` beyond the edge, so the window, the row part of the
+  cross sum and the comparison box are cut at the edge. Positions beyond the eta edges are not
+  centres and take no part in the test.
+* As an example, a lone tower of ET v away from the eta edges gives ``W = v`` at the 81 centres
+  around it, ``X = v`` at the 17 of them in its row or column, and ``C = v`` only at itself, so
+  its jet is centred on the tower. At the edges the counts are smaller (45 and 13 at eta 0), and
+  the jet is still centred on the tower. A pattern that repeats around phi, such as a ring lit
+  evenly, has its jet in rows 0 to 3 because of ``B``.
 * The area term is ``A(e) = 9 * sum(rho_k)`` over the rings ``k`` from ``e-4`` to ``e+4`` inside
   the detector, with ``rho`` the event's pile-up density of the Pile-up section.
 * The jet energy is ``J = max(0, W - A)`` at full width.
