@@ -10,6 +10,7 @@ MAX_JETS = 12
 OBJECT_MAX = 65535
 CROSS_BITS = 18
 CENTRE_BITS = 13
+ROW_BIT_ROWS = 4  # centre rows 0 to 3 carry the lowest key bit
 NOT_A_CENTRE = -1  # below every key, so an eta position beyond the edge never blocks
 
 
@@ -53,10 +54,13 @@ def window_sums(values):
 
 
 def peak_keys(values, window):
-    """W, the cross sum and the centre ET packed into one number, in that order of weight."""
+    """W, the centre ET, the cross sum and the row bit packed into one number, in that order of
+    weight."""
     centre = values.astype(np.int64)
     cross = eta_sums(centre) + phi_sums(centre) - centre
-    return (window << (CROSS_BITS + CENTRE_BITS)) | (cross << CENTRE_BITS) | centre
+    row_bit = (np.arange(NUM_PHI) < ROW_BIT_ROWS).astype(np.int64)[:, None]
+    return ((window << (CENTRE_BITS + CROSS_BITS + 1)) | (centre << (CROSS_BITS + 1))
+            | (cross << 1) | row_bit)
 
 
 def sliding_max(values, lo, hi, axis):

@@ -361,19 +361,51 @@ def test_jet_key_one_row():
 
 
 def test_jet_key_centre_tower():
-    # Equal W and X for both centres, so one count of centre ET beats the tie rule
+    # Equal W for both centres, so one count of centre ET beats the tie rule
     assert jets_of(process_event(image({(33, 10): 300, (33, 11): 301}), 0, identity())) == [
         (33, 11, 601, False)]
     assert jets_of(process_event(image({(33, 10): 300, (34, 10): 301}), 0, identity())) == [
         (34, 10, 601, False)]
     assert jets_of(process_event(image({(33, 10): 301, (33, 11): 300}), 0, identity())) == [
         (33, 10, 601, False)]
-    # In a flat 3x3 block every tower has the full W, X = 5 towers and the same C, so the tie
-    # rule takes its first tower
+    # In a flat 3x3 block every tower has the full W, the same C and X = 5 towers, so the tie
+    # rule takes its first tower, and across the seam the row bit takes the first one in row 0
+    cells = {(phi, eta): 250 for phi in (30, 31, 32) for eta in (37, 38, 39)}
+    assert jets_of(process_event(image(cells), 0, identity())) == [(30, 37, 2250, False)]
     cells = {(phi, eta): 250 for phi in (70, 71, 0) for eta in (37, 38, 39)}
-    assert jets_of(process_event(image(cells), 0, identity())) == [(70, 37, 2250, False)]
+    assert jets_of(process_event(image(cells), 0, identity())) == [(0, 37, 2250, False)]
     cells[(71, 38)] = 251
     assert jets_of(process_event(image(cells), 0, identity())) == [(71, 38, 2251, False)]
+
+
+def test_jet_key_hot_tower():
+    # A count or two beside a hot tower raises the cross sum of an empty centre, which must not
+    # take the jet off the tower
+    settings = identity()
+    settings.jet_thr = 50
+    for phi, eta in ((14, 12), (11, 9), (7, 10), (14, 4)):
+        result = process_event(image({(10, 8): 1000, (phi, eta): 1}), 0, settings)
+        assert jets_of(result) == [(10, 8, 1001, False)], (phi, eta)
+    # Equal towers on a diagonal: the earlier tower, not the empty corner whose cross holds both
+    result = process_event(image({(10, 8): 50, (11, 9): 50}), 0, settings)
+    assert jets_of(result) == [(10, 8, 100, False)]
+
+
+def test_jet_row_bit():
+    # Patterns that repeat around phi tie in W, C and X on every row, so without the row bit no
+    # centre passes the strict test. The bit gives one jet in row 0.
+    for ne, first in ((40, 4), (16, 4)):
+        settings = EventSettings.identity(ne)
+        full = np.full((NUM_PHI, ne), 0x2000, dtype=np.int64)
+        result = process_event(full, 0, settings)
+        assert jets_of(result) == [(0, first, 81 * 8191, True)] and result.ht == 65535
+        ring = image({(phi, 8): 500 for phi in range(NUM_PHI)}, ne=ne)
+        assert jets_of(process_event(ring, 0, settings)) == [(0, 8, 4500, False)]
+        fourth = image({(phi, 8): 1000 for phi in range(0, NUM_PHI, 4)}, ne=ne)
+        assert jets_of(process_event(fourth, 0, settings)) == [(0, 8, 3000, False)]
+    # Equal towers in rows 71 and 0 tie in W, C and X, and the row bit takes row 0
+    result = process_event(image({(71, 20): 300, (0, 20): 300}), 0, identity())
+    assert jets_of(result) == [(0, 20, 600, False)]
 
 
 def test_jet_key_against_brute_force():
@@ -423,10 +455,10 @@ def test_jet_area_and_thresholds():
     cells = {(phi, 5): 2 for phi in range(NUM_PHI)}
     cells[(40, 8)] = 400
     result = process_event(image(cells), 0, identity())
-    # rho of ring 5 is (144 * 910) >> 16 = 1, area 9 * 1 over rings 1 to 9. W = 418 at etas 4
-    # to 9, and the cross of (40, 5) holds the tower and nine towers of ring 5, X = 418.
+    # rho of ring 5 is (144 * 910) >> 16 = 1, area 9 * 1 over rings 4 to 12. W = 418 at etas 4
+    # to 9, and the centre ET takes the tower, although the cross of (40, 5) holds more.
     assert result.rho[5] == 1 and result.rho.sum() == 1
-    assert jets_of(result) == [(40, 5, 418 - 9, False)]
+    assert jets_of(result) == [(40, 8, 418 - 9, False)]
 
     settings = identity()
     settings.jet_thr = 409
