@@ -40,18 +40,21 @@ def brute_force_jets(raw_et, raw_sat, rho, jet_thr, ht_thr):
             cross += tower
         saturated |= shifted(raw_sat.astype(np.int64), dphi, deta, 0) > 0
     centre = raw_et.astype(np.int64)
+    row_bit = np.zeros(raw_et.shape, dtype=np.int64)
+    row_bit[0:4, :] = 1
 
     # Key parts compared one after the other, never packed into one number
+    parts = [window, centre, cross, row_bit]
     peak = np.ones(raw_et.shape, dtype=bool)
     for dphi, deta in offsets:
         if (dphi, deta) == (0, 0):
             continue
-        other_window = shifted(window, dphi, deta, -1)
-        other_cross = shifted(cross, dphi, deta, -1)
-        other_centre = shifted(centre, dphi, deta, -1)
-        above = (window > other_window) | (window == other_window) & (
-            (cross > other_cross) | (cross == other_cross) & (centre > other_centre))
-        tied = (window == other_window) & (cross == other_cross) & (centre == other_centre)
+        above = np.zeros(raw_et.shape, dtype=bool)
+        tied = np.ones(raw_et.shape, dtype=bool)
+        for part in parts:
+            other = shifted(part, dphi, deta, -1)
+            above |= tied & (part > other)
+            tied &= part == other
         earlier = dphi < 0 or (dphi == 0 and deta < 0)
         peak &= above if earlier else (above | tied)
 
