@@ -25,9 +25,12 @@ class Pattern:
                     for dp, de in self.jets] + [0])
 
 
-def distance(a, b):
-    dphi = abs(a[0] - b[0]) % NUM_PHI
-    return max(min(dphi, NUM_PHI - dphi), abs(a[1] - b[1]))
+def distances(cells, others):
+    """Chebyshev distances between two lists of (phi, eta), phi around the seam."""
+    a = np.array(cells)[:, None, :]
+    b = np.array(others)[None, :, :]
+    dphi = np.abs(a[..., 0] - b[..., 0]) % NUM_PHI
+    return np.maximum(np.minimum(dphi, NUM_PHI - dphi), np.abs(a[..., 1] - b[..., 1]))
 
 
 # PATTERNS
@@ -40,18 +43,14 @@ def lone(eta, value, rows=None, word=None):
 
 
 def equal_pair(direction, gap, eta, value):
-    """Two equal towers gap apart along eta, phi or the diagonal, worked out by hand from the
-    key: up to four apart the earlier tower's centre holds both with the higher centre ET, from
-    five apart no centre with both towers holds either, so the tie rule takes the first of them."""
+    """Two equal towers gap apart along eta, phi or the diagonal. Up to four apart both towers'
+    centres hold both and tie, so the earlier tower wins. From five apart the centres holding
+    both are empty, and the first of them wins, four towers before the later one."""
     dphi, deta = {"eta": (0, 1), "phi": (1, 0), "diagonal": (1, 1)}[direction]
     cells = {(0, eta): value, (gap * dphi, eta + gap * deta): value}
-    if direction == "diagonal":
-        # X holds both only at the two corners of the pair's rectangle, up to four apart
-        centre = (0, eta + gap) if gap <= 4 else (gap - 4, eta + gap - 4)
-    else:
-        far = max(0, gap - 4)
-        centre = (far * dphi, eta + far * deta)
-    return Pattern(f"equal towers {gap} apart along {direction}", cells, [centre])
+    far = max(0, gap - 4)
+    return Pattern(f"equal towers {gap} apart along {direction}", cells,
+                   [(far * dphi, eta + far * deta)])
 
 
 def row_deposits(low_eta, low_value, high_eta, high_value):
@@ -66,8 +65,9 @@ def row_deposits(low_eta, low_value, high_eta, high_value):
 
 
 def block(eta, value, bump=None):
-    """Flat 3x3 block from (0, eta): every tower has the same three parts, so the tie rule takes
-    the first. A bump of one count on one tower raises its X and C, and its jet moves there."""
+    """Flat 3x3 block from (0, eta): every tower has the same W, C and X, so the tie rule takes
+    the first away from the seam. A bump of one count on one tower raises its C, and its jet
+    moves there."""
     cells = {(dphi, eta + deta): value for dphi in range(3) for deta in range(3)}
     centre = (0, eta)
     if bump is not None:
@@ -78,12 +78,33 @@ def block(eta, value, bump=None):
 
 
 def neighbours(direction, eta, value, higher_last):
-    """Two neighbouring towers one count apart, so W and X tie and C decides."""
+    """Two neighbouring towers one count apart, so W ties and C decides."""
     step = (0, 1) if direction == "eta" else (1, 0)
     first, last = (value, value + 1) if higher_last else (value + 1, value)
     cells = {(0, eta): first, (step[0], eta + step[1]): last}
     centre = (step[0], eta + step[1]) if higher_last else (0, eta)
     return Pattern(f"neighbours along {direction} one count apart", cells, [centre])
+
+
+def hot_tower(eta, dphi, deta):
+    """1000 counts and one count within four towers, which raises the cross sum of an empty
+    centre but not its centre ET."""
+    return Pattern(f"hot tower with one count at ({dphi}, {deta})",
+                   {(0, eta): 1000, (dphi, eta + deta): 1}, [(0, eta)])
+
+
+def around_phi(num_eta, kind):
+    """Patterns that repeat around phi, where only the row bit of rows 0 to 3 gives a jet."""
+    if kind == "saturated":
+        cells = {(phi, eta): SAT for phi in range(NUM_PHI) for eta in range(num_eta)}
+        centre = (0, 4)
+    elif kind == "ring":
+        cells = {(phi, 8): 500 for phi in range(NUM_PHI)}
+        centre = (0, 8)
+    else:
+        cells = {(phi, 8): 1000 for phi in range(0, NUM_PHI, 4)}
+        centre = (0, 8)
+    return Pattern(f"{kind} around phi", cells, [centre], rows=[0])
 
 
 def pyramid_pair(eta, gap_phi, gap_eta, peak=600, slope=70, radius=4):
@@ -108,7 +129,7 @@ def fits(pattern, row, placed, num_eta):
         return None
     for other, other_cells in placed:
         apart = SPACING + max(pattern.reach(), other.reach())
-        if any(distance(a, b) < apart for a in cells for b in other_cells):
+        if distances(cells, other_cells).min() < apart:
             return None
     return cells
 
@@ -157,9 +178,13 @@ def key_patterns(num_eta, rng):
     mid = 10 if num_eta == 40 else 6
     patterns = []
 
-    # Seam rows at both edges and a middle eta, the hardest to pack, first
+    # Patterns that repeat around phi, then the seam rows at both edges (and in the large build a
+    # middle eta), the hardest to pack, first
+    for kind in ("ring", "fourth row"):
+        patterns.append(around_phi(num_eta, kind))
     for k, row in enumerate(SEAM_ROWS):
-        for eta in (0, top, 2 + (5 * k) % (num_eta - 4)):
+        etas = (0, top, 2 + 5 * k) if num_eta == 40 else (0, top)
+        for eta in etas:
             patterns.append(lone(eta, int(rng.integers(210, 4000)), rows=[row]))
 
     # Two jets whose windows share rows across the seam
@@ -184,6 +209,16 @@ def key_patterns(num_eta, rng):
             eta = int(rng.integers(0, num_eta - (gap if direction != "phi" else 0)))
             patterns.append(equal_pair(direction, gap, eta, int(rng.integers(210, 3000))))
 
+    # Equal pairs and a flat block across the seam, where the row bit takes the first centre of
+    # rows 0 to 3 that ties in the other parts
+    seam_pairs = [(equal_pair("phi", 1, mid, 600), 71, (1, mid)),
+                  (equal_pair("phi", 5, top, 600), 70, (2, top)),
+                  (block(top - 2, 300), 70, (2, top - 2))]
+    for pattern, row, centre in seam_pairs:
+        pattern.rows = [row]
+        pattern.jets = [centre]
+        patterns.append(pattern)
+
     # Plateaus
     patterns.append(block(mid, 250))
     patterns.append(block(top - 2, 300, bump=(1, 1)))
@@ -192,11 +227,19 @@ def key_patterns(num_eta, rng):
         for higher_last in (False, True):
             patterns.append(neighbours(direction, mid + 2, 400, higher_last))
 
+    # A count beside a hot tower, and two equal diagonal neighbours
+    for dphi, deta in ((4, 4), (1, 1), (-3, 2), (4, -4)):
+        patterns.append(hot_tower(4 + int(rng.integers(0, num_eta - 8)), dphi, deta))
+    patterns.append(equal_pair("diagonal", 1, mid, 50))
+
     # Two deposits five rings apart in one row, in the middle and at both edges
     patterns.append(row_deposits(10, 40, 15, 30))
     patterns.append(row_deposits(0, 40, 5, 30))
     patterns.append(row_deposits(top - 5, 30, top, 40))
     patterns.append(row_deposits(top - 5, 40, top, 30))
+
+    # Last, because it fills its own event
+    patterns.append(around_phi(num_eta, "saturated"))
     return patterns
 
 
