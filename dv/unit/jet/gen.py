@@ -55,7 +55,7 @@ def cross_sums(u, ne):
 
 
 def local_maxima(parts, ne):
-    """Key (W, X, C) in that order, seed tie rule only where all three are equal: strict
+    """Key parts compared in the given order, seed tie rule only where all are equal: strict
     towards lower phi and, in the centre row, lower eta."""
     padded = []
     for part in parts:
@@ -86,7 +86,9 @@ def find_jets(et, sat, rho, jet_thr):
     u = np.where(sat, ET_MAX, et).astype(np.int64)
     w = window_sums(u, ne)
     window_sat = window_sums(sat.astype(np.int64), ne) > 0
-    peak = local_maxima((w, cross_sums(u, ne), u), ne)
+    row_bit = np.zeros((NUM_PHI, ne), dtype=np.int64)
+    row_bit[:4] = 1
+    peak = local_maxima((w, u, cross_sums(u, ne), row_bit), ne)
     area = np.array([9 * int(rho[max(0, e - HALF):min(ne, e + HALF + 1)].sum())
                      for e in range(ne)], dtype=np.int64)
     energy = np.maximum(0, w - area[None, :])
