@@ -286,11 +286,12 @@ model.
        jets per event
    * - ``jets_key``, ``small_jets_key``
      - large, small
-     - 12, 15
+     - 14, 16
      - the peak key at ``JET_THR`` 50 (Jets and sums, below): lone towers at every eta and on
        the rows 68 to 71 and 0 to 3, equal pairs 1 to 8 apart, flat and one-count plateaus,
-       saturated towers at the upper eta edge, two showers whose windows overlap across the
-       seam, and 40 and 30 five rings apart in one row
+       counts beside a hot tower, saturated towers at the upper eta edge, two showers whose
+       windows overlap across the seam, 40 and 30 five rings apart in one row, and patterns
+       that repeat around phi
 
 Queue overflow
 ~~~~~~~~~~~~~~
@@ -591,10 +592,10 @@ Every event of every case, whatever its lanes or convergence, is also checked by
 finder in ``jet_check.py``, written without the model's code. It adds the 81 shifted copies of
 the unsubtracted towers for the window sums and the 17 of them in the centre's row and column
 for the cross sums. It then compares each centre with the 80 shifted copies of the window sum,
-the cross sum and the centre ET one part after the other, where the model compares one packed
-number. It sums the area term ring by ring per centre and ranks the candidates with a plain
-sort. The window sums, the candidate count, the 12 jets with their full-width J and sat bits,
-and HT must all agree with the model.
+the centre ET, the cross sum and the row bit one part after the other, where the model compares
+one packed number. It sums the area term ring by ring per centre and ranks the candidates with
+a plain sort. The window sums, the candidate count, the 12 jets with their full-width J and sat
+bits, and HT must all agree with the model.
 
 Missing ET is compared with a NumPy float computation from the same subtracted row sums with
 exact cosines and sines. The target is ``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))``
@@ -605,30 +606,39 @@ their magnitude is still compared. An event beyond either target is listed in th
 the centroid target, a miss fails the expansion only with ``--strict``, so a missed target shows
 in the figures rather than stopping the simulation.
 
-A lone tower gives equal window sums at the 81 centres around it and equal cross sums at the 17
-in its row and column, so its centre ET places the jet on the tower itself, at the eta edges and
-across the seam as well. Two saturated towers at phi 20 and 28 (eta 20) share only the centres
-of row 24, and of those only (24, 20) has both towers in its cross. They give one jet there,
-with J 16382 and sat set, because each tower's own centre lies in its box. The tie rule still
-decides where all three parts are equal. A flat 3x3 block puts its jet on its first tower, and
-two equal towers five to eight apart put it on the first centre whose window holds both, since
-no such centre is a tower.
+A lone tower gives equal window sums at the centres around it, and only its own centre has a
+centre ET, so the jet is on the tower itself, at the eta edges and across the seam as well. A
+count or two beside a hot tower raise the cross sum of an empty centre but not its centre ET,
+so they cannot move the jet. Two saturated towers at phi 20 and 28 (eta 20) share only the
+centres of row 24, all of them empty, and of those only (24, 20) has both towers in its cross.
+They give one jet there, with J 16382 and sat set, because each tower's own centre lies in its
+box. The tie rule still decides where all four parts are equal. A flat 3x3 block away from the
+seam puts its jet on its first tower, and two equal towers five to eight apart put it on the
+first centre whose window holds both, since no such centre is a tower.
+
+The row bit decides between centres that tie in the other three parts in rows 0 to 3 and in
+other rows. A pattern that repeats around phi (a ring lit evenly, a deposit on every fourth row,
+a fully saturated detector) ties on every row, and the bit gives its one jet in row 0. Two equal
+towers in rows 71 and 0 give their jet in row 0.
 
 The key cases ``jets_key`` and ``small_jets_key`` are built from the patterns of
 ``jet_layouts.py``, each with the jet centres worked out by hand from the key:
 
 * A lone tower gives its own position. Every eta of the build is placed in rows 8 to 63, and
-  each of the rows 68 to 71 and 0 to 3 at eta 0, at the upper edge and at one other eta.
-* Two equal towers up to four apart along eta or phi give the earlier tower, because its
-  centre and the later one tie and the tie rule takes the earlier. Five to eight apart they give
-  the first centre that holds both, four towers before the later one.
-* Two equal towers d apart on the diagonal give, up to four apart, the centre in the earlier
-  tower's row and the later tower's column, the first of the two corners whose cross holds
-  both. From five apart no centre that holds both has either tower in its cross, and the first
-  of them wins.
+  each of the rows 68 to 71 and 0 to 3 at eta 0 and at the upper edge, and in the large build
+  at one more eta.
+* Two equal towers up to four apart along eta, phi or the diagonal give the earlier tower,
+  because both towers' centres hold both and tie. Five to eight apart the centres that hold both
+  are empty, and the first of them wins, four towers before the later one.
+* 1000 counts with one count four rings and rows away, one diagonally next to it, and two more
+  places within four towers, give the hot tower. So do two towers of 50 diagonally next to each
+  other, whose empty corner has both in its cross.
 * A flat 3x3 block gives its first tower. With one tower one count higher, in the middle or at
-  the last corner, that tower wins on its cross sum and centre ET. Two neighbours one count
-  apart along eta or phi give the higher one, in both orders.
+  the last corner, that tower wins on its centre ET. Two neighbours one count apart along eta or
+  phi give the higher one, in both orders.
+* Across the seam the row bit decides: equal towers in rows 71 and 0 give row 0, equal towers in
+  rows 70 and 3 give row 0 as the first empty centre of rows 0 to 3, and a flat 3x3 block in
+  rows 70 to 0 gives its first tower in row 0.
 * A saturated tower at the upper eta edge gives its own position, alone and beside a tower of
   8190, which it beats on the centre ET.
 * Two showers falling by 70 per ring from 600, six rows and four rings apart from row 68 and
@@ -637,21 +647,26 @@ The key cases ``jets_key`` and ``small_jets_key`` are built from the patterns of
   between them.
 * Deposits of 40 and 30 five rings apart in one row (eta 10 and 15, 0 and 5, and the upper
   edge in both orders) give the first centre of the row that holds both, one ring past the
-  lower eta. These need ``JET_THR`` below 70, so both key cases set it to 50.
+  lower eta. These and the towers of 50 need ``JET_THR`` below their sums, so both key cases
+  set it to 50.
+* A ring lit evenly at 500 on eta 8 gives (0, 8), 1000 counts on eta 8 in every fourth row
+  give (0, 8), and a fully saturated detector gives (0, 4) with J 663,471, reported as 65535
+  with sat.
 
 The patterns are placed first fit into events of at most 12 jets. Towers of different patterns
 are at least nine towers apart, plus the distance from a planned centre to its nearest tower, so
 that the box of every planned centre sees its own pattern only. The expansion runs the model on
 every event and stops unless it gives exactly the planned centres and no other candidate, so a
-case that no longer tests what it names cannot pass. The large case takes 12 events and the
-small one 15, because the small build fits only two seam towers per event.
+case that no longer tests what it names cannot pass. The large case takes 14 events and the
+small one 16. The small build fits only two seam towers per event, and the ring and the every
+fourth row deposits fill an event of it alone.
 
-``make test-unit-jet`` drives the same key events (``JET_THR`` 50 in their tags) after the seam,
-edge, plateau, saturation, failed-lane and random events of ``gen.py``, 44 checked events in the
-large build and 53 in the small one. ``gen.py`` computes the expected jets with a finder of its
-own, which also compares the three key parts in turn, and stops before the simulation unless the
-model and ``jet_check.py`` give the same jets and candidate counts on every event and the key
-events give their planned centres.
+``make test-unit-jet`` drives the same kinds of key events (``JET_THR`` 50 in their tags) after
+the seam, edge, plateau, saturation, failed-lane and random events of ``gen.py``, 46 checked
+events in the large build and 54 in the small one. ``gen.py`` computes the expected jets with a
+finder of its own, which also compares the key parts in turn, and stops before the simulation
+unless the model and ``jet_check.py`` give the same jets and candidate counts on every event and
+the key events give their planned centres.
 
 ``python3 -m dv.model.selftest`` runs hand-worked events and timing scenarios against the model.
 These cover CRC, calibration, the reciprocal density, the asymmetric seed rule across the seam,
@@ -665,7 +680,8 @@ a write held by a waiting response. They also check that a corrupted label, or a
 flag on correct labels, makes the independent check fail. The jet and sums tests work through a
 lone tower (its jet is centred on it at every eta of both builds, on row 36 and on the rows 68
 to 3), two deposits in one row and in one column 1 to 8 apart and at both eta edges, neighbours
-one count apart, flat and bumped 3x3 blocks, the model against the brute-force finder on sparse
+one count apart, flat and bumped 3x3 blocks, single counts beside a hot tower, the row bit on
+repeating patterns and across the seam, the model against the brute-force finder on sparse
 events where many centres tie in one or two key parts, a peaked jet across the seam, two
 saturated towers eight rows apart, the area term and both thresholds at their edges, the
 ranking of 14 candidates with equal J, a failed lane, a full-scale block, the trig tables,
