@@ -178,11 +178,22 @@ package cct_pkg;
   // JETS AND SUMS
   localparam int unsigned JetHalf = 4;  // window reaches four towers each way
   localparam int unsigned JetSumWidth = 20;  // 81 towers of 13 bits
+  localparam int unsigned JetCrossWidth = 18;  // 17 towers of 13 bits
   localparam int unsigned JetCountWidth = 4;
   localparam int unsigned HtWidth = 16;
   localparam int unsigned MetWidth = 16;
   localparam int unsigned MetAngleWidth = 10;  // 1024 steps per turn
   localparam int unsigned TrigFracBits = 22;  // cosine and sine table scale
+
+  localparam int unsigned JetKeyRows = 4;  // centre rows 0 to 3 carry the row bit
+
+  // Peak key, compared as one number
+  typedef struct packed {
+    logic [JetSumWidth-1:0]   sum;
+    et_t                      centre;
+    logic [JetCrossWidth-1:0] cross_sum;  // centre row and column, centre once
+    logic                     row_bit;
+  } cct_jet_key_t;
 
   typedef struct packed {
     logic [JetSumWidth-1:0] full_et;  // J before the 16-bit clamp, for ranking and HT
