@@ -129,10 +129,10 @@ module cct_jet
   end
 
   // WINDOW SUMS
-  logic                                   window_valid;
-  logic [IndexWidth-1:0]                  window_index;
-  logic [    NumEta-1:0][JetSumWidth-1:0] window_sum;
-  logic [    NumEta-1:0]                  window_sat;
+  logic                          window_valid;
+  logic         [IndexWidth-1:0] window_index;
+  cct_jet_key_t [    NumEta-1:0] window_key;
+  logic         [    NumEta-1:0] window_sat;
 
   cct_jet_window #(
       .NumEta(NumEta)
@@ -145,7 +145,7 @@ module cct_jet
       .in_sat_i   (row_sat_q),
       .out_valid_o(window_valid),
       .out_index_o(window_index),
-      .out_sum_o  (window_sum),
+      .out_key_o  (window_key),
       .out_sat_o  (window_sat)
   );
 
@@ -166,7 +166,7 @@ module cct_jet
       .rst_ni     (rst_ni),
       .in_valid_i (window_valid),
       .in_index_i (window_index),
-      .in_sum_i   (window_sum),
+      .in_key_i   (window_key),
       .in_sat_i   (window_sat),
       .start_o    (peak_start),
       .out_valid_o(peak_valid),

@@ -1,4 +1,4 @@
-// Separable 9x9 local-maximum test of the window sums with the seed tie rule.
+// Separable 9x9 local-maximum test of the peak keys with the seed tie rule.
 module cct_jet_peak
   import cct_pkg::*;
 #(
@@ -8,10 +8,10 @@ module cct_jet_peak
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                   in_valid_i,
-    input logic [IndexWidth-1:0]                  in_index_i,  // replay index of the centre
-    input logic [    NumEta-1:0][JetSumWidth-1:0] in_sum_i,
-    input logic [    NumEta-1:0]                  in_sat_i,
+    input logic                          in_valid_i,
+    input logic         [IndexWidth-1:0] in_index_i,  // replay index of the centre
+    input cct_jet_key_t [    NumEta-1:0] in_key_i,
+    input logic         [    NumEta-1:0] in_sat_i,
 
     output logic                               start_o,      // the first centre loads now
     output logic                               out_valid_o,
@@ -31,29 +31,31 @@ module cct_jet_peak
   localparam int unsigned QuadCount = NumEta + JetHalf - 1;  // eta -4 to NumEta-2, start of four
   localparam int unsigned DelayRows = JetHalf;
 
-  typedef logic [JetSumWidth-1:0] sum_t;
-  typedef logic [NumEta-1:0][JetSumWidth-1:0] sums_t;
+  localparam int unsigned KeyWidth = $bits(cct_jet_key_t);
+
+  typedef logic [KeyWidth-1:0] key_t;
+  typedef key_t [NumEta-1:0] keys_t;
 
   typedef struct packed {
-    sums_t             total;
+    keys_t             key;
     logic [NumEta-1:0] sat;
     logic [NumEta-1:0] partial;  // beats the row and the four rows above
   } held_row_t;
 
-  function automatic sum_t max2(sum_t a, sum_t b);
+  function automatic key_t max2(key_t a, key_t b);
     return (a > b) ? a : b;
   endfunction
 
-  function automatic sum_t sum_at(sums_t sums, int eta);
+  function automatic key_t key_at(keys_t keys, int eta);
     if (eta >= 0 && eta < int'(NumEta)) begin
-      return sums[eta];
+      return keys[eta];
     end
     return '0;
   endfunction
 
-  // Positions beyond the eta edges read as zero. A centre whose sum is zero can never pass the
-  // jet threshold, so the zeros need no valid bits.
-  function automatic sum_t quad_at(logic [QuadCount-1:0][JetSumWidth-1:0] quads, int eta);
+  // Positions beyond the eta edges read as zero. A centre whose window sum is zero can never
+  // pass the jet threshold, so the zeros need no valid bits.
+  function automatic key_t quad_at(key_t [QuadCount-1:0] quads, int eta);
     if (eta >= -int'(JetHalf) + 1 && eta < int'(NumEta)) begin
       return quads[eta+int'(JetHalf)-1];
     end
@@ -61,11 +63,11 @@ module cct_jet_peak
   endfunction
 
   // ROW MAXIMA OF FOUR
-  logic                                    quad_valid_q;
-  logic  [IndexWidth-1:0]                  quad_index_q;
-  logic  [ QuadCount-1:0][JetSumWidth-1:0] quad_q;
-  sums_t                                   quad_sum_q;
-  logic  [    NumEta-1:0]                  quad_sat_q;
+  logic                   quad_valid_q;
+  logic  [IndexWidth-1:0] quad_index_q;
+  key_t  [ QuadCount-1:0] quad_q;
+  keys_t                  quad_key_q;
+  logic  [    NumEta-1:0] quad_sat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,17 +80,17 @@ module cct_jet_peak
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       quad_index_q <= in_index_i;
-      quad_sum_q   <= in_sum_i;
+      quad_key_q   <= in_key_i;
       quad_sat_q   <= in_sat_i;
       for (int slot = 0; slot < int'(QuadCount); slot++) begin
         int eta;
         eta = slot - int'(JetHalf) + 1;
         quad_q[slot] <= max2(
             max2(
-                sum_at(in_sum_i, eta), sum_at(in_sum_i, eta + 1)
+                key_at(in_key_i, eta), key_at(in_key_i, eta + 1)
             ),
             max2(
-                sum_at(in_sum_i, eta + 2), sum_at(in_sum_i, eta + 3))
+                key_at(in_key_i, eta + 2), key_at(in_key_i, eta + 3))
         );
       end
     end
@@ -98,8 +100,8 @@ module cct_jet_peak
   // Left of the centre must be strictly lower, right of it lower or equal.
   logic                   nine_valid_q;
   logic  [IndexWidth-1:0] nine_index_q;
-  sums_t                  nine_q;
-  sums_t                  nine_sum_q;
+  keys_t                  nine_q;
+  keys_t                  nine_key_q;
   logic  [    NumEta-1:0] nine_sat_q;
   logic  [    NumEta-1:0] nine_row_q;
 
@@ -114,15 +116,15 @@ module cct_jet_peak
   always_ff @(posedge clk_i) begin
     if (quad_valid_q) begin
       nine_index_q <= quad_index_q;
-      nine_sum_q   <= quad_sum_q;
+      nine_key_q   <= quad_key_q;
       nine_sat_q   <= quad_sat_q;
       for (int eta = 0; eta < int'(NumEta); eta++) begin
-        sum_t left;
-        sum_t right;
+        key_t left;
+        key_t right;
         left  = quad_at(quad_q, eta - int'(JetHalf));
         right = quad_at(quad_q, eta + 1);
-        nine_q[eta] <= max2(max2(left, right), quad_sum_q[eta]);
-        nine_row_q[eta] <= left < quad_sum_q[eta] && right <= quad_sum_q[eta];
+        nine_q[eta] <= max2(max2(left, right), quad_key_q[eta]);
+        nine_row_q[eta] <= left < quad_key_q[eta] && right <= quad_key_q[eta];
       end
     end
   end
@@ -130,11 +132,11 @@ module cct_jet_peak
   // PAIRS OF ROWS
   logic                   pair_valid_q;
   logic  [IndexWidth-1:0] pair_index_q;
-  sums_t                  pair_q;
-  sums_t                  pair_sum_q;
+  keys_t                  pair_q;
+  keys_t                  pair_key_q;
   logic  [    NumEta-1:0] pair_sat_q;
   logic  [    NumEta-1:0] pair_row_q;
-  sums_t                  nine_previous_q;
+  keys_t                  nine_previous_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,7 +150,7 @@ module cct_jet_peak
     if (nine_valid_q) begin
       nine_previous_q <= nine_q;
       pair_index_q    <= nine_index_q;
-      pair_sum_q      <= nine_sum_q;
+      pair_key_q      <= nine_key_q;
       pair_sat_q      <= nine_sat_q;
       pair_row_q      <= nine_row_q;
       for (int eta = 0; eta < int'(NumEta); eta++) begin
@@ -162,9 +164,9 @@ module cct_jet_peak
   // maximum of the four rows above this one.
   logic                       four_valid_q;
   logic      [IndexWidth-1:0] four_index_q;
-  sums_t                      four_q;
+  keys_t                      four_q;
   held_row_t                  four_row_q;
-  sums_t     [           1:0] pair_history_q;
+  keys_t     [           1:0] pair_history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,30 +178,30 @@ module cct_jet_peak
 
   always_ff @(posedge clk_i) begin
     if (pair_valid_q) begin
-      pair_history_q   <= {pair_history_q[0], pair_q};
-      four_index_q     <= pair_index_q;
-      four_row_q.total <= pair_sum_q;
-      four_row_q.sat   <= pair_sat_q;
+      pair_history_q <= {pair_history_q[0], pair_q};
+      four_index_q   <= pair_index_q;
+      four_row_q.key <= pair_key_q;
+      four_row_q.sat <= pair_sat_q;
       for (int eta = 0; eta < int'(NumEta); eta++) begin
         four_q[eta] <= max2(pair_q[eta], pair_history_q[1][eta]);
-        four_row_q.partial[eta] <= pair_row_q[eta] && four_q[eta] < pair_sum_q[eta];
+        four_row_q.partial[eta] <= pair_row_q[eta] && four_q[eta] < pair_key_q[eta];
       end
     end
   end
 
   // TEST AGAINST THE ROWS BELOW
   // A centre is decided four rows after it, when the maximum of the four rows below arrives.
-  held_row_t [ DelayRows-1:0] delay_q;
-  held_row_t                  centre;
-  logic                       centre_load;
-  logic                       out_valid_q;
-  logic                       out_first_q;
-  logic                       out_last_q;
-  phi_t                       out_phi_q;
-  sums_t                      out_sum_q;
-  logic      [    NumEta-1:0] out_sat_q;
-  logic      [    NumEta-1:0] out_peak_q;
-  logic      [IndexWidth-1:0] centre_index;
+  held_row_t [ DelayRows-1:0]                  delay_q;
+  held_row_t                                   centre;
+  logic                                        centre_load;
+  logic                                        out_valid_q;
+  logic                                        out_first_q;
+  logic                                        out_last_q;
+  phi_t                                        out_phi_q;
+  logic      [    NumEta-1:0][JetSumWidth-1:0] out_sum_q;
+  logic      [    NumEta-1:0]                  out_sat_q;
+  logic      [    NumEta-1:0]                  out_peak_q;
+  logic      [IndexWidth-1:0]                  centre_index;
 
   assign centre = delay_q[DelayRows-1];
   assign centre_index = four_index_q - IndexWidth'(DelayRows);
@@ -222,10 +224,10 @@ module cct_jet_peak
       out_first_q <= 32'(centre_index) == FirstCentre;
       out_last_q  <= 32'(centre_index) == LastCentre;
       out_phi_q   <= phi_t'(centre_index - IndexWidth'(HaloRows));
-      out_sum_q   <= centre.total;
       out_sat_q   <= centre.sat;
       for (int eta = 0; eta < int'(NumEta); eta++) begin
-        out_peak_q[eta] <= centre.partial[eta] && four_q[eta] <= centre.total[eta];
+        out_sum_q[eta]  <= centre.key[eta][KeyWidth-1-:JetSumWidth];  // window sum
+        out_peak_q[eta] <= centre.partial[eta] && four_q[eta] <= centre.key[eta];
       end
     end
   end
