@@ -170,6 +170,14 @@ structure and only widen.
   the test widen from 20 to 52 bits per centre. Jet ET, the area term, the top 12 and the jet
   rate counter use the window sum as before.
 
+The cost is mostly flops. In ``make synth-unit UNIT=cct_jet`` (large build, the line buffer
+mapped to flops) the unit grows from 181,472 cells and 29,383 flops to 356,979 cells and 61,156
+flops, and from 25,694 to 50,478 um\ :sup:`2` of cell area. By count of bits, about 19,000 of the
+new flops are the wider pipeline rows of the test, 4,800 the centre-row delay and 4,700 the wider
+line buffer. The worst slack at 2.5 ns goes from +938 ps to +895 ps. In the whole-design
+synthesis of the large build, the tiling rule of ``cct_ram_1r1w`` puts the line buffer on 27
+``fakeregfile`` tiles instead of 15, still fewer than the 65 of the seed row FIFO.
+
 Sweep schedule and queue deadline
 ---------------------------------
 
