@@ -227,10 +227,13 @@ def key_patterns(num_eta, rng):
         for higher_last in (False, True):
             patterns.append(neighbours(direction, mid + 2, 400, higher_last))
 
-    # A count beside a hot tower, and two equal diagonal neighbours
+    # A count beside a hot tower, and two equal diagonal neighbours, the first of each at
+    # (10, 8) as found in review
     for dphi, deta in ((4, 4), (1, 1), (-3, 2), (4, -4)):
-        patterns.append(hot_tower(4 + int(rng.integers(0, num_eta - 8)), dphi, deta))
-    patterns.append(equal_pair("diagonal", 1, mid, 50))
+        patterns.append(hot_tower(8 if deta == 4 else 4 + int(rng.integers(0, num_eta - 8)),
+                                  dphi, deta))
+    patterns.append(equal_pair("diagonal", 1, 8, 50))
+    patterns[-5].rows = patterns[-1].rows = [10]
 
     # Two deposits five rings apart in one row, in the middle and at both edges
     patterns.append(row_deposits(10, 40, 15, 30))
