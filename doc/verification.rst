@@ -75,7 +75,8 @@ Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_so
 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
-cycles and take 20 seconds together on two cores (Seed rows, below).
+cycles and take 20 seconds together on two cores (Seed rows, below). The two jet key cases add
+4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331).
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -286,7 +287,7 @@ model.
        jets per event
    * - ``jets_key``, ``small_jets_key``
      - large, small
-     - 14, 16
+     - 15, 16
      - the peak key at ``JET_THR`` 50 (Jets and sums, below): lone towers at every eta and on
        the rows 68 to 71 and 0 to 3, equal pairs 1 to 8 apart, flat and one-count plateaus,
        counts beside a hot tower, saturated towers at the upper eta edge, two showers whose
@@ -630,9 +631,10 @@ The key cases ``jets_key`` and ``small_jets_key`` are built from the patterns of
 * Two equal towers up to four apart along eta, phi or the diagonal give the earlier tower,
   because both towers' centres hold both and tie. Five to eight apart the centres that hold both
   are empty, and the first of them wins, four towers before the later one.
-* 1000 counts with one count four rings and rows away, one diagonally next to it, and two more
-  places within four towers, give the hot tower. So do two towers of 50 diagonally next to each
-  other, whose empty corner has both in its cross.
+* 1000 counts at (10, 8) with one count at (14, 12) give the hot tower, and so do 1000 counts
+  with one count diagonally next to them or at two more places within four towers. Two towers
+  of 50 at (10, 8) and (11, 9) give (10, 8), although the empty corner (10, 9) has both in its
+  cross.
 * A flat 3x3 block gives its first tower. With one tower one count higher, in the middle or at
   the last corner, that tower wins on its centre ET. Two neighbours one count apart along eta or
   phi give the higher one, in both orders.
@@ -657,13 +659,13 @@ The patterns are placed first fit into events of at most 12 jets. Towers of diff
 are at least nine towers apart, plus the distance from a planned centre to its nearest tower, so
 that the box of every planned centre sees its own pattern only. The expansion runs the model on
 every event and stops unless it gives exactly the planned centres and no other candidate, so a
-case that no longer tests what it names cannot pass. The large case takes 14 events and the
+case that no longer tests what it names cannot pass. The large case takes 15 events and the
 small one 16. The small build fits only two seam towers per event, and the ring and the every
 fourth row deposits fill an event of it alone.
 
 ``make test-unit-jet`` drives the same kinds of key events (``JET_THR`` 50 in their tags) after
 the seam, edge, plateau, saturation, failed-lane and random events of ``gen.py``, 46 checked
-events in the large build and 54 in the small one. ``gen.py`` computes the expected jets with a
+events with 303 jets in the large build and 54 with 206 jets in the small one. ``gen.py`` computes the expected jets with a
 finder of its own, which also compares the key parts in turn, and stops before the simulation
 unless the model and ``jet_check.py`` give the same jets and candidate counts on every event and
 the key events give their planned centres.
