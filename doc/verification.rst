@@ -665,10 +665,10 @@ fourth row deposits fill an event of it alone.
 
 ``make test-unit-jet`` drives the same kinds of key events (``JET_THR`` 50 in their tags) after
 the seam, edge, plateau, saturation, failed-lane and random events of ``gen.py``, 46 checked
-events with 303 jets in the large build and 54 with 206 jets in the small one. ``gen.py`` computes the expected jets with a
-finder of its own, which also compares the key parts in turn, and stops before the simulation
-unless the model and ``jet_check.py`` give the same jets and candidate counts on every event and
-the key events give their planned centres.
+events with 303 jets in the large build and 54 with 206 jets in the small one. ``gen.py``
+computes the expected jets with a finder of its own, which also compares the key parts in turn,
+and stops before the simulation unless the model and ``jet_check.py`` give the same jets and
+candidate counts on every event and the key events give their planned centres.
 
 ``python3 -m dv.model.selftest`` runs hand-worked events and timing scenarios against the model.
 These cover CRC, calibration, the reciprocal density, the asymmetric seed rule across the seam,
