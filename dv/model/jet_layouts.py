@@ -227,8 +227,7 @@ def key_patterns(num_eta, rng):
         for higher_last in (False, True):
             patterns.append(neighbours(direction, mid + 2, 400, higher_last))
 
-    # A count beside a hot tower, and two equal diagonal neighbours, the first of each at
-    # (10, 8) as found in review
+    # A count beside a hot tower, and two equal diagonal neighbours, the first of each at (10, 8)
     for dphi, deta in ((4, 4), (1, 1), (-3, 2), (4, -4)):
         patterns.append(hot_tower(8 if deta == 4 else 4 + int(rng.integers(0, num_eta - 8)),
                                   dphi, deta))
