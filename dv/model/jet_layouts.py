@@ -54,8 +54,9 @@ def equal_pair(direction, gap, eta, value):
 
 
 def row_deposits(low_eta, low_value, high_eta, high_value):
-    """Two deposits in one row: only that row has both in X. Five or more apart no tower's
-    centre holds both, so the tie rule takes the first centre that does."""
+    """Two deposits in one row. Up to four apart the higher one wins on its centre ET. From five
+    apart the centres holding both are empty, only their middle row has both in X, and the tie
+    rule takes its first centre."""
     if high_eta - low_eta >= 5:
         centre = high_eta - 4
     else:
