@@ -84,6 +84,7 @@ class EventResult:
     stats: dict = field(default_factory=dict)
     raw_et: np.ndarray = None
     raw_sat: np.ndarray = None
+    far: np.ndarray = None
     jets: list = field(default_factory=list)
     jet_candidates: int = 0
     window: np.ndarray = None
@@ -388,6 +389,22 @@ def box_sums(et, phi, eta, half):
     return int(et[rows, lo:hi].sum())
 
 
+def far_runs(far, final):
+    """Records of every row as (label, first eta, last eta), from eta 0 upwards."""
+    rows = []
+    for phi in range(far.shape[0]):
+        row = []
+        idx = np.flatnonzero(far[phi])
+        if len(idx):
+            labels = final[phi, idx]
+            breaks = np.flatnonzero((np.diff(idx) > 1) | (np.diff(labels) != 0)) + 1
+            starts = np.concatenate(([0], breaks))
+            ends = np.concatenate((breaks, [len(idx)])) - 1
+            row = [(int(labels[a]), int(idx[a]), int(idx[b])) for a, b in zip(starts, ends)]
+        rows.append(row)
+    return rows
+
+
 def split_and_collect(sub_et, sub_sat, final, seeds):
     num_eta = sub_et.shape[1]
     count = len(seeds)
@@ -453,26 +470,15 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
     far_drop = False
     dropped_et = 0
     records = 0
-    for phi in range(NUM_PHI):
-        if not far[phi].any():
-            continue
+    for phi, row in enumerate(far_runs(far, final)):
         kept = 0
-        eta = 0
-        while eta < num_eta:
-            if not far[phi, eta]:
-                eta += 1
-                continue
-            label = int(final[phi, eta])
-            rec_et = rec_eta = rec_phi = 0
-            rec_sat = False
+        for label, first, last in row:
             owner_phi = seeds[label][0]
-            while eta < num_eta and far[phi, eta] and final[phi, eta] == label:
-                t_et = int(sub_et[phi, eta])
-                rec_et += t_et
-                rec_eta += t_et * eta
-                rec_phi += t_et * wrap_phi(phi - owner_phi)
-                rec_sat = rec_sat or bool(sub_sat[phi, eta])
-                eta += 1
+            towers = range(first, last + 1)
+            rec_et = int(sub_et[phi, first:last + 1].sum())
+            rec_eta = sum(int(sub_et[phi, eta]) * eta for eta in towers)
+            rec_phi = rec_et * wrap_phi(phi - owner_phi)
+            rec_sat = bool(sub_sat[phi, first:last + 1].any())
             records += 1
             if kept < FAR_RECORDS_PER_ROW:
                 pool = pools.setdefault(label, [0, 0, 0, False])
@@ -518,7 +524,7 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
     clusters.sort(key=lambda c: (-c.energy, c.label))
 
     unclustered = int(sub_et[~labelled].sum()) + dropped_et
-    return clusters, far_drop, unclustered, orphan, records, shared
+    return clusters, far_drop, unclustered, orphan, records, shared, far
 
 
 # WHOLE EVENT
@@ -539,7 +545,7 @@ def process_event(raw, lane_fail, settings):
     final, unconverged, trace = run_queue(labels, mask)
 
     seeds = positions[:MAX_SEEDS]
-    clusters, far_drop, unclustered, orphan, records, shared = split_and_collect(
+    clusters, far_drop, unclustered, orphan, records, shared, far = split_and_collect(
         sub_et, sub_sat, final, seeds)
 
     result = EventResult(sub_et, sub_sat, rho, mask, positions, overflow, initial, passes,
@@ -548,6 +554,7 @@ def process_event(raw, lane_fail, settings):
                          shared, {"max_fifo": trace.max_fifo, "side": trace.side_used,
                                   "max_staging": trace.max_staging, "left": trace.left,
                                   **{f"{k}_drops": v for k, v in trace.dropped.items()}})
+    result.far = far
 
     # Jets on the unsubtracted stream, sums on the subtracted one
     result.raw_et = np.where(failed[None, :], 0, cal_et)
