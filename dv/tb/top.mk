@@ -26,6 +26,14 @@ MET_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& grep -E '^missing ET (magnitude|angle):' $(TB_CASES)/$(1)/summary.txt \
 	|| { echo "$(1): no missing-ET accuracy from this expansion in $(TB_CASES)/$(1)"; false; }
 
+# Events with the far-drop flag among the expanded events, with the same age check
+FAR_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
+	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
+	&& awk '/^events evaluated / {n = $$3; sub(/,/, "", n)} /^events with seed overflow / {sub(/.*far drop /, ""); \
+	  sub(/,.*/, ""); print "$(1): events with a far drop: " $$0 " of " n; found = 1} \
+	  END {exit !found}' $(TB_CASES)/$(1)/summary.txt \
+	|| { echo "$(1): no far-drop count from this expansion in $(TB_CASES)/$(1)"; false; }
+
 .PHONY: tb-build test-model test-top test-latency test-showers test-convergence
 
 $(TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
@@ -51,15 +59,18 @@ test-top: coverage-tb-build test-model
 
 test-latency: tb-build
 	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE); status=$$?; \
-	  $(call MET_REPORT,$(TOP_LATENCY_CASE)) || status=1; exit $$status
+	  $(call MET_REPORT,$(TOP_LATENCY_CASE)) || status=1; \
+	  $(call FAR_REPORT,$(TOP_LATENCY_CASE)) || status=1; exit $$status
 
 test-showers: tb-build
 	$(TB_RUN) test-showers +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_SHOWERS_CASE); status=$$?; \
-	  $(call MET_REPORT,$(TOP_SHOWERS_CASE)) || status=1; exit $$status
+	  $(call MET_REPORT,$(TOP_SHOWERS_CASE)) || status=1; \
+	  $(call FAR_REPORT,$(TOP_SHOWERS_CASE)) || status=1; exit $$status
 
 test-convergence: tb-build
 	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE); status=$$?; \
-	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
+	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
+	  $(call FAR_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
 
 # COVERAGE BUILDS
 # Line, branch and cover-point counters, in folders of their own so that the long runs above keep
