@@ -7,6 +7,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
+from .far_cases import FAR_CASES
 from .jet_cases import JET_CASES
 from .jet_events import JET_GENERATORS
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
@@ -1223,6 +1224,7 @@ CASES = {
     "registers": registers_case,
     "lock": lock_case,
     **JET_CASES,
+    **FAR_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,

@@ -1,0 +1,296 @@
+import numpy as np
+
+from .build import MAX_SEEDS, NUM_PHI
+from .event import EventSettings, far_runs, process_event
+from .events import deadline_snake, overflow_ladders, tower_words
+
+LEVEL = 20  # mask tower, never a seed
+
+
+def rows_from(first, count):
+    return [(first + k) % NUM_PHI for k in range(count)]
+
+
+def scaled(ne, eta):
+    """An eta ring of the large build moved into the small build's width."""
+    return eta if ne == 40 else eta * (ne - 1) // 39
+
+
+# WORST CASE
+
+def far_columns(ne, first_eta, seed_row, energies):
+    """A full-ring column on every other ring, each with its own seed in one row, so every row
+    outside the seeds' band holds a record on every other ring, each of its own label."""
+    image = np.zeros((NUM_PHI, ne))
+    for k, eta in enumerate(range(first_eta, ne, 2)):
+        image[:, eta] = LEVEL
+        image[seed_row, eta] = energies[k % len(energies)]
+    return image
+
+
+def far_combs(ne, bridge_row, seed_a, seed_b):
+    """Two interleaved combs, so the records of a row alternate between two labels.
+
+    Comb A has its teeth on rings 0, 4, 8 and so on, joined by a bridge row. Comb B has its
+    teeth on rings 2, 6, 10 and its bridge two rows before A's, and each comb stops a row short
+    of the other's bridge."""
+    image = np.zeros((NUM_PHI, ne))
+    teeth_a = list(range(0, ne, 4))
+    teeth_b = list(range(2, ne, 4))
+    bridge_b = (bridge_row - 2) % NUM_PHI
+    image[bridge_row, teeth_a[0]:teeth_a[-1] + 1] = LEVEL
+    image[bridge_b, teeth_b[0]:teeth_b[-1] + 1] = LEVEL
+    for eta in teeth_a:
+        image[rows_from(bridge_row + 1, 68), eta] = LEVEL
+    for eta in teeth_b:
+        image[rows_from(bridge_row + 2, 68), eta] = LEVEL
+    image[bridge_row, teeth_a[0]] = seed_a
+    image[bridge_b, teeth_b[-1]] = seed_b
+    return image
+
+
+def worst_images(rng, ne, count):
+    images = []
+    for i in range(count):
+        row = int(rng.integers(0, NUM_PHI))
+        if i % 2 == 0:
+            energies = [int(e) for e in rng.integers(60, 400, size=ne // 2)]
+            images.append(far_columns(ne, (i // 2) % 2, row, energies))
+        else:
+            images.append(far_combs(ne, row, int(rng.integers(60, 400)),
+                                    int(rng.integers(60, 400))))
+    return images
+
+
+# PHI SEAM
+
+def seam_ring(ne, eta, lead_row, other_row, lead=300, other=100):
+    """One column round the whole ring with two seeds, the leading one on one side of the seam
+    and the one that gives the label on the other."""
+    image = np.zeros((NUM_PHI, ne))
+    image[:, eta] = LEVEL
+    image[lead_row, eta] = lead
+    image[other_row, eta] = other
+    return image
+
+
+def seam_band(ne, first_row, rows, etas, lead_row, other_row, lead=400, other=90):
+    """A band of rings across the seam, led by a seed near one end and labelled by one near the
+    other."""
+    image = np.zeros((NUM_PHI, ne))
+    image[np.ix_(rows_from(first_row, rows), etas)] = LEVEL
+    middle = etas[len(etas) // 2]
+    image[lead_row, middle] = lead
+    image[other_row, middle] = other
+    return image
+
+
+def seam_images(rng, ne, count):
+    band = [scaled(ne, e) for e in (10, 11, 12)]
+    named = [
+        seam_ring(ne, scaled(ne, 5), 1, 69),
+        seam_ring(ne, scaled(ne, 30), 70, 3),
+        seam_band(ne, 50, 31, band, 6, 52),
+        seam_band(ne, 60, 40, band, 66, 27, lead=250, other=120),
+        seam_band(ne, 36, 72, [scaled(ne, 20)], 71, 35),
+    ]
+    images = []
+    for i in range(count):
+        image = named[i % len(named)].copy()
+        if i >= len(named):
+            # Ring columns of lone seeds fill the other rows with records
+            for eta in (scaled(ne, 33), scaled(ne, 37)):
+                if not image[:, eta - 1:eta + 2].any():
+                    image[:, eta] = LEVEL
+                    image[int(rng.integers(0, NUM_PHI)), eta] = int(rng.integers(60, 400))
+        images.append(image)
+    return images
+
+
+# LEADING SEED ACROSS THE BANKS
+
+def bank_pair(ne, etas, first_rows, second_rows, high, low):
+    """Two events with the same ring columns, each with two seeds, whose energies swap between
+    the events so that every column's leading seed changes."""
+    pair = []
+    for swap in (False, True):
+        image = np.zeros((NUM_PHI, ne))
+        for k, eta in enumerate(etas):
+            image[:, eta] = LEVEL
+            a, b = (low, high) if (k % 2 == 0) == swap else (high, low)
+            image[first_rows[k], eta] = a
+            image[second_rows[k], eta] = b
+        pair.append(image)
+    return pair
+
+
+def bank_images(rng, ne, count):
+    images = []
+    wide = [e for e in range(1, ne, 6)]
+    narrow = [scaled(ne, e) for e in (8, 20, 33)]
+    while len(images) < count:
+        etas = wide if len(images) // 2 % 2 == 0 else narrow
+        first = [int(r) for r in rng.integers(0, NUM_PHI, size=len(etas))]
+        second = [(r + int(rng.integers(12, 61))) % NUM_PHI for r in first]
+        images += bank_pair(ne, etas, first, second, int(rng.integers(150, 400)),
+                            int(rng.integers(50, 140)))
+    return images[:count]
+
+
+# UNCONVERGED
+
+def split_tail(ne):
+    """The deadline chain one row too long, with two towers in its last raised row, so that row
+    holds two touching far records of different labels and the last row a pool no seed
+    carries."""
+    image = deadline_snake(ne, extra_rows=1)
+    image[57, 0:2] = LEVEL
+    return image
+
+
+def unconverged_images(rng, ne, count):
+    ladders = overflow_ladders(ne)
+    named = [split_tail(ne), ladders["ladder"], ladders["two_bands"], ladders["ladder_down"]]
+    images = []
+    for i in range(count):
+        image = named[i % len(named)].copy()
+        if i % 2 == 1:
+            # Ring columns away from the chain add records to every row
+            for eta in range(ne - 1, ne - 8, -3):
+                image[:, eta] = LEVEL
+                image[int(rng.integers(0, NUM_PHI)), eta] = int(rng.integers(60, 400))
+        images.append(image)
+    return images
+
+
+# PAST THE SEED LIMIT
+
+def seed_columns(ne, etas, spacing, first_row, energies):
+    """Ring columns seeded every few rows, so more than 64 seeds come from a few rows and the
+    seeds past the limit sit among far towers."""
+    image = np.zeros((NUM_PHI, ne))
+    for k, eta in enumerate(etas):
+        image[:, eta] = LEVEL
+        for j, row in enumerate(range(first_row, first_row + NUM_PHI - 2, spacing)):
+            image[row % NUM_PHI, eta] = energies[(k + j) % len(energies)]
+    return image
+
+
+def lone_seeds_and_columns(rng, ne, lone):
+    """Lone seeds in the first rows, then columns whose first seed has a label and whose later
+    seeds have none."""
+    image = np.zeros((NUM_PHI, ne))
+    placed = 0
+    row = 0
+    while placed < lone:
+        for eta in range(row % 2, ne, 4):
+            if placed < lone:
+                image[row, eta] = int(rng.integers(60, 400))
+                placed += 1
+        row += 2
+    for eta in (scaled(ne, 9), scaled(ne, 23), scaled(ne, 37)):
+        image[row + 1:NUM_PHI - 2, eta] = LEVEL
+        image[row + 1, eta] = int(rng.integers(60, 400))
+        for later in range(row + 12, NUM_PHI - 3, 9):
+            image[later, eta] = int(rng.integers(60, 400))
+    return image
+
+
+def seed_limit_images(rng, ne, count):
+    images = []
+    for i in range(count):
+        energies = [int(e) for e in rng.integers(60, 400, size=7)]
+        if i % 3 == 0:
+            etas = list(range(i % 2, ne, 2))
+            images.append(seed_columns(ne, etas, 8, int(rng.integers(0, 8)), energies))
+        elif i % 3 == 1:
+            etas = list(range(1, ne, 5))
+            images.append(seed_columns(ne, etas, 3, int(rng.integers(0, 3)), energies))
+        else:
+            images.append(lone_seeds_and_columns(rng, ne, MAX_SEEDS - 3))
+    return images
+
+
+# CHECKS OF THE IMAGES
+# Each case is built for one property of the far records. An image that loses it would let the
+# case pass without testing what it is named for, so the expansion fails instead.
+
+def far_profile(words, ne):
+    result = process_event(words.astype(np.int64) & 0x3FFF, 0, EventSettings.identity(ne))
+    rows = far_runs(result.far, result.final)
+    return result, rows
+
+
+def check_worst(result, rows, ne):
+    most = (ne + 1) // 2
+    full = sum(len(row) == most for row in rows)
+    if full < NUM_PHI - 7:
+        return f"{full} rows hold {most} records"
+    return None
+
+
+def check_seam(result, rows, ne):
+    # A far tower whose phi difference from the seed of its label wraps round the seam
+    seeds = result.seed_positions
+    for phi, row in enumerate(rows):
+        if any(abs(phi - seeds[label][0]) > NUM_PHI // 2 for label, _, _ in row):
+            return None
+    return "no far record across the seam from the seed of its label"
+
+
+def check_unconverged(result, rows, ne):
+    if not result.unconverged or not any(rows):
+        return "not an unconverged event with far records"
+    return None
+
+
+def check_seed_limit(result, rows, ne):
+    if len(result.seed_positions) <= MAX_SEEDS or not any(rows):
+        return f"{len(result.seed_positions)} seeds and {sum(map(len, rows))} records"
+    unlabelled = result.seed_positions[MAX_SEEDS:]
+    if not any(result.far[p, e] or any(
+            result.far[(p + d) % NUM_PHI, e] for d in (-2, -1, 1, 2)) for p, e in unlabelled):
+        return "no far tower next to a seed past the limit"
+    return None
+
+
+def leading_seeds(result):
+    seeds = result.seed_positions[:MAX_SEEDS]
+    energy = [int(result.sub_et[p, e]) for p, e in seeds]
+    final = [int(result.final[p, e]) for p, e in seeds]
+    out = {}
+    for s in range(len(seeds)):
+        best = out.get(final[s])
+        if best is None or (energy[s], -s) > (energy[best], -best):
+            out[final[s]] = s
+    return out
+
+
+def far_case(sc, count, images, check):
+    ne = sc.build.num_eta
+    words = [tower_words(sc.rng, image) for image in images(sc.rng, ne, count)]
+    previous = None
+    for i, w in enumerate(words):
+        result, rows = far_profile(w, ne)
+        problem = check(result, rows, ne) if check else None
+        if check is None and i % 2 == 1 and leading_seeds(result) == leading_seeds(previous):
+            problem = "the same leading seeds in both events of a pair"
+        if problem:
+            raise ValueError(f"{sc.build.name} far image {i}: {problem}")
+        previous = result
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3500), images=words)
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    sc.finish(t0s[-1])
+
+
+FAR_CASES = {
+    "far_worst": lambda sc, count: far_case(sc, count, worst_images, check_worst),
+    "far_seam": lambda sc, count: far_case(sc, count, seam_images, check_seam),
+    "far_banks": lambda sc, count: far_case(sc, count, bank_images, None),
+    "far_unconverged":
+        lambda sc, count: far_case(sc, count, unconverged_images, check_unconverged),
+    "far_seed_limit":
+        lambda sc, count: far_case(sc, count, seed_limit_images, check_seed_limit),
+}
