@@ -269,14 +269,8 @@ The weights cost the back end the following:
 * A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
   centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
 
-The far-tower stage keeps three records per row. On the final labels of the first release's
-schedule, the model dropped a record in 1 of 20,000 shower events and in 99.55 % of the
-high-occupancy events with two. With three, no shower event drops one, and high-occupancy events still drop records in 80.3 % of cases because their rows
-hold up to nine. A third record costs one more set of group sums, one more seed-phi lookup and
-multiplier, and a three-way merge of records with one label ahead of the pool adders. In
-``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv`` that is 12,058 cells, 453 flops and
-1,680 um\ :sup:`2` more (1.0 % of the unit with its RAMs as flops), and the worst slack goes from
-+337 ps to +328 ps on a path outside the far stage.
+The far-tower stage of this schedule kept three run records per row. How far towers reach their
+pools now is described under "Far-tower energy" below.
 
 Budget
 ~~~~~~
@@ -318,6 +312,143 @@ the large build of the design as it stood before the passes overlapped.
      - 630
      - 630
 
+Far-tower energy
+----------------
+
+The first release accumulated far towers as run records, three per row, as the row passed. Rows of
+dense events hold up to nine runs, so 8,028 of the 10,000 high-occupancy events dropped far-tower
+energy into unclustered ET and reached their clusters short. Far towers now reach their pools
+merged by label, eight labels per row, at the rate of the rows.
+
+Figures
+~~~~~~~
+
+The reference model splits every event of the generated sets and counts the far records as the
+first release defined them (maximal runs of far towers with one final label in a row), and the
+same records merged by label within each row:
+
+.. code-block:: none
+
+   python3 -m dv.model.far_study dv/tests/cases/occupancy_10k.json \
+       dv/tests/cases/showers_20k.json dv/tests/cases/latency_20k.json --workers 3
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (large build)
+     - high occupancy, 10,000 events
+     - showers, 20,000 events
+     - mixed latency set, 20,000 events
+   * - run records per row, maximum and 99.99th percentile
+     - 9 and 7
+     - 3 and 1
+     - 8 and 6
+   * - run records per event, maximum and 99.99th percentile
+     - 137 and 134
+     - 9 and 7
+     - 121 and 118
+   * - distinct far labels per row, maximum and 99.99th percentile
+     - 5 and 4
+     - 2 and 1
+     - 5 and 3
+   * - records per event merged by label in each row, maximum and 99.99th percentile
+     - 97 and 94
+     - 7 (maximum)
+     - 85 and 85
+
+Of the 720,000 high-occupancy rows, 19,737 hold four runs, 4,861 five, 894 six, 159 seven, 18
+eight and one nine. By distinct far labels the same rows hold 334,034 one, 102,859 two, 9,281
+three, 235 four and 2 five, so each further label is 11, 39 and 117 times rarer than the one
+before. The showers hold at most two labels in a row, and 8,028 high-occupancy and 2,367 mixed
+events lose far-tower energy under the first release's three run records per row.
+
+The eta width allows far more: a converged event has at most 20 runs in a row of the large build
+(8 in the small build), because touching mask towers carry one label, and an unconverged event up
+to 40 (16). Constructed images reach 20 runs with 20 distinct labels in 67 rows (1,340
+records), or with two labels alternating in 65 rows (1,358 records), and are the ``far_worst``
+cases of the top-level tests.
+
+Candidates
+~~~~~~~~~~
+
+* **Run records into a buffer, drained into the pools.** The front end must still cut a row into
+  as many records as the row has runs (at least nine, with margin twelve), and a buffer of up to
+  137 records per event, written with a row's records in one cycle and read at several per cycle,
+  sits behind it in each event parity. The drain itself is not the difficulty on these sets: a
+  drain of four records per cycle ends 3 cycles after the last row on the worst event. The
+  difficulty is the width of the front end and of the buffer's write port, which grow with the
+  runs of the worst row, and the worst case of the eta width (1,358 records) is beyond any buffer.
+* **Records merged by label before they are buffered.** A row then carries at most its distinct
+  far labels, five on these sets, and 97 records per event. With eight label slots per row the
+  whole row's records reach the pools in the row's own pipeline slot, so the buffer shrinks to the
+  stage registers and the drain keeps pace with the rows. We build this candidate without a
+  separate buffer.
+
+Label slots
+~~~~~~~~~~~
+
+``cct_props_far`` takes one share row per cycle and passes it through five stages.
+
+1. Slots. A far tower is the first of its label when no far tower below it in eta carries the
+   same final label (a 40-tower triangle of 6-bit compares). A saturating prefix count of the
+   first towers numbers the labels, and slot k (0 to 7) takes the label of the first tower whose
+   count is k+1.
+2. Group sums. Each far tower belongs to the slot that holds its label, and a far tower whose label
+   has no slot is dropped. ET and ``ET * eta`` of each slot are summed in five groups of eight
+   towers, as before, and each slot looks up its seed's phi.
+3. Row sums and phi differences, with the dropped and unlabelled ET of the row.
+4. Phi moments, one multiplier per slot.
+5. Pools. The eight slots of a row hold distinct labels, so each of the 64 pool entries takes at
+   most one record per row, chosen by a one-hot select, and keeps its one adder. The three-way
+   merge of records with one label is gone.
+
+Eight slots are three above the largest row of the sets, and the falling ratios above put a row
+with six labels at well under one in the 720,000 high-occupancy rows, let alone one with nine.
+The small build's rows are 16 towers wide, so its converged events can never hold more than eight
+far labels in a row.
+
+Beyond the bound
+~~~~~~~~~~~~~~~~
+
+A row with more than eight far labels keeps the first eight in eta order, and the towers of the
+others are dropped, summed into the event's unclustered ET and flagged (far-drop flag and
+``CNT_FAR_DROP``), exactly as the specification's Split section gives it. Nothing else is ever
+dropped: runs and records per event do not count, and no timing enters the rule, so the model
+reproduces a dropping event exactly. In the ``far_worst`` images the two-label rows lose nothing
+(two slots each), and the 20-label rows keep their first eight labels and drop twelve.
+
+The drain's end
+~~~~~~~~~~~~~~~
+
+The pool write of a row is the drain, and it ends with the rows. Share row 71 (readout index 75)
+reaches the properties 91 cycles after the event's first final-label row, its records are in the
+pools four cycles later, and the pools are reported complete at +96 in every event, whatever its
+far towers. The finalize then takes 35 cycles from its start, so clusters can be valid at +132 at
+the earliest. The budget is the cluster deadline ``L - 24`` (T0+606 at L = 630) less the latest
+first readout row the cluster unit allows (T0+428), 178 cycles, which leaves 46 cycles. An
+elaboration check in ``cct_props`` holds ``ShareOffset + 75 + FarLatency + 1 + FinalLatency``
+(16 + 75 + 5 + 1 + 35) against that budget, and assertions check each of the three constants against the unit's actual timing
+in every run (share row 0 at ``ShareOffset``, pools done ``FarLatency`` after the last share row,
+clusters valid ``FinalLatency`` after the start). L stays 630 in both builds, and the clusters
+ready time of the schedule does not move, because the pools are complete one cycle earlier than
+before and the seed records still decide when the finalize starts.
+
+One event's rows occupy the stage for 72 consecutive cycles, and the next event's first row comes
+at least 90 cycles after its predecessor's, so the rows of two events never meet in the stage.
+The pools stay in two banks by event parity, cleared by the event pulse, and the assertion that
+no bank is cleared while it accumulates is kept. No record buffer, drain or pool write port per
+parity is needed.
+
+Cost
+~~~~
+
+Five more slots cost five more sets of group sums, seed-phi lookups and multipliers and eight-way
+instead of three-way pool selects, and save the merge. The third record cost 12,058 cells in
+``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv``, so eight slots are expected to add
+about 60,000 cells, some 5 % of that unit. The slot stage takes the place of the run count in the
+first stage, and the member compares go ahead of the group sums in the second, so the stage
+keeps its length and the pools are written one cycle earlier without the merge.
+
 Decisions
 ---------
 
@@ -328,9 +459,9 @@ found in review.
   then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
   are taken from this readout. No seed table has to live from seed time to finalize, so the
   per-event seed banks of the plan are gone.
-* Far-tower records are limited to three per row, accumulated as the row passes. A record beyond
-  that is dropped and flagged. The result then depends only on the event's labels and never on
-  a queue's timing.
+* A row's far towers are merged by label and up to eight labels per row are accumulated as the
+  row passes ("Far-tower energy"). Towers of a further label are dropped and flagged. The result
+  then depends only on the event's labels and never on a queue's or a drain's timing.
 * A commit copies the shadow tables into the active ones in one cycle when the committed event's
   first row reaches calibration. Both banks are flops because every tower reads its ring's table
   every cycle, so the copy costs nothing and the shadow always starts from the active contents.

@@ -571,12 +571,22 @@ phi differences taken modulo 72 into -36 to 35.
   ``floor(ET_t * E_b / (E_a + E_b))`` and a gets the rest, so the parts sum exactly.
 * A tower without candidates is a far tower of label ``F_t``.
 
-Far towers go into per-label pools. In each row, from eta 0 upwards, the maximal runs of
-consecutive far towers with the same final label are records. The first three records of a row
-are accumulated into the pool of their label, and each further record of the row is dropped and
-sets the far-drop flag. A record carries its ET, its sum of ``ET * eta``, its sum of
-``ET * dphi`` with ``dphi`` the phi difference from the seed whose own label is the pool's label
-(modulo 72 into -36 to 35), and whether any of its towers is saturated.
+Far towers go into per-label pools, row by row. In each row, the far towers are grouped by final
+label, and the labels are ordered by the first far tower of each from eta 0 upwards. The far
+towers of the first eight labels of the row (in both builds) give one record per label, which is
+accumulated into the pool of that label. The far towers of every further label of the row are
+dropped: their ET goes to unclustered ET and they set the event's far-drop flag. A record carries
+the ET of its towers, their sum of ``ET * eta``, their sum of ``ET * dphi`` with ``dphi`` the phi
+difference from the seed whose own label is the pool's label to the row (modulo 72 into -36 to
+35), and whether any of its towers is saturated.
+
+This is the only limit on far towers. It depends on nothing but the row's final labels and
+shares: the number of records of an event, the number of runs in a row and the event's timing do
+not drop anything. A row can hold more than eight far labels only where more than eight
+components (or, in an unconverged event, differently labelled towers of one component) reach it
+beyond the split distance of all their seeds. Towers of one label in a row are one record however
+many runs they form, so the accumulated pool sums equal the sums over all of the label's far
+towers in that row.
 
 A pool of label F is received by the component's leading seed: among the seeds with ``F_s = F``,
 the one with the highest ``E_s``, ties to the lower own label. If no seed has final label F (only
@@ -611,7 +621,7 @@ that it receives:
 * The reported ``et`` is ``min(65535, E)``.
 
 Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET of towers
-without a final label plus the ET of dropped far records. Total ET equals the sum of the clusters'
+without a final label plus the ET of dropped far towers. Total ET equals the sum of the clusters'
 full-width E plus unclustered ET exactly.
 
 Jets
@@ -934,8 +944,8 @@ Error cases
      - first 64 in raster order kept, seed-overflow flag, counter
    * - final labels not a fixed point (queue deadline or budget reached, push dropped)
      - labels as they stand, unconverged flag, counter
-   * - far records beyond three in a row
-     - record dropped into unclustered ET, far-drop flag, counter
+   * - far towers of a row's labels beyond the eighth (Split section)
+     - their ET dropped into unclustered ET, far-drop flag, counter
    * - saturated tower
      - ET 8191 from calibration on, object sat bits, header saturation flag
    * - output FIFO without room
@@ -1017,6 +1027,10 @@ Besides the streams:
 
 * The ingest sends a ``t0`` pulse with the tag in the cycle of every slot's T0 that produces a
   frame. The sort and output unit releases that frame L cycles later.
+* The properties write a row's far records into the pools at the rate of the rows, so an event's
+  pools are complete 96 cycles after its first final-label row whatever its far towers. The
+  finalize starts once they and the seed records are in, and an elaboration check holds the far
+  stage's end plus the finalize against the cluster deadline of ``T0+L-24``.
 * Flags that arise after the tag has passed a unit travel as ``cct_flag_report_t`` pulses to the
   sort and output unit, which keeps them per event number modulo 8 until the frame is released.
   The ingest reports the lane-failure mask, pile-up the saturation flag, seed the overflow, the
