@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from scipy import ndimage
 
-from .build import FAR_RECORDS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
+from .build import FAR_LABELS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
 from .event import NO_LABEL, mask_runs, sweep
 
 STRUCTURE = np.ones((3, 3), dtype=bool)
@@ -168,7 +168,13 @@ def float_centroids(result):
                 towers.append(eta)
                 eta += 1
             records.append((label, towers))
-        for label, towers in records[:FAR_RECORDS_PER_ROW]:
+        kept = []
+        for label, _ in records:
+            if label not in kept and len(kept) < FAR_LABELS_PER_ROW:
+                kept.append(label)
+        for label, towers in records:
+            if label not in kept:
+                continue
             carriers = [s for s in range(len(seeds)) if seed_final[s] == label]
             receiver = min(carriers, key=lambda s: (-seed_et[s], s)) if carriers else label
             shift = wrap_phi(seeds[label][0] - seeds[receiver][0])

@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .build import (ET_MAX, FAR_RECORDS_PER_ROW, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI,
+from .build import (ET_MAX, FAR_LABELS_PER_ROW, FRAME_BEATS, FRAME_MARKER, MAX_SEEDS, NUM_PHI,
                     NUM_SEGMENTS, POP_BUDGET, POP_PUSH_DELAY, PUSHES_PER_CYCLE, QUEUE_DEADLINE,
                     QUEUE_DEPTH, SIDE_DEPTH, SIDE_RELEASE_CYCLE, SLOT_CYCLES, STAGING_ROWS,
                     SWEEP_BREAKS, SWEEP_DEPTH, SWEEP_STARTS, TOWERS_PER_LANE, WEIGHT_SCALE,
@@ -405,6 +405,14 @@ def far_runs(far, final):
     return rows
 
 
+def row_labels(row):
+    """Far labels of a row in the order of their first far tower, each with its runs."""
+    labels = {}
+    for label, first, last in row:
+        labels.setdefault(label, []).append((first, last))
+    return list(labels.items())
+
+
 def split_and_collect(sub_et, sub_sat, final, seeds):
     num_eta = sub_et.shape[1]
     count = len(seeds)
@@ -471,22 +479,19 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
     dropped_et = 0
     records = 0
     for phi, row in enumerate(far_runs(far, final)):
-        kept = 0
-        for label, first, last in row:
-            owner_phi = seeds[label][0]
-            towers = range(first, last + 1)
-            rec_et = int(sub_et[phi, first:last + 1].sum())
-            rec_eta = sum(int(sub_et[phi, eta]) * eta for eta in towers)
-            rec_phi = rec_et * wrap_phi(phi - owner_phi)
-            rec_sat = bool(sub_sat[phi, first:last + 1].any())
+        for slot, (label, runs) in enumerate(row_labels(row)):
+            etas = [eta for first, last in runs for eta in range(first, last + 1)]
+            rec_et = int(sub_et[phi, etas].sum())
+            rec_eta = sum(int(sub_et[phi, eta]) * eta for eta in etas)
+            rec_phi = rec_et * wrap_phi(phi - seeds[label][0])
+            rec_sat = bool(sub_sat[phi, etas].any())
             records += 1
-            if kept < FAR_RECORDS_PER_ROW:
+            if slot < FAR_LABELS_PER_ROW:
                 pool = pools.setdefault(label, [0, 0, 0, False])
                 pool[0] += rec_et
                 pool[1] += rec_eta
                 pool[2] += rec_phi
                 pool[3] = pool[3] or rec_sat
-                kept += 1
             else:
                 far_drop = True
                 dropped_et += rec_et

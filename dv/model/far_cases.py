@@ -18,13 +18,13 @@ def scaled(ne, eta):
 
 # WORST CASE
 
-def far_columns(ne, first_eta, seed_row, energies):
-    """A full-ring column on every other ring, each with its own seed in one row, so every row
-    outside the seeds' band holds a record on every other ring, each of its own label."""
+def far_columns(ne, etas, seed_rows, energies):
+    """A full-ring column on each given ring with a seed of its own, so every row away from the
+    seeds holds one far record of each column's label."""
     image = np.zeros((NUM_PHI, ne))
-    for k, eta in enumerate(range(first_eta, ne, 2)):
+    for k, eta in enumerate(etas):
         image[:, eta] = LEVEL
-        image[seed_row, eta] = energies[k % len(energies)]
+        image[seed_rows[k] % NUM_PHI, eta] = energies[k]
     return image
 
 
@@ -50,15 +50,28 @@ def far_combs(ne, bridge_row, seed_a, seed_b):
 
 
 def worst_images(rng, ne, count):
+    """Images with the far labels and runs per row that most of their rows are built for.
+
+    Columns on every other ring give a row as many runs as the eta width allows, each of its
+    own label. Their seeds lie in a band of three rows, so label numbers do not follow the
+    rings. Combs give as many runs with two labels. In the large build, eight and nine columns
+    four rings apart sit at the limit of eight labels and one past it."""
+    layouts = ["every", "combs"] + (["eight", "nine"] if ne > 16 else [])
     images = []
     for i in range(count):
+        layout = layouts[i % len(layouts)]
         row = int(rng.integers(0, NUM_PHI))
-        if i % 2 == 0:
-            energies = [int(e) for e in rng.integers(60, 400, size=ne // 2)]
-            images.append(far_columns(ne, (i // 2) % 2, row, energies))
+        energies = [int(e) for e in rng.integers(60, 400, size=ne)]
+        if layout == "combs":
+            image = far_combs(ne, row, energies[0], energies[1])
+            images.append((image, (2, (ne + 1) // 2)))
+            continue
+        if layout == "every":
+            etas = list(range(i // len(layouts) % 2, ne, 2))
         else:
-            images.append(far_combs(ne, row, int(rng.integers(60, 400)),
-                                    int(rng.integers(60, 400))))
+            etas = list(range(0, 32 if layout == "eight" else 36, 4))
+        rows = [row + int(rng.integers(0, 3)) for _ in etas]
+        images.append((far_columns(ne, etas, rows, energies), (len(etas), len(etas))))
     return images
 
 
@@ -221,15 +234,16 @@ def far_profile(words, ne):
     return result, rows
 
 
-def check_worst(result, rows, ne):
-    most = (ne + 1) // 2
-    full = sum(len(row) == most for row in rows)
+def check_worst(result, rows, ne, plan):
+    labels, runs = plan
+    full = sum(len(row) == runs and len({label for label, _, _ in row}) == labels
+               for row in rows)
     if full < NUM_PHI - 7:
-        return f"{full} rows hold {most} records"
+        return f"{full} rows hold {labels} far labels in {runs} runs"
     return None
 
 
-def check_seam(result, rows, ne):
+def check_seam(result, rows, ne, plan):
     # A far tower whose phi difference from the seed of its label wraps round the seam
     seeds = result.seed_positions
     for phi, row in enumerate(rows):
@@ -238,13 +252,13 @@ def check_seam(result, rows, ne):
     return "no far record across the seam from the seed of its label"
 
 
-def check_unconverged(result, rows, ne):
+def check_unconverged(result, rows, ne, plan):
     if not result.unconverged or not any(rows):
         return "not an unconverged event with far records"
     return None
 
 
-def check_seed_limit(result, rows, ne):
+def check_seed_limit(result, rows, ne, plan):
     if len(result.seed_positions) <= MAX_SEEDS or not any(rows):
         return f"{len(result.seed_positions)} seeds and {sum(map(len, rows))} records"
     unlabelled = result.seed_positions[MAX_SEEDS:]
@@ -268,11 +282,13 @@ def leading_seeds(result):
 
 def far_case(sc, count, images, check):
     ne = sc.build.num_eta
-    words = [tower_words(sc.rng, image) for image in images(sc.rng, ne, count)]
+    planned = [item if isinstance(item, tuple) else (item, None)
+               for item in images(sc.rng, ne, count)]
+    words = [tower_words(sc.rng, image) for image, _ in planned]
     previous = None
-    for i, w in enumerate(words):
+    for i, (w, (_, plan)) in enumerate(zip(words, planned)):
         result, rows = far_profile(w, ne)
-        problem = check(result, rows, ne) if check else None
+        problem = check(result, rows, ne, plan) if check else None
         if check is None and i % 2 == 1 and leading_seeds(result) == leading_seeds(previous):
             problem = "the same leading seeds in both events of a pair"
         if problem:

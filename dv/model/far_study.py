@@ -86,7 +86,7 @@ def study(name, spec, workers, limit):
 
     lines = [
         f"{name}: {len(events)} events of {spec['events']} (seed {spec['seed']}, build "
-        f"{build.name}), {sum(e.unconverged for e in events)} unconverged, far drop today "
+        f"{build.name}), {sum(e.unconverged for e in events)} unconverged, far drop "
         f"{sum(e.far_drop for e in events)}",
         f"  records per row: max {rows.max()}, 99.99th percentile {quantile(rows)}, mean "
         f"{rows.mean():.3f}",

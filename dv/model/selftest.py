@@ -152,7 +152,7 @@ def test_deadline_chain():
     assert result.unconverged and result.queue_pops == 27
     assert result.final[57, 2] == 1 and result.final[58, 2] == 0
     # Row 58 at eta 2 is a far record of label 0, which no seed carries any more
-    assert result.far_drop and result.orphan_pools == 1
+    assert not result.far_drop and result.orphan_pools == 1
     tail = by_label(result)[0]
     assert tail.energy == 60 + 6 * 20 + 20
     assert sum(c.energy for c in result.clusters) + result.unclustered_et == result.total_et
@@ -265,12 +265,13 @@ def test_far_records():
     # 16 * 13480 / 780 = 276.5 in eta, -16 * 180 / 780 = -3.7 in phi
     assert (c.energy, c.eta16, c.phi16) == (780, 277, 652)
 
-    # A fourth record in row 40 is dropped
+    # A fourth run of the same label in row 40 joins its record. 16 * 14300 / 820 = 279.0 in
+    # eta, -16 * 220 / 820 = -4.3 in phi
     cells[(40, 20)] = cells[(40, 21)] = 20
     result = process_event(image(cells), 0, identity())
     c = result.clusters[0]
-    assert result.far_drop and result.unclustered_et == 40 and result.total_et == 820
-    assert (c.energy, c.eta16, c.phi16) == (780, 277, 652)
+    assert not result.far_drop and result.unclustered_et == 0 and result.total_et == 820
+    assert (c.energy, c.eta16, c.phi16) == (820, 279, 652)
 
 
 def test_frame_layout():
