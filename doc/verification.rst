@@ -43,14 +43,15 @@ frames are released and whether they are dropped, and what every register access
      - address map, shadow and active sets, byte strobes and reserved bits
    * - ``stimulus.py``
      - records, and the writers and readers of ``stim.txt`` and ``expect.txt``
-   * - ``events.py``, ``jet_events.py``, ``cases.py``, ``jet_cases.py``
+   * - ``events.py``, ``jet_events.py``, ``cases.py``, ``jet_cases.py``, ``far_cases.py``
      - event images and the case builders
    * - ``check.py``
      - independent clustering check, invariants and float centroids
    * - ``jet_check.py``
      - brute-force jet finder, float missing ET and the accuracy figures
-   * - ``make_case.py``, ``expect.py``, ``selftest.py``
-     - command-line entry points
+   * - ``make_case.py``, ``expect.py``, ``selftest.py``, ``far_study.py``
+     - command-line entry points (``far_study.py`` counts the far runs and labels per row and
+       per event of a case, as in the architecture notes under "Far-tower energy")
 
 Cases
 ~~~~~
@@ -168,7 +169,30 @@ model.
    * - ``far_records``
      - large
      - 100
-     - combs, strips and ladders that give far records and far drops
+     - combs, strips and ladders whose far towers form many runs in a row
+   * - ``far_worst``, ``small_far_worst``
+     - large, small
+     - 12, 12
+     - rows with as many far runs as the eta width allows, with a label each or two labels in
+       turn, and in the large build eight and nine far labels per row (Far records, below)
+   * - ``far_seam``, ``small_far_seam``
+     - large, small
+     - 10, 10
+     - components whose far towers lie across the phi seam from the seed of their label
+   * - ``far_banks``, ``small_far_banks``
+     - large, small
+     - 12, 12
+     - pairs of back-to-back events with the same far towers and the leading seed of every
+       component swapped
+   * - ``far_unconverged``, ``small_far_unconverged``
+     - large, small
+     - 8, 8
+     - unconverged events with far towers, touching far towers of two labels in one row and a
+       pool that no seed carries
+   * - ``far_seed_limit``, ``small_far_seed_limit``
+     - large, small
+     - 9, 9
+     - 72 to 192 seeds, with far towers next to seeds past the 64th
    * - ``links``
      - large
      - 60
@@ -513,6 +537,40 @@ the model, never in the model itself, and ran the unchanged RTL against one case
      - every frame
      - every frame
      - ``small_seed_bursts``, mismatch in frame 0
+
+Far records
+~~~~~~~~~~~
+
+The far cases drive the far stage of the properties, which merges the far towers of each row by
+final label and keeps the first eight labels of the row (Split section of the specification).
+Each case is built from ring columns and combs of 20-count towers, which are never seeds, and
+seeds of 60 to 400 counts, without pile-up or calibration. A column over the whole ring with a
+seed of its own gives a far tower in every row more than two rows from the seed.
+
+* ``far_worst`` puts a column on every other ring (20 in the large build, 8 in the small one),
+  so a row holds as many far runs as the eta width allows in a converged event, each of its own
+  label. The seeds sit in a band of three rows, so the label numbers do not follow the rings and
+  the eight labels kept are not the eight lowest. Two interleaved combs give the same runs with
+  two labels in turn. In the large build, eight and nine columns four rings apart sit at the limit
+  and one past it. The 20-label and nine-label rows drop labels and set the far-drop flag, and the
+  other events keep every far tower.
+* ``far_seam`` has columns and bands that reach round the ring, led by a seed on one side of the
+  phi seam and labelled by one on the other, so the phi moments of the pools wrap.
+* ``far_banks`` sends pairs of events with the same columns, each with two seeds, whose energies
+  swap between the two events, so every component's leading seed changes from one event parity to
+  the next.
+* ``far_unconverged`` takes the deadline chain one row too long, with a row in which far towers
+  of labels 0 and 1 touch, and queue ladders that overflow, half of them with far columns added.
+* ``far_seed_limit`` seeds columns every three or eight rows, or places 61 lone seeds ahead of
+  three columns, so the seeds past the 64th are not candidates and the towers around them are far.
+  Its large-build events with a column on every other ring also drop labels.
+
+The expansion checks each image for what it is built for and fails the case otherwise: the runs
+and labels of at least 65 rows, a far tower across the seam from the seed of its label, the
+unconverged flag with far towers, more than 64 seeds with a far tower within two rows of an
+unlabelled one, and different leading seeds in the two events of a pair. A small-build row has
+16 rings, so a converged small-build event never holds more than eight far labels in a row, and
+no small case drops far towers.
 
 Open behaviour
 ~~~~~~~~~~~~~~
@@ -917,6 +975,10 @@ expanded cases, so that two runs can share a checkout.
 The two long targets then print the missing-ET accuracy lines of the case's ``summary.txt``
 (worst error and events beyond the target, for the magnitude and the angle). They fail if the
 lines are missing or the summary is older than the stimulus of the same run.
+
+``make test-latency``, ``make test-showers`` and ``make test-convergence`` also print the number
+of the case's events with the far-drop flag (``<case>: events with a far drop: N of M``) from the
+same summary, with the same age check, and fail if it is missing.
 
 Results
 ~~~~~~~
