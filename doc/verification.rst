@@ -572,6 +572,83 @@ unlabelled one, and different leading seeds in the two events of a pair. A small
 16 rings, so a converged small-build event never holds more than eight far labels in a row, and
 no small case drops far towers.
 
+To see what the cases can tell apart, ``python3 -m dv.model.far_variants <case.json> ...`` applies
+deliberate test bugs to a copy of the model's far stage and counts the events of each case whose
+frame changes. These are test bugs in a model copy and not in the design:
+
+.. list-table:: Events whose frame changes under each far-stage test bug
+   :header-rows: 1
+
+   * - case (events)
+     - 7 labels
+     - 9 labels
+     - by label number
+     - last 8 kept
+     - 3 runs per row
+     - pool to own seed
+     - phi not wrapped
+   * - ``far_worst`` (12)
+     - 9
+     - 6
+     - 6
+     - 6
+     - 12
+     - 0
+     - 12
+   * - ``small_far_worst`` (12)
+     - 6
+     - 0
+     - 0
+     - 0
+     - 12
+     - 0
+     - 12
+   * - ``far_seam``, ``small_far_seam`` (10 each)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4, 4
+     - 10, 10
+   * - ``far_banks``, ``small_far_banks`` (12 each)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6, 0
+     - 12, 11
+     - 12, 12
+   * - ``far_unconverged``, ``small_far_unconverged`` (8 each)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2, 2
+     - 4, 4
+     - 4, 4
+   * - ``far_seed_limit``, ``small_far_seed_limit`` (9 each)
+     - 6, 3
+     - 3, 0
+     - 3, 0
+     - 3, 0
+     - 6, 3
+     - 6, 6
+     - 9, 6
+   * - ``far_records`` (100)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 61
+     - 24
+     - 18
+
+"3 runs per row" is the rule of the first release. "Pool to own seed" sends each pool to the seed
+whose own label it carries instead of the leading seed, which is what a leading seed taken from
+the other event parity gives in ``far_banks``. The bugs of the label limit cannot show in the
+small build, whose rows never hold more than eight far labels.
+
 Open behaviour
 ~~~~~~~~~~~~~~
 

@@ -1,0 +1,77 @@
+import argparse
+import json
+import sys
+import types
+from pathlib import Path
+
+import numpy as np
+
+from . import event
+from .cases import build_case
+from .stimulus import Slot
+
+# Deliberate test bugs in the far stage, each applied to a copy of event.py in memory
+VARIANTS = {
+    "seven labels": [("if slot < FAR_LABELS_PER_ROW:", "if slot < FAR_LABELS_PER_ROW - 1:")],
+    "nine labels": [("if slot < FAR_LABELS_PER_ROW:", "if slot < FAR_LABELS_PER_ROW + 1:")],
+    "labels by number": [("return list(labels.items())", "return sorted(labels.items())")],
+    "last labels kept": [("return list(labels.items())", "return list(labels.items())[::-1]")],
+    "three run records": [
+        ("labels.setdefault(label, []).append((first, last))\n    return list(labels.items())",
+         "labels[len(labels)] = (label, [(first, last)])\n    return list(labels.values())"),
+        ("if slot < FAR_LABELS_PER_ROW:", "if slot < 3:")],
+    "pool to its label's seed": [
+        ("receiver = min(carriers, key=lambda s: (-seed_et[s], s))", "receiver = label")],
+    "phi unwrapped": [("rec_phi = rec_et * wrap_phi(phi - seeds[label][0])",
+                       "rec_phi = rec_et * (phi - seeds[label][0])")],
+}
+
+
+def variant(patches):
+    source = Path(event.__file__).read_text()
+    for old, new in patches:
+        if source.count(old) != 1:
+            raise ValueError(f"variant does not apply: {old!r}")
+        source = source.replace(old, new)
+    module = types.ModuleType("far_variant")
+    module.__package__ = event.__package__
+    exec(compile(source, "far_variant", "exec"), module.__dict__)
+    return module
+
+
+def differing_frames(spec, modules):
+    """Events of a case whose frame under each variant differs from the model's. The cases run
+    without calibration, lane faults or settings changes, so each event is taken on its own."""
+    build, scenario = build_case(spec)
+    settings = event.EventSettings.identity(build.num_eta)
+    slots = [r for r in scenario.records if isinstance(r, Slot)][1:]
+    counts = dict.fromkeys(modules, 0)
+    for seq, slot in enumerate(slots):
+        raw = slot.rows.astype(np.int64)
+        expected = event.frame_beats(event.process_event(raw, 0, settings), seq, 0, 0, False,
+                                     False)
+        for name, module in modules.items():
+            result = module.process_event(raw, 0, settings)
+            counts[name] += event.frame_beats(result, seq, 0, 0, False, False) != expected
+    return len(slots), counts
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m dv.model.far_variants")
+    parser.add_argument("cases", nargs="+")
+    args = parser.parse_args(argv)
+    modules = {name: variant(patches) for name, patches in VARIANTS.items()}
+    print("case (events): " + ", ".join(modules))
+    for path in args.cases:
+        spec = json.loads(Path(path).read_text())
+        if spec.get("options"):
+            print(f"{Path(path).stem}: has options, not taken event by event", file=sys.stderr)
+            return 1
+        events, counts = differing_frames(spec, modules)
+        print(f"{Path(path).stem} ({events}): " + " ".join(str(n) for n in counts.values()),
+              flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
