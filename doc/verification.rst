@@ -587,6 +587,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 3 runs per row
      - pool to own seed
      - phi not wrapped
+     - previous leading seed
    * - ``far_worst`` (12)
      - 9
      - 6
@@ -595,6 +596,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 12
      - 0
      - 12
+     - 0
    * - ``small_far_worst`` (12)
      - 6
      - 0
@@ -603,6 +605,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 12
      - 0
      - 12
+     - 0
    * - ``far_seam``, ``small_far_seam`` (10 each)
      - 0
      - 0
@@ -611,6 +614,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 0
      - 4, 4
      - 10, 10
+     - 0, 0
    * - ``far_banks``, ``small_far_banks`` (12 each)
      - 0
      - 0
@@ -619,6 +623,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 6, 0
      - 12, 11
      - 12, 12
+     - 6, 6
    * - ``far_unconverged``, ``small_far_unconverged`` (8 each)
      - 0
      - 0
@@ -627,6 +632,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 2, 2
      - 4, 4
      - 4, 4
+     - 0, 1
    * - ``far_seed_limit``, ``small_far_seed_limit`` (9 each)
      - 6, 3
      - 3, 0
@@ -635,6 +641,7 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 6, 3
      - 6, 6
      - 9, 6
+     - 4, 3
    * - ``far_records`` (100)
      - 0
      - 0
@@ -643,11 +650,14 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 61
      - 24
      - 18
+     - 0
 
 "3 runs per row" is the rule of the first release. "Pool to own seed" sends each pool to the seed
-whose own label it carries instead of the leading seed, which is what a leading seed taken from
-the other event parity gives in ``far_banks``. The bugs of the label limit cannot show in the
-small build, whose rows never hold more than eight far labels.
+whose own label it carries instead of the leading seed. "Previous leading seed" ranks the
+seeds with the energies of the previous event wherever a seed sits at the same place, as a
+leading seed taken from the other event parity would. It changes the second event of every
+``far_banks`` pair. The bugs of the label limit cannot show in the small build, whose rows never
+hold more than eight far labels.
 
 Open behaviour
 ~~~~~~~~~~~~~~

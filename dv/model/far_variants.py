@@ -24,6 +24,9 @@ VARIANTS = {
         ("receiver = min(carriers, key=lambda s: (-seed_et[s], s))", "receiver = label")],
     "phi unwrapped": [("rec_phi = rec_et * wrap_phi(phi - seeds[label][0])",
                        "rec_phi = rec_et * (phi - seeds[label][0])")],
+    "leading seed of the previous event": [
+        ("receiver = min(carriers, key=lambda s: (-seed_et[s], s))",
+         "receiver = min(carriers, key=lambda s: (-PREVIOUS.get(seeds[s], seed_et[s]), s))")],
 }
 
 
@@ -35,6 +38,7 @@ def variant(patches):
         source = source.replace(old, new)
     module = types.ModuleType("far_variant")
     module.__package__ = event.__package__
+    module.PREVIOUS = {}
     exec(compile(source, "far_variant", "exec"), module.__dict__)
     return module
 
@@ -46,13 +50,17 @@ def differing_frames(spec, modules):
     settings = event.EventSettings.identity(build.num_eta)
     slots = [r for r in scenario.records if isinstance(r, Slot)][1:]
     counts = dict.fromkeys(modules, 0)
+    previous = {}
     for seq, slot in enumerate(slots):
         raw = slot.rows.astype(np.int64)
-        expected = event.frame_beats(event.process_event(raw, 0, settings), seq, 0, 0, False,
-                                     False)
+        result = event.process_event(raw, 0, settings)
+        expected = event.frame_beats(result, seq, 0, 0, False, False)
         for name, module in modules.items():
-            result = module.process_event(raw, 0, settings)
-            counts[name] += event.frame_beats(result, seq, 0, 0, False, False) != expected
+            module.PREVIOUS = previous
+            beats = event.frame_beats(module.process_event(raw, 0, settings), seq, 0, 0, False,
+                                      False)
+            counts[name] += beats != expected
+        previous = {tuple(p): int(result.sub_et[p]) for p in result.seed_positions}
     return len(slots), counts
 
 
