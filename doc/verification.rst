@@ -175,6 +175,11 @@ model.
      - 12, 12
      - rows with as many far runs as the eta width allows, with a label each or two labels in
        turn, and in the large build eight and nine far labels per row (Far records, below)
+   * - ``far_slots``, ``small_far_slots``
+     - large, small
+     - 10, 6
+     - far labels in set orders (1, 2, 4, 8, 16, 32, 3, 5, 6 and others), label 0 among them and
+       as the ninth, and label 0 on two rings of a row with six slots empty
    * - ``far_seam``, ``small_far_seam``
      - large, small
      - 10, 10
@@ -554,6 +559,12 @@ seed of its own gives a far tower in every row more than two rows from the seed.
   two labels in turn. In the large build, eight and nine columns four rings apart sit at the limit
   and one past it. The 20-label and nine-label rows drop labels and set the far-drop flag, and the
   other events keep every far tower.
+* ``far_slots`` gives its columns the labels of a set order from ring 0 upwards, with a seed in
+  row i for label i and lone seeds for labels without a column: 1, 2, 4, 8, 16, 32, 3, 5, 6 (the
+  ninth dropped), the same with 7 as a tenth, label 0 as the ninth, and label 0 first. Another
+  image gives label 0 far towers on two rings of every row beside one other label, so six slots
+  of those rows are empty. The small build takes two orders of labels 0 to 7 and the label-0
+  image.
 * ``far_seam`` has columns and bands that reach round the ring, led by a seed on one side of the
   phi seam and labelled by one on the other, so the phi moments of the pools wrap.
 * ``far_banks`` sends pairs of events with the same columns, each with two seeds, whose energies
@@ -563,12 +574,16 @@ seed of its own gives a far tower in every row more than two rows from the seed.
   of labels 0 and 1 touch, and queue ladders that overflow, half of them with far columns added.
 * ``far_seed_limit`` seeds columns every three or eight rows, or places 61 lone seeds ahead of
   three columns, so the seeds past the 64th are not candidates and the towers around them are far.
-  Its large-build events with a column on every other ring also drop labels.
+  In the lone-seed images the seeds past the 64th are stronger than the labelled seed of their
+  column, so only the leading labelled seed may receive the pools. Its large-build events with a
+  column on every other ring also drop labels.
 
 The expansion checks each image for what it is built for and fails the case otherwise: the runs
-and labels of at least 65 rows, a far tower across the seam from the seed of its label, the
-unconverged flag with far towers, more than 64 seeds with a far tower within two rows of an
-unlabelled one, and different leading seeds in the two events of a pair. A small-build row has
+and labels of at least 65 rows, the planned label order in at least 25 rows, a far tower across
+the seam from the seed of its label, the unconverged flag with far towers, more than 64 seeds
+with a far tower within two rows of an unlabelled one (and in the lone-seed images an unlabelled
+seed stronger than the leading seed of a pool), and different leading seeds in the two events of
+a pair. A small-build row has
 16 rings, so a converged small-build event never holds more than eight far labels in a row, and
 no small case drops far towers.
 
@@ -579,7 +594,7 @@ frame changes. These are test bugs in a model copy and not in the design:
 .. list-table:: Events whose frame changes under each far-stage test bug
    :header-rows: 1
 
-   * - case (events)
+   * - case (events, large and small)
      - 7 labels
      - 9 labels
      - by label number
@@ -587,53 +602,59 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 3 runs per row
      - pool to own seed
      - phi not wrapped
+     - slots without valid bits
      - previous leading seed
-   * - ``far_worst`` (12)
-     - 9
-     - 6
-     - 6
-     - 6
-     - 12
-     - 0
-     - 12
-     - 0
-   * - ``small_far_worst`` (12)
-     - 6
-     - 0
-     - 0
-     - 0
-     - 12
-     - 0
-     - 12
-     - 0
-   * - ``far_seam``, ``small_far_seam`` (10 each)
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
+   * - ``far_worst`` (12, 12)
+     - 9, 6
+     - 6, 0
+     - 6, 0
+     - 6, 0
+     - 12, 12
+     - 0, 0
+     - 12, 12
+     - 12, 12
+     - 0, 0
+   * - ``far_slots`` (10, 6)
+     - 8, 4
+     - 6, 0
+     - 6, 0
+     - 6, 0
+     - 8, 4
+     - 0, 0
+     - 10, 6
+     - 10, 6
+     - 0, 0
+   * - ``far_seam`` (10, 10)
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
      - 4, 4
      - 10, 10
+     - 3, 1
      - 0, 0
-   * - ``far_banks``, ``small_far_banks`` (12 each)
-     - 0
-     - 0
-     - 0
-     - 0
+   * - ``far_banks`` (12, 12)
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
      - 6, 0
      - 12, 11
      - 12, 12
+     - 0, 0
      - 6, 6
-   * - ``far_unconverged``, ``small_far_unconverged`` (8 each)
-     - 0
-     - 0
-     - 0
-     - 0
+   * - ``far_unconverged`` (8, 8)
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
      - 2, 2
      - 4, 4
      - 4, 4
+     - 4, 4
      - 0, 1
-   * - ``far_seed_limit``, ``small_far_seed_limit`` (9 each)
+   * - ``far_seed_limit`` (9, 9)
      - 6, 3
      - 3, 0
      - 3, 0
@@ -641,8 +662,9 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 6, 3
      - 6, 6
      - 9, 6
+     - 3, 0
      - 4, 3
-   * - ``far_records`` (100)
+   * - ``far_records`` (100, large only)
      - 0
      - 0
      - 0
@@ -650,14 +672,17 @@ frame changes. These are test bugs in a model copy and not in the design:
      - 61
      - 24
      - 18
+     - 71
      - 0
 
 "3 runs per row" is the rule of the first release. "Pool to own seed" sends each pool to the seed
-whose own label it carries instead of the leading seed. "Previous leading seed" ranks the
-seeds with the energies of the previous event wherever a seed sits at the same place, as a
-leading seed taken from the other event parity would. It changes the second event of every
-``far_banks`` pair. The bugs of the label limit cannot show in the small build, whose rows never
-hold more than eight far labels.
+whose own label it carries instead of the leading seed. "Slots without valid bits" numbers the
+labels with a count that stops at eight, so slot 7 takes the OR of the eighth and later labels, and
+leaves label 0 in the empty slots, so a far tower of label 0 counts once for each empty slot.
+"Previous leading seed" ranks the seeds with the energies of the previous event wherever a seed
+sits at the same place, as a leading seed taken from the other event parity would. It changes the
+second event of every ``far_banks`` pair. The bugs of the label limit cannot show in the small
+build, whose rows never hold more than eight far labels.
 
 Open behaviour
 ~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 import numpy as np
 
 from .build import MAX_SEEDS, NUM_PHI
-from .event import EventSettings, far_runs, process_event
+from .event import EventSettings, far_runs, process_event, row_labels
 from .events import deadline_snake, overflow_ladders, tower_words
 
 LEVEL = 20  # mask tower, never a seed
@@ -191,7 +191,7 @@ def seed_columns(ne, etas, spacing, first_row, energies):
 
 def lone_seeds_and_columns(rng, ne, lone):
     """Lone seeds in the first rows, then columns whose first seed has a label and whose later
-    seeds have none."""
+    seeds have none. The later seeds are stronger, so only the labelled seed may lead."""
     image = np.zeros((NUM_PHI, ne))
     placed = 0
     row = 0
@@ -203,9 +203,9 @@ def lone_seeds_and_columns(rng, ne, lone):
         row += 2
     for eta in (scaled(ne, 9), scaled(ne, 23), scaled(ne, 37)):
         image[row + 1:NUM_PHI - 2, eta] = LEVEL
-        image[row + 1, eta] = int(rng.integers(60, 400))
+        image[row + 1, eta] = int(rng.integers(60, 150))
         for later in range(row + 12, NUM_PHI - 3, 9):
-            image[later, eta] = int(rng.integers(60, 400))
+            image[later, eta] = int(rng.integers(400, 2000))
     return image
 
 
@@ -220,7 +220,58 @@ def seed_limit_images(rng, ne, count):
             etas = list(range(1, ne, 5))
             images.append(seed_columns(ne, etas, 3, int(rng.integers(0, 3)), energies))
         else:
-            images.append(lone_seeds_and_columns(rng, ne, MAX_SEEDS - 3))
+            images.append((lone_seeds_and_columns(rng, ne, MAX_SEEDS - 3), "stronger"))
+    return images
+
+
+# LABEL SLOTS
+
+SLOT_ORDERS = {
+    "large": [[1, 2, 4, 8, 16, 32, 3, 5, 6], [1, 2, 4, 8, 16, 32, 3, 5, 6, 7],
+              [1, 2, 4, 8, 16, 32, 3, 5, 0], [0, 1, 2, 4, 8, 16, 3, 5]],
+    "small": [[1, 2, 4, 0, 3, 5, 7, 6], [7, 6, 5, 4, 3, 2, 1, 0]],
+}
+
+
+def label_columns(rng, ne, order):
+    """Columns on every other ring from ring 0 whose labels come in the given order. Seed i sits
+    in row i, in its column or, for a label without a column, alone beyond the columns."""
+    image = np.zeros((NUM_PHI, ne))
+    spare = [eta for eta in range(2 * len(order) + 2, ne - 1, 4)]
+    for label in range(max(order) + 1):
+        if label in order:
+            eta = 2 * order.index(label)
+            image[label:66, eta] = LEVEL
+        else:
+            eta = spare[label % len(spare)]
+        image[label, eta] = int(rng.integers(60, 400))
+    return image
+
+
+def label_zero_legs(rng, ne):
+    """Label 0 with far towers on two rings of every row, and one other label, so most label
+    slots of those rows stay empty."""
+    legs = (3, 10) if ne > 16 else (1, 6)
+    image = np.zeros((NUM_PHI, ne))
+    image[0:61, legs[0]] = LEVEL
+    image[0:61, legs[1]] = LEVEL
+    image[0, legs[0]:legs[1] + 1] = LEVEL
+    image[0, (legs[0] + legs[1]) // 2] = int(rng.integers(60, 400))
+    other = scaled(ne, 20) if ne > 16 else 12
+    image[1:61, other] = LEVEL
+    image[1, other] = int(rng.integers(60, 400))
+    return image, [0, 1]
+
+
+def slot_images(rng, ne, count):
+    orders = SLOT_ORDERS["large" if ne > 16 else "small"]
+    images = []
+    for i in range(count):
+        k = i % (len(orders) + 1)
+        if k == len(orders):
+            images.append(label_zero_legs(rng, ne))
+        else:
+            images.append((label_columns(rng, ne, orders[k]), orders[k]))
     return images
 
 
@@ -252,6 +303,14 @@ def check_seam(result, rows, ne, plan):
     return "no far record across the seam from the seed of its label"
 
 
+def check_slots(result, rows, ne, plan):
+    # Most rows hold exactly the planned far labels in the planned order
+    ordered = sum([label for label, _ in row_labels(row)] == plan for row in rows)
+    if ordered < 25:
+        return f"{ordered} rows hold far labels {plan} in that order"
+    return None
+
+
 def check_unconverged(result, rows, ne, plan):
     if not result.unconverged or not any(rows):
         return "not an unconverged event with far records"
@@ -265,6 +324,14 @@ def check_seed_limit(result, rows, ne, plan):
     if not any(result.far[p, e] or any(
             result.far[(p + d) % NUM_PHI, e] for d in (-2, -1, 1, 2)) for p, e in unlabelled):
         return "no far tower next to a seed past the limit"
+    if plan == "stronger":
+        far_labels = {label for row in rows for label, _, _ in row}
+        leads = leading_seeds(result)
+        stronger = [result.final[p, e] for p, e in unlabelled
+                    if result.final[p, e] in far_labels and result.sub_et[p, e]
+                    > result.sub_et[result.seed_positions[leads[result.final[p, e]]]]]
+        if not stronger:
+            return "no seed past the limit stronger than the leading seed of a far pool"
     return None
 
 
@@ -309,4 +376,5 @@ FAR_CASES = {
         lambda sc, count: far_case(sc, count, unconverged_images, check_unconverged),
     "far_seed_limit":
         lambda sc, count: far_case(sc, count, seed_limit_images, check_seed_limit),
+    "far_slots": lambda sc, count: far_case(sc, count, slot_images, check_slots),
 }

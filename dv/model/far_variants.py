@@ -10,6 +10,26 @@ from . import event
 from .cases import build_case
 from .stimulus import Slot
 
+# Slot select with a label count that stops at eight and no valid bit: slot 7 takes the OR of
+# the eighth and later labels, an empty slot holds label 0, and a run goes to every slot that
+# holds its label
+UNCHECKED_SLOTS = """def unchecked_slots(row):
+    labels = [label for label, _ in row_labels(row)]
+    slots = labels[:7] + [0] * max(0, 7 - len(labels))
+    last = 0
+    for label in labels[7:]:
+        last |= label
+    slots.append(last)
+    out = []
+    for slot, held in enumerate(slots):
+        runs = [(first, end) for label, first, end in row if label == held]
+        if runs:
+            out.append((slot, (held, runs)))
+    for label, runs in row_labels(row):
+        if label not in slots:
+            out.append((len(slots), (label, runs)))
+    return out"""
+
 # Deliberate test bugs in the far stage, each applied to a copy of event.py in memory
 VARIANTS = {
     "seven labels": [("if slot < FAR_LABELS_PER_ROW:", "if slot < FAR_LABELS_PER_ROW - 1:")],
@@ -24,6 +44,10 @@ VARIANTS = {
         ("receiver = min(carriers, key=lambda s: (-seed_et[s], s))", "receiver = label")],
     "phi unwrapped": [("rec_phi = rec_et * wrap_phi(phi - seeds[label][0])",
                        "rec_phi = rec_et * (phi - seeds[label][0])")],
+    "slots without valid bits": [
+        ("        for slot, (label, runs) in enumerate(row_labels(row)):",
+         "        for slot, (label, runs) in unchecked_slots(row):"),
+        ("def split_and_collect(", UNCHECKED_SLOTS + "\n\ndef split_and_collect(")],
     "leading seed of the previous event": [
         ("receiver = min(carriers, key=lambda s: (-seed_et[s], s))",
          "receiver = min(carriers, key=lambda s: (-PREVIOUS.get(seeds[s], seed_et[s]), s))")],
