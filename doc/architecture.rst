@@ -358,8 +358,8 @@ same records merged by label within each row:
 
 Of the 720,000 high-occupancy rows, 19,737 hold four runs, 4,861 five, 894 six, 159 seven, 18
 eight and one nine. By distinct far labels the same rows hold 334,034 one, 102,859 two, 9,281
-three, 235 four and 2 five, so each further label is 11, 39 and 117 times rarer than the one
-before. The showers hold at most two labels in a row, and 8,028 high-occupancy and 2,367 mixed
+three, 235 four and 2 five: each further label is rarer than the one before by a growing factor,
+3.2, 11.1, 39.5 and 117.5. The showers hold at most two labels in a row, and 8,028 high-occupancy and 2,367 mixed
 events lose far-tower energy under the first release's three run records per row.
 
 The eta width allows far more: a converged event has at most 20 runs in a row of the large build
@@ -390,11 +390,13 @@ Label slots
 ``cct_props_far`` takes one share row per cycle and passes it through five stages.
 
 1. Slots. A far tower is the first of its label when no far tower below it in eta carries the
-   same final label (a 40-tower triangle of 6-bit compares). A saturating prefix count of the
-   first towers numbers the labels, and slot k (0 to 7) takes the label of the first tower whose
-   count is k+1.
-2. Group sums. Each far tower belongs to the slot that holds its label, and a far tower whose label
-   has no slot is dropped. ET and ``ET * eta`` of each slot are summed in five groups of eight
+   same final label (a 40-tower triangle of 6-bit compares). A prefix count of the first towers,
+   four bits wide and saturating at nine, numbers the labels, so the first towers of the ninth and
+   later labels all count nine and match no slot. Slot k (0 to 7) takes the label of the one first
+   tower whose count is k+1, and a valid bit, which is clear when the row has k labels or fewer.
+2. Group sums. Each far tower belongs to the valid slot that holds its label, and a far tower whose
+   label has no valid slot is dropped. An empty slot matches nothing, so far towers of label 0 are
+   not taken by empty slots. ET and ``ET * eta`` of each slot are summed in five groups of eight
    towers, as before, and each slot looks up its seed's phi.
 3. Row sums and phi differences, with the dropped and unlabelled ET of the row.
 4. Phi moments, one multiplier per slot.
@@ -402,8 +404,14 @@ Label slots
    most one record per row, chosen by a one-hot select, and keeps its one adder. The three-way
    merge of records with one label is gone.
 
-Eight slots are three above the largest row of the sets, and the falling ratios above put a row
-with six labels at well under one in the 720,000 high-occupancy rows, let alone one with nine.
+Assertions check in every run that the valid slots of a row hold distinct labels and fill from
+slot 0, that each far tower matches at most one slot, and that the slot ETs of a row plus its
+dropped ET equal its far ET.
+
+Eight slots are three above the largest row of the sets. If the factor keeps growing, a row with
+six labels is expected well under once in the 720,000 high-occupancy rows and one with nine far
+less often; this is an extrapolation from the two five-label rows and the 235 four-label rows, not
+a measurement.
 The small build's rows are 16 towers wide, so its converged events can never hold more than eight
 far labels in a row.
 
@@ -423,21 +431,48 @@ The drain's end
 The pool write of a row is the drain, and it ends with the rows. Share row 71 (readout index 75)
 reaches the properties 91 cycles after the event's first final-label row, its records are in the
 pools four cycles later, and the pools are reported complete at +96 in every event, whatever its
-far towers. The finalize then takes 35 cycles from its start, so clusters can be valid at +132 at
-the earliest. The budget is the cluster deadline ``L - 24`` (T0+606 at L = 630) less the latest
-first readout row the cluster unit allows (T0+428), 178 cycles, which leaves 46 cycles. An
-elaboration check in ``cct_props`` holds ``ShareOffset + 75 + FarLatency + 1 + FinalLatency``
-(16 + 75 + 5 + 1 + 35) against that budget, and assertions check each of the three constants against the unit's actual timing
-in every run (share row 0 at ``ShareOffset``, pools done ``FarLatency`` after the last share row,
-clusters valid ``FinalLatency`` after the start). L stays 630 in both builds, and the clusters
-ready time of the schedule does not move, because the pools are complete one cycle earlier than
-before and the seed records still decide when the finalize starts.
+far towers.
 
-One event's rows occupy the stage for 72 consecutive cycles, and the next event's first row comes
-at least 90 cycles after its predecessor's, so the rows of two events never meet in the stage.
-The pools stay in two banks by event parity, cleared by the event pulse, and the assertion that
-no bank is cleared while it accumulates is kept. No record buffer, drain or pool write port per
-parity is needed.
+The finalize starts in the cycle after both the pools and the seed records of the event are in.
+The seed records of row 71 are in 13 cycles after share row 71 when the seed row FIFO has no
+backlog. The FIFO takes one cycle per row and ``ceil(n/4)`` for a row of n seeds, so it can fall
+behind the rows by at most the sum of ``ceil(n/4) - 1`` over the rows, which is below
+``64 / 4`` = 16 for the 64 labelled seeds. The seed records are therefore in by +104 + 15 = +119
+at the latest (+104 to +113 in the unit test, whose last rows hold up to 64 seeds). The finalize
+takes 35 cycles from its start, so the clusters are valid by +155 at the latest.
+
+Two limits hold this:
+
+* The cluster deadline ``L - 24`` (T0+606 at L = 630) less the latest first readout row the
+  cluster unit allows (T0+428) gives a budget of 178 cycles, 23 more than +155.
+* Event n's banks (pools, seed phi, leading seeds, sums and tag) are cleared or loaded by the event
+  pulse of event n+2, the cycle after its first final-label row at the cluster unit, which is at
+  least 2 x 90 cycles after event n's. Every read of event n's banks by the far stage and the
+  finalize comes before its clusters are valid at +155, so before +181.
+
+An elaboration check in ``cct_props`` holds ``max(PoolsDone, SeedsDoneMax) + 1 + FinalLatency``
+(``max(16 + 75 + 5, 16 + 75 + 13 + 15) + 1 + 35``) against the budget and against two slots, with
+the constants kept beside it. Assertions check the constants against the unit's actual timing in
+every run: share row 0 at ``ShareOffset`` (16) after the first readout row, pools complete
+``FarLatency`` (5) after the last share row, seed records in between 13 and 13 + 15 cycles after
+it, and clusters valid ``FinalLatency`` (35) after the start. The existing assertion that no event
+pulse arrives while two events are in flight holds each bank from its event's pulse until its
+clusters are valid, and a new one checks that no event pulse replaces the seed phi or pool bank of
+a parity while a row of that parity is in the far stage, so every seed phi lookup reads its own
+event's entry. L stays 630 in both builds, and the clusters ready time of the schedule does not
+move, because the pools are complete one cycle earlier than before and the seed records still
+decide when the finalize starts.
+
+One event's rows occupy the far stage for 72 consecutive cycles, and the next event's first row
+comes at least 90 cycles after its predecessor's, so the rows of two events never meet in the
+stage, and one set of pool adders serves both banks. No record buffer, drain or pool write port
+per parity is needed.
+
+The seed phi of a far label comes from the delay line's seed phi table. Its row is usually read out
+after the label's far towers, because the final label is the component's highest own label, so
+the table is written from the delay-line rows at seed time, kept for the five events the delay line
+holds, and read once at the event's first final-label row into the seed phi bank of the event's
+parity. The eight slots each read that bank through a 64:1 multiplexer in stage 2.
 
 Cost
 ~~~~
@@ -498,6 +533,15 @@ Memories
    * - delay line
      - subtracted ET and own label per tower
      - circular ``cct_ram_1r1w`` over several events
+   * - seed phi table
+     - row (phi) of every own label, 64 x 7 bits per event, written from the delay-line rows as
+       they pass and stored after row 71
+     - ``cct_ram_1r1w`` of five events in the delay line (``u_seed_phi``), read at the event's
+       first final-label row
+   * - seed phi banks
+     - the seed phi table of two events by parity, loaded by the event pulse; read by the eight
+       far-label slots and the four finalize lanes
+     - flops (2 x 448 bits), one 64:1 read mux of 7 bits per slot and lane
    * - seed row FIFO
      - up to 32 rows that hold a seed or close the event
      - ``cct_ram_1r1w``, 32 deep

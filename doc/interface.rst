@@ -582,15 +582,13 @@ difference from the seed whose own label is the pool's label to the row (modulo 
 
 This is the only limit on far towers. It depends on nothing but the row's final labels and
 shares: the number of records of an event, the number of runs in a row and the event's timing do
-not drop anything. A row can hold more than eight far labels only where more than eight
-components (or, in an unconverged event, differently labelled towers of one component) reach it
-beyond the split distance of all their seeds. Towers of one label in a row are one record however
-many runs they form, so the accumulated pool sums equal the sums over all of the label's far
-towers in that row.
+not drop anything. Towers of one label in a row are one record however many runs they form, so
+the accumulated pool sums equal the sums over all of the label's far towers in that row.
 
-A pool of label F is received by the component's leading seed: among the seeds with ``F_s = F``,
-the one with the highest ``E_s``, ties to the lower own label. If no seed has final label F (only
-in unconverged events), the pool goes to the seed whose own label is F.
+A pool of label F is received by the component's leading seed: among the labelled seeds with
+``F_s = F``, the one with the highest ``E_s``, ties to the lower own label. Seeds beyond the 64th
+have no own label and never receive a pool. If no labelled seed has final label F (only in
+unconverged events), the pool goes to the seed whose own label is F.
 
 Cluster properties
 ------------------
@@ -1030,7 +1028,11 @@ Besides the streams:
 * The properties write a row's far records into the pools at the rate of the rows, so an event's
   pools are complete 96 cycles after its first final-label row whatever its far towers. The
   finalize starts once they and the seed records are in, and an elaboration check holds the far
-  stage's end plus the finalize against the cluster deadline of ``T0+L-24``.
+  stage's end and the seed records' latest end plus the finalize against the cluster deadline of
+  ``T0+L-24`` and against the reuse of the event's banks.
+* The cluster unit keeps the pools, seed phi, leading seeds, sums and tag of two events in banks
+  by event parity. A bank is cleared or loaded by the event pulse of the next event of its parity,
+  the cycle after that event's first final-label row at the cluster unit.
 * Flags that arise after the tag has passed a unit travel as ``cct_flag_report_t`` pulses to the
   sort and output unit, which keeps them per event number modulo 8 until the frame is released.
   The ingest reports the lane-failure mask, pile-up the saturation flag, seed the overflow, the
