@@ -38,7 +38,9 @@ module cct_cluster
   localparam int unsigned DelayRowLatest = 112;
   localparam int unsigned ReadoutEarliest = 412;  // final-label readout row 0
   localparam int unsigned ReadoutLatest = 428;
-  localparam int unsigned ClustersDeadline = 606;
+  localparam int unsigned ClusterMargin = 24;  // clusters valid before T0+L-24
+  localparam int unsigned ClustersDeadline = Cfg.latency - ClusterMargin;
+  localparam int unsigned ShareOffset = 16;  // first readout row to share row 0, after the split
   localparam int unsigned DelayEvents = 5;  // events held in the delay line
   localparam int unsigned HaloRows = (ReadoutRows - NumPhi) / 2;
 
@@ -141,9 +143,10 @@ module cct_cluster
 
   // PROPERTIES
   cct_props #(
-      .Cfg     (Cfg),
-      .Budget  (ClustersDeadline - ReadoutLatest),
-      .in_row_t(share_row_t)
+      .Cfg        (Cfg),
+      .Budget     (ClustersDeadline - ReadoutLatest),
+      .ShareOffset(ShareOffset),
+      .in_row_t   (share_row_t)
   ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -4,6 +4,7 @@ module cct_props
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned Budget = 166,  // first readout row to clusters valid
+    parameter int unsigned ShareOffset = 16,  // first readout row to share row 0, checked here
     parameter type in_row_t = struct packed {
       logic first;
       logic last;
@@ -55,6 +56,37 @@ module cct_props
   localparam int unsigned CoreWidth = EtWidth + 4;  // 3x3 box
   localparam int unsigned PoolEtaWidth = FullSumWidth + EtaWidth;
   localparam int unsigned PoolPhiWidth = FullSumWidth + PhiWidth;  // signed
+
+  // FAR-TOWER AND FINALIZE SCHEDULE
+  // Cycles from the event's first readout row. The far stage writes a row's records into the
+  // pools at the rate of the rows, so the pools are complete at PoolsDone in every event. The seed
+  // records of row 71 are in SeedLatency after share row 71 when the seed row FIFO has no backlog,
+  // and the FIFO falls behind the rows by less than MaxSeeds / NumLanes cycles. The finalize
+  // starts in the cycle after both and takes FinalLatency. The assertions below check each
+  // constant against the actual timing in every run.
+  localparam int unsigned FarRowLabels = 8;  // far labels accumulated per row
+  localparam int unsigned FarLatency = 5;  // last share row in to pools complete
+  localparam int unsigned SeedLatency = 13;  // last share row in to seed records in, no backlog
+  localparam int unsigned SeedExcess = MaxSeeds / NumLanes - 1;
+  localparam int unsigned FinalLatency = 35;  // finalize start to clusters valid
+  localparam int unsigned LastShareIndex = (ReadoutRows + NumPhi) / 2 - 1;  // row 71
+  localparam int unsigned PoolsDone = ShareOffset + LastShareIndex + FarLatency;
+  localparam int unsigned SeedsDoneMax = ShareOffset + LastShareIndex + SeedLatency + SeedExcess;
+  localparam int unsigned ClustersMax =
+      ((PoolsDone > SeedsDoneMax) ? PoolsDone : SeedsDoneMax) + 1 + FinalLatency;
+  localparam int unsigned BankReuse = 2 * Cfg.slot_cycles;  // next event pulse of the same parity
+
+  // The clusters must be valid before the deadline, and every read of an event's banks must come
+  // before the next event of its parity clears or loads them.
+  if (ClustersMax > Budget || ClustersMax > BankReuse) begin : g_schedule_error
+    $fatal(
+        1,
+        "clusters %0d cycles after the first readout row, budget %0d, bank reuse %0d",
+        ClustersMax,
+        Budget,
+        BankReuse
+    );
+  end
 
   // TYPES
   typedef struct packed {
@@ -153,10 +185,12 @@ module cct_props
 
   // FAR TOWERS
   cct_props_far #(
-      .Cfg     (Cfg),
-      .in_row_t(in_row_t),
-      .pool_t  (pool_t),
-      .sums_t  (sums_t)
+      .Cfg         (Cfg),
+      .RowLabels   (FarRowLabels),
+      .PoolsLatency(FarLatency),
+      .in_row_t    (in_row_t),
+      .pool_t      (pool_t),
+      .sums_t      (sums_t)
   ) u_far (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -196,13 +230,14 @@ module cct_props
 
   // FINALIZE
   cct_props_final #(
-      .Cfg     (Cfg),
-      .NumLanes(NumLanes),
-      .Budget  (Budget),
-      .entry_t (seed_entry_t),
-      .pool_t  (pool_t),
-      .lead_t  (lead_t),
-      .sums_t  (sums_t)
+      .Cfg          (Cfg),
+      .NumLanes     (NumLanes),
+      .Budget       (Budget),
+      .FinishLatency(FinalLatency),
+      .entry_t      (seed_entry_t),
+      .pool_t       (pool_t),
+      .lead_t       (lead_t),
+      .sums_t       (sums_t)
   ) u_final (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -236,6 +271,40 @@ module cct_props
   initial
     assert (NumEta % 2 == 0 && MaxSeeds % NumLanes == 0)
     else $fatal(1, "properties sizes out of range");
+
+  // Share row 0 reaches the far stage ShareOffset cycles after the first readout row, which the
+  // event pulse follows by one cycle. The seed records are in within SeedLatency and
+  // SeedLatency + SeedExcess cycles after share row 71.
+  int unsigned share_age_q [2];
+  int unsigned since_last_q[2];
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      share_age_q[bank]  <= share_age_q[bank] + 1;
+      since_last_q[bank] <= since_last_q[bank] + 1;
+    end
+    if (event_valid_i) begin
+      share_age_q[event_parity_i] <= 2;
+    end
+    if (in_valid_i && in_row_i.index == 7'(LastShareIndex)) begin
+      since_last_q[in_row_i.parity] <= 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_row_i.index == '0 |-> share_age_q[in_row_i.parity] == ShareOffset)
+  else $error("share row 0 at %0d cycles, expected %0d", share_age_q[in_row_i.parity], ShareOffset);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seeds_done |-> since_last_q[seeds_parity] >= SeedLatency &&
+      since_last_q[seeds_parity] <= SeedLatency + SeedExcess)
+  else
+    $error(
+        "seed records %0d cycles after share row 71, expected %0d to %0d",
+        since_last_q[seeds_parity],
+        SeedLatency,
+        SeedLatency + SeedExcess
+    );
 
   // Every tower is either in a cluster or unclustered.
   function automatic logic [FullSumWidth+6:0] cluster_sum(cct_cluster_entry_t [MaxSeeds-1:0] list);

@@ -5,6 +5,7 @@ module cct_props_final
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned NumLanes = 4,
     parameter int unsigned Budget = 166,
+    parameter int unsigned FinishLatency = 35,  // start to clusters valid, checked in every run
     parameter type entry_t = logic,
     parameter type pool_t = logic,
     parameter type lead_t = logic,
@@ -598,6 +599,22 @@ module cct_props_final
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    clusters_valid_o |-> age_q[output_parity_q] <= Budget)
   else $error("clusters later than the budget of %0d cycles", Budget);
+
+  // The finalize takes a fixed number of cycles from its start, which the properties hold against
+  // the cluster deadline.
+  logic [FinishLatency-1:0] start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q <= FinishLatency'({start_q, start});
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clusters_valid_o == start_q[FinishLatency-1])
+  else $error("finalize off its latency of %0d cycles", FinishLatency);
 `endif
 
 endmodule

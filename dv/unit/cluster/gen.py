@@ -12,7 +12,7 @@ SLOT = 90
 HALO = 4
 DEADLINE = 606
 FRAC = 16  # centroid weight of one ET count
-FAR_RECORDS = 3  # far records kept per row
+FAR_LABELS = 8  # far labels accumulated per row
 TAG_BITS = 125
 SEQ_SHIFT = TAG_BITS - 16
 
@@ -161,26 +161,25 @@ def model(ev, frac=FRAC):
                     sat[s] = True
 
     # Far records and pools
+    # A row's far towers are merged by label, labels in the order of their first far tower from
+    # eta 0 up. The first FAR_LABELS labels of a row reach their pools and the rest are dropped.
     pools = {}
     dropped_et = 0
     far_drop = False
     for phi in range(NUM_PHI):
-        records = []
-        eta = 0
-        while eta < ne:
-            if not far[phi][eta]:
-                eta += 1
-                continue
-            f = ev.label[phi][eta]
-            run = [eta]
-            eta += 1
-            while eta < ne and far[phi][eta] and ev.label[phi][eta] == f:
-                run.append(eta)
-                eta += 1
-            records.append((f, run))
-        for index, (f, run) in enumerate(records):
+        order = []
+        towers = {}
+        for eta in range(ne):
+            if far[phi][eta]:
+                f = ev.label[phi][eta]
+                if f not in towers:
+                    order.append(f)
+                    towers[f] = []
+                towers[f].append(eta)
+        for index, f in enumerate(order):
+            run = towers[f]
             et = sum(ev.et[phi][e] for e in run)
-            if index >= FAR_RECORDS:
+            if index >= FAR_LABELS:
                 dropped_et += et
                 far_drop = True
                 continue
@@ -524,6 +523,92 @@ def ev_random(ne, rng):
     return ev
 
 
+def ev_label_columns(ne, rng):
+    """Columns of far towers, one component each, with seeds that number them against eta order.
+
+    A U-shaped component holds the first and the last column, so its label comes first in every
+    row and again at the top of the row after all the others. The large build has more than eight
+    far labels in these rows and drops the later ones; the small build has seven."""
+    ev = Event(ne)
+    ev.name = "far labels in columns"
+    last = ne - 2 if ne % 2 == 0 else ne - 1
+    for phi in range(8, 63):
+        for eta in (0, last):
+            ev.put(phi, eta, 12 + (phi * 7 + eta * 3) % 29)
+    for eta in range(0, last + 1):
+        ev.put(63, eta, 15 + eta % 7)
+    ev.put(63, ne // 2 - 1, 140)
+    inner = list(range(2, last, 2))
+    for number, eta in enumerate(inner):
+        for phi in range(8, 59):
+            ev.put(phi, eta, 12 + (phi * 5 + eta * 11) % 29)
+        seed_phi = 10 + ((len(inner) - number) * 7) % 47
+        ev.put(seed_phi, eta, 100 + eta)
+    return ev
+
+
+def ev_label_block(ne, rng):
+    """Unconverged labels set by hand on a block of far towers: rows with many labels, exactly
+    eight, exactly nine, and two labels alternating from tower to tower."""
+    ev = Event(ne)
+    ev.name = "far labels set by hand, eight and nine in a row"
+    per_row = max(1, ne // 3)
+    count = min(MAX_SEEDS, ne + 4)
+    for index in range(count):
+        ev.put(48 + 3 * (index // per_row), 1 + 3 * (index % per_row), 60 + index)
+    for phi in range(4, 41):
+        for eta in range(ne):
+            ev.put(phi, eta, 9 + (phi * 5 + eta * 7) % 30)
+    find_seeds(ev)
+    converged_labels(ev)
+    labels = sorted({ev.own[p][e] for p in range(NUM_PHI) for e in range(ne)
+                     if ev.own[p][e] is not None})
+    assert len(labels) >= 16, ev.name
+    order = labels[:]
+    rng.shuffle(order)
+    for phi in range(4, 41):
+        kind = phi % 5
+        for eta in range(ne):
+            if kind == 0:
+                f = order[eta % len(order)]
+            elif kind == 1:
+                f = order[(eta // 2) % 8]
+            elif kind == 2:
+                f = order[eta % 9]
+            elif kind == 3:
+                f = order[0] if eta % 2 == 0 else order[1]
+            else:
+                f = order[(eta // 3) % 7] if eta % 5 else order[8 + eta % 3]
+            ev.label[phi][eta] = f
+    return ev
+
+
+def ev_label_order(ne, rng):
+    """Hand labels that a saturating slot count or slots without a valid bit would get wrong: nine
+    labels whose numbers OR together, label 0 beside empty slots, and label 0 as the ninth."""
+    ev = Event(ne)
+    ev.name = "far label order, label 0 and nine labels"
+    per_row = max(1, ne // 3)
+    for index in range(40):
+        ev.put(42 + 3 * (index // per_row), 1 + 3 * (index % per_row), 50 + index)
+    find_seeds(ev)
+    converged_labels(ev)
+    assert all(ev.own[42 + 3 * (i // per_row)][1 + 3 * (i % per_row)] == i for i in range(40))
+    patterns = [
+        {eta: f for eta, f in enumerate((1, 2, 4, 8, 16, 32, 3, 5, 6))},
+        {3: 0, 5: 7, 10: 0, 11: 0},
+        {eta: f for eta, f in enumerate((1, 2, 3, 4, 5, 6, 7, 8, 0, 0, 9, 1))},
+        {0: 0, 2: 9, 4: 0, 6: 9},
+    ]
+    for phi in range(4, 36):
+        pattern = patterns[phi % len(patterns)]
+        for eta, f in pattern.items():
+            if eta < ne:
+                ev.put(phi, eta, 9 + (phi * 3 + eta * 5) % 30)
+                ev.label[phi][eta] = f
+    return ev
+
+
 def ev_empty(ne, rng):
     ev = Event(ne)
     ev.name = "empty"
@@ -606,7 +691,8 @@ def build_events(ne, rng):
     late = (112, 428)
     shapes = [ev_single, ev_equal_share, ev_seam, ev_seam_context, ev_far, ev_many_records,
               ev_three_records, ev_orphan_pool, ev_saturated, ev_zero_energy, ev_close_seeds,
-              ev_low_shared, ev_weight_only, ev_empty]
+              ev_low_shared, ev_weight_only, ev_label_columns, ev_label_block,
+              ev_label_order, ev_empty]
     events = []
     for shape in shapes:
         events.append((shape(ne, rng), early[0], early[1], 0))
