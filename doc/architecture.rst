@@ -477,12 +477,17 @@ parity. The eight slots each read that bank through a 64:1 multiplexer in stage 
 Cost
 ~~~~
 
-Five more slots cost five more sets of group sums, seed-phi lookups and multipliers and eight-way
-instead of three-way pool selects, and save the merge. The third record cost 12,058 cells in
-``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv``, so eight slots are expected to add
-about 60,000 cells, some 5 % of that unit. The slot stage takes the place of the run count in the
-first stage, and the member compares go ahead of the group sums in the second, so the stage
-keeps its length and the pools are written one cycle earlier without the merge.
+Five more slots cost five more sets of group sums, seed-phi lookups and multipliers, the slot
+triangle of 780 label compares, 320 member compares and eight-way instead of three-way pool selects
+over 64 entries, and save the merge. In ``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv``
+(large build, RAMs as flops) the unit goes from 1,113,924 to 1,199,410 cells (+85,486, 7.7 %), from
+194,693 to 196,042 flops and from 163,024 to 172,781 um\ :sup:`2` (+6.0 %), and its worst slack at
+2.5 ns from +419.8 ps to +522.4 ps. The worst path is now the far stage's own bank select: the
+pool stage's parity bit, buffered out to the bank multiplexers of the 2 x 64 pool entries, arrives
+after 1,958 ps. The slot
+stage takes the place of the run count in the first stage, and the member compares go ahead of the
+group sums in the second, so the stage keeps its length and the pools are written one cycle
+earlier without the merge.
 
 Decisions
 ---------
