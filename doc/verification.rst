@@ -578,14 +578,19 @@ seed of its own gives a far tower in every row more than two rows from the seed.
   column, so only the leading labelled seed may receive the pools. Its large-build events with a
   column on every other ring also drop labels.
 
-The expansion checks each image for what it is built for and fails the case otherwise: the runs
-and labels of at least 65 rows, the planned label order in at least 25 rows, a far tower across
-the seam from the seed of its label, the unconverged flag with far towers, more than 64 seeds
-with a far tower within two rows of an unlabelled one (and in the lone-seed images an unlabelled
-seed stronger than the leading seed of a pool), and different leading seeds in the two events of
-a pair. A small-build row has
-16 rings, so a converged small-build event never holds more than eight far labels in a row, and
-no small case drops far towers.
+The expansion checks each image for what it is built for and fails the case otherwise: the runs and
+labels of at least 65 rows, the planned label order in at least 25 rows, a far tower across the
+seam from the seed of its label, the unconverged flag with far towers, more than 64 seeds with a
+far tower within two rows of an unlabelled one (and in the lone-seed images an unlabelled seed
+stronger than the leading seed of a pool), and different leading seeds in the two events of a pair.
+A small-build row has 16 rings, so a converged small-build event never holds more than eight far
+labels in a row, and no small case drops far towers.
+
+The twelve far cases and ``far_records`` passed on the RTL with the eight label slots, in both
+builds and with every frame bit-exact. They were run by ``dv/tb/run_top.sh`` on the builds of
+``make tb-build``, and in CI they run in ``make test-top``. The model study
+(``python3 -m dv.model.far_study``) finds at most five far labels in a row on the high-occupancy,
+shower and mixed latency sets, so none of their events is expected to drop far towers.
 
 To see what the cases can tell apart, ``python3 -m dv.model.far_variants <case.json> ...`` applies
 deliberate test bugs to a copy of the model's far stage and counts the events of each case whose
