@@ -5,9 +5,12 @@ The plan was reviewed twice before design work, by reviewers who had no part in 
 from the requirements and the plan alone. The convergence redesign (overlapped sweeps, two queue
 engines, the exact unconverged flag and weighted centroids) was reviewed the same way twice more.
 Rows 16 to 19 come from the review of its first proposal, and rows 20 to 29 from the review of
-the architecture notes that describe it. Each row below is a fault a reviewer showed with a
-concrete case, the fix now in the design or the specification, and the test or run that covers
-it.
+the architecture notes that describe it. Row 30 is the jet placement defect of the first release.
+Three changes before the release (the jet peak key, far towers merged by label, and a queued bit
+against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
+the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
+32 to 34 and 36 to 40. Each row below is a fault a reviewer showed with a concrete case, the fix
+now in the design or the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -252,3 +255,125 @@ it.
      - No change. The loop carries labels as thermometer codes and closes dilate, merge and the
        six-level segmented scan in one cycle (877 ps in unit synthesis).
      - Sweep unit test at one row per cycle, and ``make synth-unit UNIT=cct_sweep``.
+   * - 30
+     - A lone tower gives 81 equal window sums, so a test on window sums alone put its jet four
+       rows and four rings before the tower, and no centre within four rings of the upper eta edge
+       could ever win.
+     - high
+     - The peak test compares a key of window sum, centre tower, cross sum and row bit (Jets in the
+       specification). A lone tower's jet is centred on the tower at every eta and across the seam.
+     - ``jets_key`` and ``small_jets_key`` (``make test-top``): a lone tower at every eta of each
+       build, away from the seam and in rows 68 to 71 and 0 to 3. The key events of ``make
+       test-unit-jet`` against the brute-force finder.
+   * - 31
+     - A key of window sum then centre tower leaves 36 tied centres with empty centre towers for
+       40 counts at eta 10 and 30 at eta 15 in one row, and the tie rule picked a centre four rows
+       away.
+     - medium
+     - The cross sum of the centre's row and column inside the window decides between such
+       centres, so two deposits up to eight towers apart in one row or column resolve to it.
+     - The 40 and 30 pair and equal pairs 1 to 8 apart in eta, phi and diagonally in ``jets_key``
+       and ``small_jets_key``, and the same in ``make test-unit-jet``.
+   * - 32
+     - With the cross sum ahead of the centre tower, 1000 counts at (10, 8) and one count at
+       (14, 12) gave the empty centre (10, 12) the key (1001, 1001, 0) over the hot tower's
+       (1001, 1000, 1000), so the jet moved four rings off its energy. Two towers of 50 diagonally
+       next to each other put the jet on an empty tower.
+     - medium
+     - The centre tower comes before the cross sum in the key.
+     - The hot tower with a single count at four placements and the diagonal pair of 50 in
+       ``jets_key`` and ``small_jets_key``, and the same kinds in ``make test-unit-jet``.
+   * - 33
+     - A pattern that repeats around phi (every tower saturated, a ring lit evenly at 500, 1000
+       counts on every fourth row) gave no jet and HT = 0, because every centre with the highest
+       key has an equal key within four rows above it.
+     - medium
+     - A row bit set on centre rows 0 to 3 is the last part of the key. It is constant along a
+       row, so the separable maxima keep their structure. The seed rule has the same property
+       and is unchanged (known issues in the README).
+     - The three patterns in ``jets_key`` and ``small_jets_key`` and the repeating-phi key events
+       of ``make test-unit-jet``.
+   * - 34
+     - The specification's lone-tower example gave the interior counts of equal sums (81 and 17)
+       as holding at the eta edges too, where they are 45 and 13.
+     - low
+     - The example is worded for a tower away from the edges and gives the edge counts.
+     - The lone towers at every eta in ``jets_key`` and ``small_jets_key``.
+   * - 35
+     - Nine far runs in every row give 648 records per event. Drained at five per cycle during the
+       readout, about 360 reach the pools and the rest need some 58 more cycles, past the time at
+       which the clusters must be valid. One drain shared by both event parities falls further
+       behind on every such event.
+     - medium
+     - No record buffer and no drain. Each row's far towers are merged by final label into eight
+       label slots that reach the pools at the rate of the rows, with the pools, seed phi banks and
+       leading seeds banked by event parity. An elaboration check holds the pools, the seed records
+       and the finalize against the output frame and against two event slots.
+     - ``far_worst`` and ``small_far_worst`` (every row at the most far runs the eta width allows,
+       with alternating and with distinct labels), ``far_banks`` and ``small_far_banks``
+       (back-to-back dense events on both banks), and the far-drop count of ``make
+       test-convergence``.
+   * - 36
+     - Far towers of a component whose seed is read out after them (a mask line at eta 20, rows 0
+       to 60, seed at row 60) need the seed's phi from seed time, five events back, and the notes
+       named no table that supplies eight such lookups per row.
+     - medium
+     - The seed phi table of the delay line and two seed phi banks in flops with one 64:1 read per
+       slot are named in the memory table. An assertion holds that no bank is reloaded while a row
+       of its parity is in the far stage.
+     - ``make test-unit-cluster`` (far towers read out before their seeds, on alternating banks)
+       and ``far_banks`` and ``small_far_banks``.
+   * - 37
+     - A prefix count saturating at 8 made the ninth label match slot 7 too (labels 1, 2, 4, 8, 16,
+       32, 3, 5, 6 gave slot 7 the OR of 5 and 6), and empty slots without a valid bit matched far
+       towers of label 0.
+     - low
+     - The count saturates at nine and every slot has a valid bit. Assertions hold that a far tower
+       matches at most one slot and that slot ET plus dropped ET equals far ET in each row.
+     - ``make test-unit-cluster`` (label orders with label 0 and nine or more labels, both faults
+       applied to a copy of the RTL fail it) and ``far_slots`` and ``small_far_slots``.
+   * - 38
+     - The cost of eight slots was scaled from the third record of the earlier design and left out
+       the first-of-label triangle, the member compares and the wider pool select.
+     - low
+     - The notes give the measured figures of ``make synth-unit UNIT=cct_props``.
+     - ``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv``.
+   * - 39
+     - Event n's pool bank is reused by event n+2 with only schedule margin between them, the
+       elaboration check covered the far path only, and no document said which pulse clears a bank.
+     - low
+     - A bank is cleared or loaded by the next event of its parity, the cycle after that event's
+       first final-label row. The elaboration check covers the pools and the seed records, and
+       assertions hold each of their cycles.
+     - The elaboration check in ``cct_props``, its run-time assertions in every unit and top-level
+       run, and ``far_banks`` and ``small_far_banks``.
+   * - 40
+     - With more than 64 seeds the pool rule did not say that only labelled seeds lead a component,
+       so the pool could go to a 65th seed that gives no cluster and the ET balance would fail.
+     - low
+     - Only labelled seeds rank for a pool, and a component with none gives its far ET to
+       unclustered ET.
+     - ``far_seed_limit`` and ``small_far_seed_limit`` (stronger unlabelled seeds in components led
+       by a labelled seed).
+   * - 41
+     - A queued bit per tower against duplicate pushes: a pop in flight that carries the bit of a
+       tower whose entry issues meanwhile writes the bit back, so the tower is never pushed again
+       and the event ends unconverged where pops done one after another converge.
+     - high
+     - No queued bit is built. The study of the queue model found one duplicate push in 19,304
+       pops of the high-occupancy set, and the queued bit, a drop of entries known to be useless
+       without a frame read, and serving higher labels first each leave the same 13 events
+       unconverged (Queue pushes in the architecture notes).
+     - Not applicable. The study is ``python3 -m dv.model.queue_study``.
+   * - 42
+     - With a queued bit, entries left at an event's deadline leave their bits set in the frame
+       copy that the event three later reuses, so its candidates there are never pushed.
+     - high
+     - No queued bit is built (row 41).
+     - Not applicable.
+   * - 43
+     - With a queued bit, a push dropped for lack of room has already set the bit, so a later raise
+       of that tower is never pushed.
+     - medium
+     - No queued bit is built (row 41).
+     - Not applicable.
