@@ -262,6 +262,33 @@ def queue_candidates(p4, mask, order):
     return candidates
 
 
+@dataclass(frozen=True)
+class QueueVariant:
+    """Queue rules other than the specification's, for the study in queue_study.py."""
+    queued: bool = False        # queued bit suppresses a push of a tower already waiting
+    covered: bool = False       # no push of a tower whose neighbours the pop has all read
+    by_label: bool = False      # the highest current label among ready FIFO entries issues
+    suppressed_free: bool = False  # a suppressed push takes none of the eight of the cycle
+    free_empty: bool = False    # bound only: a pop that would raise nothing costs no budget
+    raising_budget: bool = False  # a pop that raises nothing takes its cycle but no budget
+    staged: bool = False        # with queued: bits set at staging entry, pop acts after the
+                                # end-of-cycle updates, a drop clears its whole row
+
+
+SPECIFIED = QueueVariant()
+
+
+@dataclass
+class PopRecord:
+    cycle: int
+    tower: tuple
+    candidate: bool       # entry came from the staging buffer
+    raised: int
+    duplicate: bool       # pushed while the same tower waited in the FIFO or side buffer
+    neighbour_raised: bool  # a mask neighbour held a label raised by an earlier pop
+    repeat: bool          # the tower was popped before in the same event
+
+
 class QueueTrace:
     def __init__(self):
         self.pops = 0
@@ -272,78 +299,173 @@ class QueueTrace:
         self.side_used = 0
         self.dropped = dict.fromkeys(QUEUE_BUFFERS, 0)  # rows for the staging, else pushes
         self.left = 0
+        self.suppressed = 0
+        self.covered = 0
+        self.skipped = 0
+        self.records = []
+        self.log = []  # (what, cycle, tower, detail)
 
 
-def run_queue(p4, mask, first_row=SWEEP_BREAKS[3], deadline=QUEUE_DEADLINE):
+def covers(pusher, tower, num_eta):
+    """True when every neighbour of tower lies in the 3x3 neighbourhood of pusher."""
+    phi, eta = tower
+    for dphi, deta in NEIGHBOUR_ORDER:
+        neta = eta + deta
+        if 0 <= neta < num_eta and (abs(wrap_phi(phi + dphi - pusher[0])) > 1
+                                    or abs(neta - pusher[1]) > 1):
+            return False
+    return True
+
+
+def run_queue(p4, mask, first_row=SWEEP_BREAKS[3], deadline=QUEUE_DEADLINE, variant=SPECIFIED):
     num_eta = p4.shape[1]
     order = pass_order(4, first_row)
     presented = {r: c for c, r in enumerate(order)}
     frame = p4.tolist()
     in_mask = mask.tolist()
-    fifo = []
-    fifo_head = 0
+    fifo = []  # (tower, from staging, duplicate)
     side = []
     staging = []
     pending = {}
+    queued = set()
+    waiting = {}
+    popped_before = set()
     trace = QueueTrace()
     candidates = queue_candidates(p4, mask, order)
 
     def written(r, c):
         return c >= presented[r] + 1
 
-    def push(tower, c):
+    def ready(tower, c):
+        return all(written((tower[0] + d) % NUM_PHI, c) for d in (-1, 0, 1))
+
+    def push(tower, c, from_staging):
+        if from_staging and variant.queued and not variant.staged and tower in queued:
+            trace.suppressed += 1
+            return not variant.suppressed_free
+        duplicate = waiting.get(tower, 0) > 0
+        entry = (tower, from_staging, duplicate)
         if tower[0] == first_row and c < SIDE_RELEASE_CYCLE:
-            if len(side) >= SIDE_DEPTH:
-                trace.drop = True
-                trace.dropped["side"] += 1
-            else:
-                side.append(tower)
-                trace.side_used += 1
+            buffer, kind, depth = side, "side", SIDE_DEPTH
         else:
-            if len(fifo) - fifo_head >= QUEUE_DEPTH:
-                trace.drop = True
-                trace.dropped["fifo"] += 1
+            buffer, kind, depth = fifo, "fifo", QUEUE_DEPTH
+        if len(buffer) >= depth:
+            trace.drop = True
+            trace.dropped[kind] += 1
+            trace.log.append(("drop", c, tower, kind))
+            if variant.staged:
+                queued.difference_update([(tower[0], e) for e in range(num_eta)])
             else:
-                fifo.append(tower)
-                trace.max_fifo = max(trace.max_fifo, len(fifo) - fifo_head)
+                queued.discard(tower)
+        else:
+            buffer.append(entry)
+            trace.log.append(("push", c, tower, from_staging))
+            if not variant.staged:
+                queued.add(tower)
+            waiting[tower] = waiting.get(tower, 0) + 1
+            if buffer is fifo:
+                trace.max_fifo = max(trace.max_fifo, len(fifo))
+            else:
+                trace.side_used += 1
+        return True
+
+    def raises(tower):
+        phi, eta = tower
+        label = frame[phi][eta]
+        for dphi, deta in NEIGHBOUR_ORDER:
+            nphi = (phi + dphi) % NUM_PHI
+            neta = eta + deta
+            if 0 <= neta < num_eta and in_mask[nphi][neta] and frame[nphi][neta] < label:
+                return True
+        return False
+
+    def take(c):
+        if variant.free_empty:
+            # Entries that would raise nothing leave without a pop, any number per cycle
+            while True:
+                if c >= SIDE_RELEASE_CYCLE and side:
+                    buffer = side
+                elif fifo and ready(fifo[0][0], c):
+                    buffer = fifo
+                else:
+                    return None
+                if raises(buffer[0][0]):
+                    return buffer.pop(0)
+                tower = buffer.pop(0)[0]
+                waiting[tower] -= 1
+                queued.discard(tower)
+                trace.skipped += 1
+        if c >= SIDE_RELEASE_CYCLE and side:
+            return side.pop(0)
+        if not variant.by_label:
+            if fifo and ready(fifo[0][0], c):
+                return fifo.pop(0)
+            return None
+        best = None
+        for k, (tower, _, _) in enumerate(fifo):
+            if ready(tower, c) and (best is None
+                                    or frame[tower[0]][tower[1]] > frame[fifo[best][0][0]][fifo[best][0][1]]):
+                best = k
+        return None if best is None else fifo.pop(best)
+
+    def act(entry, c):
+        popped, from_staging, duplicate = entry
+        phi, eta = popped
+        label = frame[phi][eta]
+        raised = []
+        count = 0
+        neighbour_raised = False
+        for dphi, deta in NEIGHBOUR_ORDER:
+            nphi = (phi + dphi) % NUM_PHI
+            neta = eta + deta
+            if neta < 0 or neta >= num_eta or not in_mask[nphi][neta]:
+                continue
+            neighbour_raised |= frame[nphi][neta] != p4[nphi, neta]
+            if frame[nphi][neta] < label:
+                frame[nphi][neta] = label
+                count += 1
+                tower = (nphi, neta)
+                staged = any(r == nphi and neta in etas for r, etas in staging)
+                trace.log.append(("raise", c, tower, (popped, tower in queued, staged)))
+                if variant.covered and covers(popped, tower, num_eta):
+                    trace.covered += 1
+                elif variant.queued and tower in queued:
+                    trace.suppressed += 1
+                else:
+                    queued.add(tower)
+                    raised.append(tower)
+        if raised:
+            pending[c + POP_PUSH_DELAY] = raised
+        if variant.raising_budget and not count:
+            trace.pops -= 1
+            trace.skipped += 1
+        trace.records.append(PopRecord(c, popped, from_staging, count, duplicate,
+                                       neighbour_raised, popped in popped_before))
+        popped_before.add(popped)
 
     for c in range(deadline):
         # Issue
-        popped = None
+        entry = None
         if c <= deadline - ISSUE_STOP and trace.pops < POP_BUDGET:
-            if c >= SIDE_RELEASE_CYCLE and side:
-                popped = side.pop(0)
-            elif fifo_head < len(fifo):
-                phi = fifo[fifo_head][0]
-                if all(written((phi + d) % NUM_PHI, c) for d in (-1, 0, 1)):
-                    popped = fifo[fifo_head]
-                    fifo_head += 1
-        if popped is not None:
+            entry = take(c)
+        if entry is not None:
+            popped, from_staging, _ = entry
+            waiting[popped] -= 1
+            queued.discard(popped)
             trace.pops += 1
             trace.issued.append((c, popped))
-            phi, eta = popped
-            label = frame[phi][eta]
-            raised = []
-            for dphi, deta in NEIGHBOUR_ORDER:
-                nphi = (phi + dphi) % NUM_PHI
-                neta = eta + deta
-                if neta < 0 or neta >= num_eta or not in_mask[nphi][neta]:
-                    continue
-                if frame[nphi][neta] < label:
-                    frame[nphi][neta] = label
-                    raised.append((nphi, neta))
-            if raised:
-                pending[c + POP_PUSH_DELAY] = raised
+            trace.log.append(("issue", c, popped, from_staging))
+            if not variant.staged:
+                act(entry, c)
 
         # Pushes at the end of the cycle
         made = 0
         for tower in pending.pop(c, []):
-            push(tower, c)
+            push(tower, c, False)
             made += 1
         while made < PUSHES_PER_CYCLE and staging:
             phi, etas = staging[0]
-            push((phi, etas.pop(0)), c)
-            made += 1
+            made += push((phi, etas.pop(0)), c, True)
             if not etas:
                 staging.pop(0)
 
@@ -357,9 +479,14 @@ def run_queue(p4, mask, first_row=SWEEP_BREAKS[3], deadline=QUEUE_DEADLINE):
                 else:
                     staging.append((r, list(candidates[r])))
                     trace.max_staging = max(trace.max_staging, len(staging))
+                    if variant.staged:
+                        queued.update((r, e) for e in candidates[r])
+
+        if entry is not None and variant.staged:
+            act(entry, c)
 
     final = np.array(frame, dtype=np.int64)
-    trace.left = len(fifo) - fifo_head + len(side) + sum(len(etas) for _, etas in staging)
+    trace.left = len(fifo) + len(side) + sum(len(etas) for _, etas in staging)
     return final, not is_fixed_point(mask, final), trace
 
 
