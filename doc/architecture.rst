@@ -242,6 +242,111 @@ one or two cycles after the issue give the same convergence at D = 180, because 
 and not the chain length limits the events that do not finish. No bypass from the raise to the
 issue stage is built.
 
+Queue pushes
+~~~~~~~~~~~~
+
+Every unconverged event of the high-occupancy set issues all 80 pops. We measured in the model
+where those pops go and what three changes to the pushes would give. The figures cover all
+10,000 events of the set and come from these runs:
+
+.. code-block:: sh
+
+   python3 -m dv.model.queue_study --variants fifo,queued,covered,queued-covered,label,queued-label,bound
+   python3 -m dv.model.queue_study --variants fifo,raising
+   python3 -m dv.model.queue_study --variants fifo,staged
+
+The unchanged queue (variant ``fifo``) gives the 13 unconverged events of
+``make test-convergence``, so the study runs the same events as the top-level run.
+
+.. list-table:: Pops that raised nothing, unchanged queue
+   :header-rows: 1
+
+   * - events
+     - pops
+     - raised nothing
+     - tower already waiting when pushed
+     - candidate whose neighbours an earlier pop had raised
+     - tower popped earlier in the event
+     - other
+   * - the 13 unconverged
+     - 1,040
+     - 190
+     - 0
+     - 13
+     - 11
+     - 166
+   * - all 10,000
+     - 19,304
+     - 8,623
+     - 1
+     - 2,023
+     - 57
+     - 6,543
+
+"Other" is a tower pushed by a pop whose remaining neighbours were already at or above its new
+label by the time it was popped. The 13 events have 9 to 28 empty pops each.
+
+.. list-table:: Convergence by variant, each measured alone
+   :header-rows: 1
+
+   * - variant
+     - converged
+     - unconverged events
+   * - unchanged queue
+     - 99.87 %
+     - the 13 of the convergence run
+   * - queued bit per tower, a pushed or waiting tower is not pushed again
+     - 99.87 %
+     - the same 13, 2 pushes suppressed in the whole set
+   * - the same, with a suppressed push not counted among the eight of the cycle
+     - 99.87 %
+     - the same 13
+   * - queued bit in the form the frame could carry (``staged``, below)
+     - 99.87 %
+     - the same 13, 2 pushes suppressed in the whole set and none in the 13
+   * - no push of a tower whose whole neighbourhood the raising pop has read
+     - 99.87 %
+     - the same 13, 76 pushes skipped in the whole set and none in the 13
+   * - queued bit and the skip above
+     - 99.87 %
+     - the same 13
+   * - highest current label first among the ready FIFO entries
+     - 99.87 %
+     - the same 13
+   * - queued bit and highest label first
+     - 99.87 %
+     - the same 13, 8 pushes suppressed
+   * - a pop that raises nothing takes its issue cycle but no budget
+     - 99.94 %
+     - 4176, 4353, 5546, 5679, 7574 and 9792
+   * - an entry that would raise nothing leaves without a pop, any number per cycle
+     - 99.94 %
+     - the same 6
+
+In the ``staged`` variant a row's candidates set their bits when the row enters the staging
+buffer, a pop acts after the updates at the end of its issue cycle, and a dropped push clears
+the bits of its whole row. These rules avoid eight tower write ports per engine on every frame
+copy.
+
+What the figures show:
+
+* Duplicate pushes are not where the pops go. One empty pop of the whole set was a tower that
+  was already waiting, and none of the 13 events has one. Most empty pops are towers raised by
+  one pop whose other neighbours were already at the label.
+* An entry that can no longer raise anything is known without a frame read only when the
+  raising pop has read the entry's whole neighbourhood, which happens for a tower at an eta edge
+  raised from its own row. Skipping those pushes changes no event.
+* Serving the highest label first changes no event, alone or with the queued bit.
+* The two variants that reach 99.94 % both need to know, before the pop, that an entry raises
+  nothing. That is a frame read ahead of issue, a second read of the nine banks with forwarding
+  from the pops in flight. Letting such a pop go free of the budget instead changes what the 80
+  pops of the requirements count.
+
+We therefore build none of the measured changes. The queued bit would cost 8,640 flops in the
+three frame copies of the large build, a second row port and forwarding rules of its own, and
+it changes no event of the set. The look-ahead read is not built in this release. The queue
+stays as specified, and convergence stays at 99.87 % against the required 99.9 %.
+
 Centroids and far records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
