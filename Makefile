@@ -212,7 +212,7 @@ formal:
 # of these tests passes on the unmodified tree, which also gives the mutants their stimulus.
 .PHONY: mutants mutants-relocate
 mutants:
-	JOBS=$(JOBS) SEED=$(SEED) dv/mutants/run.sh
+	JOBS=$(JOBS) SEED=$(SEED) BUILD=$(BUILD) dv/mutants/run.sh
 
 mutants-relocate:
 	dv/mutants/relocate.py --write

@@ -5,7 +5,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-work=build/mutants
+build=${BUILD:-build}
+work=$build/mutants
 ids=${IDS:-all}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
@@ -29,7 +30,7 @@ settle_lines='DIDNOTCONVERGE|did not converge'
 # Standalone runs share the tree's compiler cache.
 if command -v ccache >/dev/null; then
   export OBJCACHE=${OBJCACHE:-ccache}
-  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build/ccache}
   export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
   export CCACHE_NOHASHDIR=${CCACHE_NOHASHDIR:-1}
   export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
@@ -45,13 +46,13 @@ results=$work/results.txt
 for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
   [[ "$test" == test-unit-* ]] || continue
   unit=${test#test-unit-}
-  log=build/unit/$unit/run.log
+  log=$build/unit/$unit/run.log
   if [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
     [ -z "$(find rtl "dv/unit/$unit" Makefile -type f -newer "$log" | head -n 1)" ]; then
     continue
   fi
   if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory "$test" JOBS="$jobs" \
-    >"$work/baseline-$unit.log" 2>&1; then
+    BUILD="$build" >"$work/baseline-$unit.log" 2>&1; then
     echo "mutants: $test fails on the unmodified tree (log in $work/baseline-$unit.log)" >&2
   fi
 done
@@ -74,7 +75,7 @@ open(path, "w").write("\n".join(lines))
 make_copy() {
   rm -rf "$copy"
   mkdir -p "$copy"
-  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
+  tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
   python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"
 }
 
@@ -139,8 +140,8 @@ run_one() {
     report
     return
   fi
-  stimulus=$(pwd)/build/unit/$unit/out
-  if ! grep -q "TEST PASSED" "build/unit/$unit/run.log" 2>/dev/null; then
+  stimulus=$(pwd)/$build/unit/$unit/out
+  if ! grep -q "TEST PASSED" "$build/unit/$unit/run.log" 2>/dev/null; then
     verdict=error detail="$test has not passed on the unmodified tree"
     report
     return
@@ -196,7 +197,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one make_copy prove_one
-export work results limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
+export build work results limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
