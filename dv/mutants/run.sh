@@ -38,7 +38,9 @@ fi
 
 mkdir -p "$work"
 results=$work/results.txt
+times=$work/times.tsv
 : >"$results"
+: >"$times"
 
 # BASELINE
 # Each unit test named in the table must pass on the unmodified tree. A passing log newer than
@@ -125,9 +127,13 @@ run_one() {
   local log=$work/$id.log
   local build_log=$work/$id.build.log
   local verdict detail
+  local start=$SECONDS built=$SECONDS
 
+  # Seconds spent on the copy and its build, then on the run or the proofs
   report() {
     printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "$id" "$test" "$verdict" "$waiver" "$detail" >>"$results"
+    printf '%s\t%s\t%s\t%d\t%d\n' "$id" "$test" "$verdict" $((built - start)) $((SECONDS - built)) \
+      >>"$times"
   }
 
   if [[ "$test" == eqy ]]; then
@@ -157,11 +163,13 @@ run_one() {
   # The copy is built outside the calling make's job server.
   if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory \
     "unit-bin-$unit" JOBS=1 UNIT_OPT=-O0 >"$build_log" 2>&1; then
+    built=$SECONDS
     verdict=error detail="did not build (log in $build_log)"
     report
     rm -rf "$copy"
     return
   fi
+  built=$SECONDS
 
   # RUN
   # The simulation is stopped at the first failed check. A wall-clock time-out is not a kill,
@@ -197,7 +205,7 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one make_copy prove_one
-export build work results limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
+export build work results times limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
