@@ -8,6 +8,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
 from .jet_cases import JET_CASES
+from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
@@ -191,6 +192,14 @@ def deadline_case(sc, count):
     words = [tower_words(sc.rng, image) for image in deadline_images(ne, count - 2)]
     words += [occupancy_event(sc.rng, ne) for _ in range(2)]
     directed_case(sc, words)
+
+
+def queue_repeats_case(sc, count):
+    """Towers raised by two pops in a row, candidates raised before they issue and serpentines
+    that use the whole pop budget, then the same images in reverse order on the other engine."""
+    images = queue_repeat_images(sc.build.num_eta)
+    images = images + images[::-1]
+    directed_case(sc, [images[i % len(images)] for i in range(count)])
 
 
 # QUEUE OVERFLOW
@@ -1232,6 +1241,7 @@ CASES = {
     "convergence": convergence_case,
     "deadline": deadline_case,
     "queue_overflow": queue_overflow_case,
+    "queue_repeats": queue_repeats_case,
     **{kind: (lambda sc, count, kind=kind: seed_case(sc, count, kind)) for kind in SEED_LAYOUTS},
 }
 GENERATORS = {**GENERATORS, **JET_GENERATORS}

@@ -7,7 +7,6 @@ from pathlib import Path
 import numpy as np
 
 from .build import SWEEP_BREAKS
-from .cases import build_case
 from .event import (EventSettings, QueueVariant, calibrate, failed_rings, find_seeds, mask_runs,
                     run_queue, subtract, sweep)
 from .stimulus import Slot
@@ -62,6 +61,8 @@ def study_event(job):
 
 
 def events_of(case, sample):
+    from .cases import build_case
+
     spec = json.loads(Path(case).read_text())
     _, scenario = build_case(spec)
     slots = [r for r in scenario.records if isinstance(r, Slot)]

@@ -12,6 +12,7 @@ from .event import (EventSettings, ScheduleError, calibrate, find_seeds, frame_b
                     sweep_schedule)
 from .events import candidate_ladder, column_line, deadline_snake, overflow_ladders, side_fan, snake
 from .link import crc32_words, frame_words
+from .queue_cases import family_image, image_patterns
 from .sums import COSINES, SINES, polar
 from .stimulus import Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
 
@@ -209,6 +210,21 @@ def test_queue_overflow_ladders():
             stats[ne, name] = (result.stats["staging_drops"], result.stats["fifo_drops"])
     assert stats[40, "ladder"] == (3, 513) and stats[40, "two_bands"] == (9, 350)
     assert stats[16, "ladder"] == (0, 40) and stats[16, "two_bands"] == (0, 0)
+
+
+def test_queue_situations():
+    # One chain raises every tower once and no candidate
+    found, _, _ = image_patterns(deadline_snake(NE).astype(np.int64))
+    assert found == set(), found
+    # The pops of (36, 32) and (36, 34) in cycles 98 and 99 both raise (37, 33)
+    found, _, trace = image_patterns(family_image("snakes", 0, NE))
+    raises = [(c, detail[0]) for what, c, tower, detail in trace.log
+              if what == "raise" and tower == (37, 33)]
+    assert "two_raises" in found and raises == [(98, (36, 32)), (99, (36, 34))], raises
+    # The side-buffer pop of (30, 8) in cycle 73 raises (31, 8), a candidate still in staging
+    found, _, trace = image_patterns(family_image("serpentine", 25, NE))
+    staged = [(c, tower) for what, c, tower, detail in trace.log if what == "raise" and detail[2]]
+    assert "staged_raised" in found and staged == [(73, (31, 8))], staged
 
 
 def test_sweep_schedule():
