@@ -92,11 +92,12 @@ def image_patterns(words):
 
 
 # Images found by the search below, as (family, number, situations), for the large and small
-# builds. The serpentines of the last two pairs also issue all 80 pops.
+# builds.
 QUEUE_REPEAT_IMAGES = {
     40: [
         ("snakes", 0, ("two_raises",)), ("snakes", 14, ("two_raises",)),
         ("serpentine", 25, ("staged_raised",)), ("serpentine", 306, ("staged_raised", "budget")),
+        ("snakes", 110, ("staged_raised", "budget")),
         ("serpentine", 129, ("candidate_raised", "budget")),
         ("serpentine", 300, ("candidate_raised", "budget")),
     ],
