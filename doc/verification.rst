@@ -128,11 +128,17 @@ model.
      - columns and hooks across the seam of every pass, the one-column line at eta 20 over rows
        0 to 53 seeded at row 53, side-buffer fans of 10 and 17 towers, the deadline chain and
        the same chain one row longer
-   * - ``deadline``
-     - large
-     - 14
+   * - ``deadline``, ``small_deadline``
+     - large, small
+     - 14, 14
      - twelve deadline chains back to back, so both queue engines run to the deadline, every
        third one row longer, then two high-occupancy events
+   * - ``queue_repeats``, ``small_queue_repeats``
+     - large, small
+     - 14, 12
+     - towers raised by two pops in a row before they issue, candidates raised before they
+       issue, and serpentines that issue all 80 pops, each image once on each engine (Queue
+       repeats, below)
    * - ``queue_overflow``, ``small_queue_overflow``
      - large, small
      - 24, 24
@@ -384,6 +390,104 @@ the label in pass 4 and a run with a lower label. When the upper row's own candi
 run that brings the label, the two rows hold at most 17 candidates between them in 16 rings
 (both runs, one gap and one tower at each end), so they cannot both hold nine. We have not
 proved that no other image fills the staging.
+
+Queue repeats
+~~~~~~~~~~~~~
+
+A tower can be raised again while it already waits in the FIFO, and a candidate can be raised by
+a pop before its own entry issues. The pop of such an entry must read the label of the latest
+raise, including one still on its way through the forwarding path. The images of
+``queue_repeats`` and ``small_queue_repeats`` were found by stepping the model's queue over
+numbered images of three families (two or three snakes with their own seeds, random serpentines,
+and a side fan beside a snake) and reading its log of raises, pushes and issues::
+
+    python3 -m dv.model.queue_cases <family> <situation> [--eta 16] [--count N]
+
+``QUEUE_REPEAT_IMAGES`` in ``dv/model/queue_cases.py`` lists each image by family and number
+with the situations it shows, and the expansion fails if an image no longer shows them. The
+self-test ``test_queue_situations`` holds two of the raises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - situation
+     - large build
+     - small build
+   * - two pops in a row raise a tower before it issues
+     - snakes 0 and 14
+     - snakes 21 and 119
+   * - a pop raises a candidate still in the staging buffer
+     - serpentines 25 and 306, snakes 110
+     - serpentines 761 and 822
+   * - a pop raises a candidate waiting in the FIFO
+     - serpentines 129 and 300
+     - serpentine 3633, side fan 192
+   * - all 80 pops issue
+     - serpentines 306, 129 and 300, snakes 110
+     - serpentines 761, 822 and 3633, side fan 192
+
+Every image of both cases ends unconverged, so their frames check the cycle-exact queue rather
+than the scipy comparison. Each case runs its images (seven in the large build, six in the small
+one) and then the same images in reverse order, so that every image runs once on each queue
+engine. ``small_deadline`` is ``deadline`` in the
+small build. Its chains issue their last pop in cycle 174, the last issue cycle, as in the large
+build.
+
+We expanded the cases with a deliberate test bug in a copy of the model's queue, never in the
+model itself, in which a pop reads the label that its tower held when the entry was pushed, so
+that raises while the entry waits are lost. Against the unchanged RTL, ``queue_repeats`` and
+``small_queue_repeats`` both fail at frame 4 (snakes 110 and serpentine 3633), while
+``deadline``, ``serpentine``, ``queue_edges`` and ``convergence`` pass with the same copy. Of 600
+numbered serpentine and snake images in the large build only snakes 110 changes its frame under
+this fault.
+
+Queue study
+~~~~~~~~~~~
+
+``dv/model/queue_study.py`` counts, on the high-occupancy set, the pops that raise nothing and
+measures the convergence under other queue rules. The rules are options of the model's queue
+(``QueueVariant`` in ``dv/model/event.py``) used only by the study. The figures below are from
+the whole set of 10,000 events::
+
+    python3 -m dv.model.queue_study --variants fifo,queued,staged,covered,label,bound,raising
+
+In the 13 unconverged events 190 of the 1,040 pops raised nothing. None of them popped a tower
+that had been pushed while another entry of it waited, 13 were candidates next to towers that an
+earlier pop had raised, 11 popped a tower that an earlier pop of the event had popped, and the
+other 166 were towers raised by one pop whose other neighbours already held the label. Over the
+whole set 8,623 of 19,304 pops raised nothing, and only one of them was such a repeated push.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - converged
+     - unconverged events
+   * - ``fifo``, the specified queue
+     - 99.87 %
+     - the 13 listed under Results
+   * - ``queued``, a bit per tower that suppresses the push of a waiting tower
+     - 99.87 %
+     - the same 13 (2 pushes suppressed in the set)
+   * - ``staged``, the same bit set when a candidate row enters the staging buffer
+     - 99.87 %
+     - the same 13 (2 pushes suppressed)
+   * - ``covered``, no push of a tower whose neighbours the raising pop has all read
+     - 99.87 %
+     - the same 13 (76 pushes left out, none in the 13)
+   * - ``label``, the ready FIFO entry with the highest label issues first
+     - 99.87 %
+     - the same 13
+   * - ``raising``, a pop that raises nothing takes its cycle but none of the budget
+     - 99.94 %
+     - 4176, 4353, 5546, 5679, 7574, 9792
+   * - ``bound``, entries that would raise nothing leave without a pop
+     - 99.94 %
+     - the same six
+
+The last two need a frame read to know that an entry raises nothing, and ``raising`` counts pops
+differently from the budget of 80, so neither is a mechanism of the design. The queue therefore
+stays as specified.
 
 Seed rows
 ~~~~~~~~~
