@@ -5,7 +5,7 @@ import numpy as np
 
 from .build import NUM_PHI, POP_BUDGET
 from .event import EventSettings, run_queue
-from .events import overflow_ladders, serpentine_event, side_fan, snake, tower_words
+from .events import serpentine_event, side_fan, snake, tower_words
 from .queue_study import pass_four
 
 PATTERNS = ("two_raises", "staged_raised", "candidate_raised", "budget")
