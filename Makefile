@@ -209,7 +209,9 @@ formal:
 # MUTANTS
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
 # must be caught by the unit testbench named in its row. The runner first makes sure that each
-# of these tests passes on the unmodified tree, which also gives the mutants their stimulus.
+# of these tests passes on the unmodified tree, which also gives the mutants their stimulus. It
+# then builds each of those testbenches once from an unchanged copy, so that the faulted copies
+# find their unchanged compiled groups in the compiler cache.
 .PHONY: mutants mutants-relocate
 mutants:
 	JOBS=$(JOBS) SEED=$(SEED) BUILD=$(BUILD) dv/mutants/run.sh

@@ -81,6 +81,26 @@ make_copy() {
   python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"
 }
 
+# WARM-UP
+# A copy differs from the tree in one line, and most of its compiled groups are the tree's. An
+# unchanged copy of the tree builds each unit testbench of the table once, with the flags of the
+# copies, so that the compiler cache holds those groups before the faulted copies of the unit are
+# built. Without it, the first copies of a unit, built side by side, each compile the whole model.
+# A warm-up that fails only costs time, because each copy is built and judged on its own.
+warm_one() {
+  local unit=$1
+  local copy=$work/warm-$unit
+  local start=$SECONDS
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory "unit-bin-$unit" \
+    JOBS=1 UNIT_OPT=-O0 >"$work/warm-$unit.build.log" 2>&1 ||
+    echo "mutants: the unchanged $unit testbench did not build (log in $work/warm-$unit.build.log)" >&2
+  printf 'warm-%s\t%s\twarm-up\t%d\t0\n' "$unit" "test-unit-$unit" $((SECONDS - start)) >>"$times"
+  rm -rf "$copy"
+}
+
 # EQUIVALENCE
 # A row whose test is eqy is closed by proofs instead of a test. Each of its configurations in
 # dv/mutants/eqy compares the tree (gold) with the faulted copy (gate) and must end in PASS. A
@@ -122,6 +142,10 @@ prove_one() {
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
+  if [[ "$test" == warm-up ]]; then
+    warm_one "${id#warm-}"
+    return
+  fi
   local unit=${test#test-unit-}
   local copy=$work/$id
   local log=$work/$id.log
@@ -204,7 +228,7 @@ run_one() {
   report
   rm -rf "$copy"
 }
-export -f run_one make_copy prove_one
+export -f run_one make_copy prove_one warm_one
 export build work results times limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
@@ -213,14 +237,31 @@ while IFS=$'\t' read -r id _; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then selected=$((selected + 1)); fi
 done <"$locations"
 
-# The proofs are the longest rows, so they start first to keep them off the end of the run.
-grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
-  sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
-  if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
+# The warm-ups of the units with selected rows go first, then the proofs, which are the longest
+# rows, so that they stay off the end of the run. A copy that starts before its unit's warm-up
+# has finished only compiles more.
+rows() {
+  grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
+    sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
+    if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" "$old" \
+        "$new" "$test" "${waiver:-}"
+    fi
+  done
+}
+{
+  if [ -n "${OBJCACHE:-}" ]; then
+    rows | cut -f8 | sort -u | sed -n 's/^test-unit-//p' | while read -r unit; do
+      if [ -d "dv/unit/$unit" ]; then
+        printf 'warm-%s\0\0\0\0\0warm-up\0\0' "$unit"
+      fi
+    done
+  fi
+  rows | while IFS=$'\t' read -r id unit class file line old new test waiver; do
     line=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$locations")
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
-  fi
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+  done
+} | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 # REPORT
 sort -n -o "$results" "$results"
