@@ -5,7 +5,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-work=build/mutants
+build=${BUILD:-build}
+work=$build/mutants
 ids=${IDS:-all}
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
@@ -29,7 +30,7 @@ settle_lines='DIDNOTCONVERGE|did not converge'
 # Standalone runs share the tree's compiler cache.
 if command -v ccache >/dev/null; then
   export OBJCACHE=${OBJCACHE:-ccache}
-  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build/ccache}
   export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
   export CCACHE_NOHASHDIR=${CCACHE_NOHASHDIR:-1}
   export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
@@ -37,7 +38,9 @@ fi
 
 mkdir -p "$work"
 results=$work/results.txt
+times=$work/times.tsv
 : >"$results"
+: >"$times"
 
 # BASELINE
 # Each unit test named in the table must pass on the unmodified tree. A passing log newer than
@@ -45,13 +48,13 @@ results=$work/results.txt
 for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
   [[ "$test" == test-unit-* ]] || continue
   unit=${test#test-unit-}
-  log=build/unit/$unit/run.log
+  log=$build/unit/$unit/run.log
   if [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
     [ -z "$(find rtl "dv/unit/$unit" Makefile -type f -newer "$log" | head -n 1)" ]; then
     continue
   fi
   if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory "$test" JOBS="$jobs" \
-    >"$work/baseline-$unit.log" 2>&1; then
+    BUILD="$build" >"$work/baseline-$unit.log" 2>&1; then
     echo "mutants: $test fails on the unmodified tree (log in $work/baseline-$unit.log)" >&2
   fi
 done
@@ -74,8 +77,28 @@ open(path, "w").write("\n".join(lines))
 make_copy() {
   rm -rf "$copy"
   mkdir -p "$copy"
-  tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
+  tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
   python3 -c "$apply_fault" "$copy/$file" "$line" "$old" "$new"
+}
+
+# WARM-UP
+# A copy differs from the tree in one line, and most of its compiled groups are the tree's. An
+# unchanged copy of the tree builds each unit testbench of the table once, with the flags of the
+# copies, so that the compiler cache holds those groups before the faulted copies of the unit are
+# built. Without it, the first copies of a unit, built side by side, each compile the whole model.
+# A warm-up that fails only costs time, because each copy is built and judged on its own.
+warm_one() {
+  local unit=$1
+  local copy=$work/warm-$unit
+  local start=$SECONDS
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory "unit-bin-$unit" \
+    JOBS=1 UNIT_OPT=-O0 >"$work/warm-$unit.build.log" 2>&1 ||
+    echo "mutants: the unchanged $unit testbench did not build (log in $work/warm-$unit.build.log)" >&2
+  printf 'warm-%s\t%s\twarm-up\t%d\t0\n' "$unit" "test-unit-$unit" $((SECONDS - start)) >>"$times"
+  rm -rf "$copy"
 }
 
 # EQUIVALENCE
@@ -119,14 +142,22 @@ prove_one() {
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
+  if [[ "$test" == warm-up ]]; then
+    warm_one "${id#warm-}"
+    return
+  fi
   local unit=${test#test-unit-}
   local copy=$work/$id
   local log=$work/$id.log
   local build_log=$work/$id.build.log
   local verdict detail
+  local start=$SECONDS built=$SECONDS
 
+  # Seconds spent on the copy and its build, then on the run or the proofs
   report() {
     printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "$id" "$test" "$verdict" "$waiver" "$detail" >>"$results"
+    printf '%s\t%s\t%s\t%d\t%d\n' "$id" "$test" "$verdict" $((built - start)) $((SECONDS - built)) \
+      >>"$times"
   }
 
   if [[ "$test" == eqy ]]; then
@@ -139,8 +170,8 @@ run_one() {
     report
     return
   fi
-  stimulus=$(pwd)/build/unit/$unit/out
-  if ! grep -q "TEST PASSED" "build/unit/$unit/run.log" 2>/dev/null; then
+  stimulus=$(pwd)/$build/unit/$unit/out
+  if ! grep -q "TEST PASSED" "$build/unit/$unit/run.log" 2>/dev/null; then
     verdict=error detail="$test has not passed on the unmodified tree"
     report
     return
@@ -156,11 +187,13 @@ run_one() {
   # The copy is built outside the calling make's job server.
   if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory \
     "unit-bin-$unit" JOBS=1 UNIT_OPT=-O0 >"$build_log" 2>&1; then
+    built=$SECONDS
     verdict=error detail="did not build (log in $build_log)"
     report
     rm -rf "$copy"
     return
   fi
+  built=$SECONDS
 
   # RUN
   # The simulation is stopped at the first failed check. A wall-clock time-out is not a kill,
@@ -195,8 +228,8 @@ run_one() {
   report
   rm -rf "$copy"
 }
-export -f run_one make_copy prove_one
-export work results limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
+export -f run_one make_copy prove_one warm_one
+export build work results times limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
@@ -204,14 +237,31 @@ while IFS=$'\t' read -r id _; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then selected=$((selected + 1)); fi
 done <"$locations"
 
-# The proofs are the longest rows, so they start first to keep them off the end of the run.
-grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
-  sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
-  if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
+# The warm-ups of the units with selected rows go first, then the proofs, which are the longest
+# rows, so that they stay off the end of the run. A copy that starts before its unit's warm-up
+# has finished only compiles more.
+rows() {
+  grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
+    sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
+    if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" "$old" \
+        "$new" "$test" "${waiver:-}"
+    fi
+  done
+}
+{
+  if [ -n "${OBJCACHE:-}" ]; then
+    rows | cut -f8 | sort -u | sed -n 's/^test-unit-//p' | while read -r unit; do
+      if [ -d "dv/unit/$unit" ]; then
+        printf 'warm-%s\0\0\0\0\0warm-up\0\0' "$unit"
+      fi
+    done
+  fi
+  rows | while IFS=$'\t' read -r id unit class file line old new test waiver; do
     line=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$locations")
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
-  fi
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+  done
+} | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 # REPORT
 sort -n -o "$results" "$results"
