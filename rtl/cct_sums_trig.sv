@@ -9,301 +9,169 @@ module cct_sums_trig
 
   localparam int unsigned FracBits = 22;
 
+  typedef logic signed [23:0] trig_t;
+
+  // TABLE
+  localparam trig_t CosTable[NumPhi] = '{
+      24'sd4194304,
+      24'sd4178343,
+      24'sd4130583,
+      24'sd4051387,
+      24'sd3941357,
+      24'sd3801330,
+      24'sd3632374,
+      24'sd3435773,
+      24'sd3213023,
+      24'sd2965821,
+      24'sd2696047,
+      24'sd2405754,
+      24'sd2097152,
+      24'sd1772589,
+      24'sd1434536,
+      24'sd1085566,
+      24'sd728333,
+      24'sd365558,
+      24'sd0,
+      -24'sd365558,
+      -24'sd728333,
+      -24'sd1085566,
+      -24'sd1434536,
+      -24'sd1772589,
+      -24'sd2097152,
+      -24'sd2405754,
+      -24'sd2696047,
+      -24'sd2965821,
+      -24'sd3213023,
+      -24'sd3435773,
+      -24'sd3632374,
+      -24'sd3801330,
+      -24'sd3941357,
+      -24'sd4051387,
+      -24'sd4130583,
+      -24'sd4178343,
+      -24'sd4194304,
+      -24'sd4178343,
+      -24'sd4130583,
+      -24'sd4051387,
+      -24'sd3941357,
+      -24'sd3801330,
+      -24'sd3632374,
+      -24'sd3435773,
+      -24'sd3213023,
+      -24'sd2965821,
+      -24'sd2696047,
+      -24'sd2405754,
+      -24'sd2097152,
+      -24'sd1772589,
+      -24'sd1434536,
+      -24'sd1085566,
+      -24'sd728333,
+      -24'sd365558,
+      24'sd0,
+      24'sd365558,
+      24'sd728333,
+      24'sd1085566,
+      24'sd1434536,
+      24'sd1772589,
+      24'sd2097152,
+      24'sd2405754,
+      24'sd2696047,
+      24'sd2965821,
+      24'sd3213023,
+      24'sd3435773,
+      24'sd3632374,
+      24'sd3801330,
+      24'sd3941357,
+      24'sd4051387,
+      24'sd4130583,
+      24'sd4178343
+  };
+  localparam trig_t SinTable[NumPhi] = '{
+      24'sd0,
+      24'sd365558,
+      24'sd728333,
+      24'sd1085566,
+      24'sd1434536,
+      24'sd1772589,
+      24'sd2097152,
+      24'sd2405754,
+      24'sd2696047,
+      24'sd2965821,
+      24'sd3213023,
+      24'sd3435773,
+      24'sd3632374,
+      24'sd3801330,
+      24'sd3941357,
+      24'sd4051387,
+      24'sd4130583,
+      24'sd4178343,
+      24'sd4194304,
+      24'sd4178343,
+      24'sd4130583,
+      24'sd4051387,
+      24'sd3941357,
+      24'sd3801330,
+      24'sd3632374,
+      24'sd3435773,
+      24'sd3213023,
+      24'sd2965821,
+      24'sd2696047,
+      24'sd2405754,
+      24'sd2097152,
+      24'sd1772589,
+      24'sd1434536,
+      24'sd1085566,
+      24'sd728333,
+      24'sd365558,
+      24'sd0,
+      -24'sd365558,
+      -24'sd728333,
+      -24'sd1085566,
+      -24'sd1434536,
+      -24'sd1772589,
+      -24'sd2097152,
+      -24'sd2405754,
+      -24'sd2696047,
+      -24'sd2965821,
+      -24'sd3213023,
+      -24'sd3435773,
+      -24'sd3632374,
+      -24'sd3801330,
+      -24'sd3941357,
+      -24'sd4051387,
+      -24'sd4130583,
+      -24'sd4178343,
+      -24'sd4194304,
+      -24'sd4178343,
+      -24'sd4130583,
+      -24'sd4051387,
+      -24'sd3941357,
+      -24'sd3801330,
+      -24'sd3632374,
+      -24'sd3435773,
+      -24'sd3213023,
+      -24'sd2965821,
+      -24'sd2696047,
+      -24'sd2405754,
+      -24'sd2097152,
+      -24'sd1772589,
+      -24'sd1434536,
+      -24'sd1085566,
+      -24'sd728333,
+      -24'sd365558
+  };
+
+  // LOOKUP
+  // The rows are OR-ed under their own select rather than picked by a case statement,
+  // because synthesis turns a constant case into a ROM, and the stock flow refuses one of
+  // this size. A phi outside the table gives zero.
   always_comb begin
-    unique case (phi_i)
-      7'd0: begin
-        cos_o = 24'sd4194304;
-        sin_o = 24'sd0;
-      end
-      7'd1: begin
-        cos_o = 24'sd4178343;
-        sin_o = 24'sd365558;
-      end
-      7'd2: begin
-        cos_o = 24'sd4130583;
-        sin_o = 24'sd728333;
-      end
-      7'd3: begin
-        cos_o = 24'sd4051387;
-        sin_o = 24'sd1085566;
-      end
-      7'd4: begin
-        cos_o = 24'sd3941357;
-        sin_o = 24'sd1434536;
-      end
-      7'd5: begin
-        cos_o = 24'sd3801330;
-        sin_o = 24'sd1772589;
-      end
-      7'd6: begin
-        cos_o = 24'sd3632374;
-        sin_o = 24'sd2097152;
-      end
-      7'd7: begin
-        cos_o = 24'sd3435773;
-        sin_o = 24'sd2405754;
-      end
-      7'd8: begin
-        cos_o = 24'sd3213023;
-        sin_o = 24'sd2696047;
-      end
-      7'd9: begin
-        cos_o = 24'sd2965821;
-        sin_o = 24'sd2965821;
-      end
-      7'd10: begin
-        cos_o = 24'sd2696047;
-        sin_o = 24'sd3213023;
-      end
-      7'd11: begin
-        cos_o = 24'sd2405754;
-        sin_o = 24'sd3435773;
-      end
-      7'd12: begin
-        cos_o = 24'sd2097152;
-        sin_o = 24'sd3632374;
-      end
-      7'd13: begin
-        cos_o = 24'sd1772589;
-        sin_o = 24'sd3801330;
-      end
-      7'd14: begin
-        cos_o = 24'sd1434536;
-        sin_o = 24'sd3941357;
-      end
-      7'd15: begin
-        cos_o = 24'sd1085566;
-        sin_o = 24'sd4051387;
-      end
-      7'd16: begin
-        cos_o = 24'sd728333;
-        sin_o = 24'sd4130583;
-      end
-      7'd17: begin
-        cos_o = 24'sd365558;
-        sin_o = 24'sd4178343;
-      end
-      7'd18: begin
-        cos_o = 24'sd0;
-        sin_o = 24'sd4194304;
-      end
-      7'd19: begin
-        cos_o = -24'sd365558;
-        sin_o = 24'sd4178343;
-      end
-      7'd20: begin
-        cos_o = -24'sd728333;
-        sin_o = 24'sd4130583;
-      end
-      7'd21: begin
-        cos_o = -24'sd1085566;
-        sin_o = 24'sd4051387;
-      end
-      7'd22: begin
-        cos_o = -24'sd1434536;
-        sin_o = 24'sd3941357;
-      end
-      7'd23: begin
-        cos_o = -24'sd1772589;
-        sin_o = 24'sd3801330;
-      end
-      7'd24: begin
-        cos_o = -24'sd2097152;
-        sin_o = 24'sd3632374;
-      end
-      7'd25: begin
-        cos_o = -24'sd2405754;
-        sin_o = 24'sd3435773;
-      end
-      7'd26: begin
-        cos_o = -24'sd2696047;
-        sin_o = 24'sd3213023;
-      end
-      7'd27: begin
-        cos_o = -24'sd2965821;
-        sin_o = 24'sd2965821;
-      end
-      7'd28: begin
-        cos_o = -24'sd3213023;
-        sin_o = 24'sd2696047;
-      end
-      7'd29: begin
-        cos_o = -24'sd3435773;
-        sin_o = 24'sd2405754;
-      end
-      7'd30: begin
-        cos_o = -24'sd3632374;
-        sin_o = 24'sd2097152;
-      end
-      7'd31: begin
-        cos_o = -24'sd3801330;
-        sin_o = 24'sd1772589;
-      end
-      7'd32: begin
-        cos_o = -24'sd3941357;
-        sin_o = 24'sd1434536;
-      end
-      7'd33: begin
-        cos_o = -24'sd4051387;
-        sin_o = 24'sd1085566;
-      end
-      7'd34: begin
-        cos_o = -24'sd4130583;
-        sin_o = 24'sd728333;
-      end
-      7'd35: begin
-        cos_o = -24'sd4178343;
-        sin_o = 24'sd365558;
-      end
-      7'd36: begin
-        cos_o = -24'sd4194304;
-        sin_o = 24'sd0;
-      end
-      7'd37: begin
-        cos_o = -24'sd4178343;
-        sin_o = -24'sd365558;
-      end
-      7'd38: begin
-        cos_o = -24'sd4130583;
-        sin_o = -24'sd728333;
-      end
-      7'd39: begin
-        cos_o = -24'sd4051387;
-        sin_o = -24'sd1085566;
-      end
-      7'd40: begin
-        cos_o = -24'sd3941357;
-        sin_o = -24'sd1434536;
-      end
-      7'd41: begin
-        cos_o = -24'sd3801330;
-        sin_o = -24'sd1772589;
-      end
-      7'd42: begin
-        cos_o = -24'sd3632374;
-        sin_o = -24'sd2097152;
-      end
-      7'd43: begin
-        cos_o = -24'sd3435773;
-        sin_o = -24'sd2405754;
-      end
-      7'd44: begin
-        cos_o = -24'sd3213023;
-        sin_o = -24'sd2696047;
-      end
-      7'd45: begin
-        cos_o = -24'sd2965821;
-        sin_o = -24'sd2965821;
-      end
-      7'd46: begin
-        cos_o = -24'sd2696047;
-        sin_o = -24'sd3213023;
-      end
-      7'd47: begin
-        cos_o = -24'sd2405754;
-        sin_o = -24'sd3435773;
-      end
-      7'd48: begin
-        cos_o = -24'sd2097152;
-        sin_o = -24'sd3632374;
-      end
-      7'd49: begin
-        cos_o = -24'sd1772589;
-        sin_o = -24'sd3801330;
-      end
-      7'd50: begin
-        cos_o = -24'sd1434536;
-        sin_o = -24'sd3941357;
-      end
-      7'd51: begin
-        cos_o = -24'sd1085566;
-        sin_o = -24'sd4051387;
-      end
-      7'd52: begin
-        cos_o = -24'sd728333;
-        sin_o = -24'sd4130583;
-      end
-      7'd53: begin
-        cos_o = -24'sd365558;
-        sin_o = -24'sd4178343;
-      end
-      7'd54: begin
-        cos_o = 24'sd0;
-        sin_o = -24'sd4194304;
-      end
-      7'd55: begin
-        cos_o = 24'sd365558;
-        sin_o = -24'sd4178343;
-      end
-      7'd56: begin
-        cos_o = 24'sd728333;
-        sin_o = -24'sd4130583;
-      end
-      7'd57: begin
-        cos_o = 24'sd1085566;
-        sin_o = -24'sd4051387;
-      end
-      7'd58: begin
-        cos_o = 24'sd1434536;
-        sin_o = -24'sd3941357;
-      end
-      7'd59: begin
-        cos_o = 24'sd1772589;
-        sin_o = -24'sd3801330;
-      end
-      7'd60: begin
-        cos_o = 24'sd2097152;
-        sin_o = -24'sd3632374;
-      end
-      7'd61: begin
-        cos_o = 24'sd2405754;
-        sin_o = -24'sd3435773;
-      end
-      7'd62: begin
-        cos_o = 24'sd2696047;
-        sin_o = -24'sd3213023;
-      end
-      7'd63: begin
-        cos_o = 24'sd2965821;
-        sin_o = -24'sd2965821;
-      end
-      7'd64: begin
-        cos_o = 24'sd3213023;
-        sin_o = -24'sd2696047;
-      end
-      7'd65: begin
-        cos_o = 24'sd3435773;
-        sin_o = -24'sd2405754;
-      end
-      7'd66: begin
-        cos_o = 24'sd3632374;
-        sin_o = -24'sd2097152;
-      end
-      7'd67: begin
-        cos_o = 24'sd3801330;
-        sin_o = -24'sd1772589;
-      end
-      7'd68: begin
-        cos_o = 24'sd3941357;
-        sin_o = -24'sd1434536;
-      end
-      7'd69: begin
-        cos_o = 24'sd4051387;
-        sin_o = -24'sd1085566;
-      end
-      7'd70: begin
-        cos_o = 24'sd4130583;
-        sin_o = -24'sd728333;
-      end
-      7'd71: begin
-        cos_o = 24'sd4178343;
-        sin_o = -24'sd365558;
-      end
-      default: begin
-        cos_o = '0;
-        sin_o = '0;
-      end
-    endcase
+    cos_o = '0;
+    sin_o = '0;
+    for (int unsigned row = 0; row < NumPhi; row++) begin
+      cos_o |= {$bits(trig_t) {phi_i == PhiWidth'(row)}} & CosTable[row];
+      sin_o |= {$bits(trig_t) {phi_i == PhiWidth'(row)}} & SinTable[row];
+    end
   end
 
   // ASSERTIONS
