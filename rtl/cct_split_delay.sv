@@ -4,9 +4,32 @@ module cct_split_delay
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned DelayEvents = 5,
-    parameter type delay_row_t = logic,
-    parameter type final_row_t = logic,
-    parameter type out_row_t = logic
+    parameter type delay_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      cct_tower_t [Cfg.num_eta-1:0] tower;
+      cct_own_label_t [Cfg.num_eta-1:0] own;
+    },
+    parameter type final_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      cct_label_t [Cfg.num_eta-1:0] tower;
+    },
+    parameter type out_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      logic parity;
+      struct packed {
+        cct_label_t     label;
+        cct_own_label_t own;
+        cct_tower_t     tower;
+      } [Cfg.num_eta-1:0] tower;
+    }
 ) (
     input logic clk_i,
     input logic rst_ni,
