@@ -203,9 +203,10 @@ and the kept units of the small build, each synthesized alone with its macros by
 `make synth` (`build/synth/small_parts`). The reset check starts every flop and macro word at X,
 holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
 200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
-jets, 41 register writes), checked against the model as on the RTL. Runs were limited to 2.5 GB
-per process, and the runs on the whole netlist to 5 GB. The verification notes describe the
-checks. Of the units whose RTL or macro wiring changed in this release, `cct_csr_spy` and
+jets, 41 register writes), checked against the model as on the RTL. Earlier runs were limited to
+2.5 GB per process, and the runs on the whole netlist to 5 GB. The runs marked as rerun below had
+no limit of their own and were to be stopped if the machine's available memory fell under 6 GB
+beside the layouts. The verification notes describe the checks. Of the units whose RTL or macro wiring changed in this release, `cct_csr_spy` and
 `cct_split_delay` were checked again in the small build (`make gate-small-units
 GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, while `cct_props` and
 `cct_sort_out` have only the results in the table.
@@ -220,7 +221,7 @@ GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, w
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
 | `cct_sort_out` (large parameters), cut to the fan-in cone of its 4 checked outputs (4,586 of 299,442 cells, 728 flops) | reset from X, and reset withheld | pass, and X on 3 of 4 outputs without reset | `make gate-cone-units` |
 | `cct_sort_out` (large parameters, 299,442 cells) | reset from X | not run, Icarus needs more than 2 GB | `make gate-units GATE_UNITS=cct_sort_out` |
-| `cct_sort_out` (small build, 209,335 cells) | reset from X | not run since `out_tlast_o` was masked, Icarus passed 2 GB and was stopped | `make gate-small-units` |
+| `cct_sort_out` (small build, 209,515 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 124 s and 2.1 GB to compile, 56 s and 0.8 GB to run) | `make gate-small-units GATE_PARTS=sort_out` |
 | `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
 | `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
@@ -276,8 +277,8 @@ Each line is an open item of this release, with its reason.
   the top-level case where they
   ran (table above). `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output
   data register of its FIFO has no reset, and its four checked outputs are known after reset on
-  the fan-in cone cut from its netlist (`make gate-cone-units`). Its whole netlists need more than
-  2 GB in Icarus and have not been checked since. The reset checks of `cct_queue`, `cct_props` and the
+  the fan-in cone cut from its netlist (`make gate-cone-units`). Its small-build netlist passes the
+  reset check in Icarus at 2.1 GB, and its large-parameter netlist has not been checked since. The reset checks of `cct_queue`, `cct_props` and the
   large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
   the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
   `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
