@@ -253,14 +253,15 @@ coverage-report: coverage-top coverage-units
 # them under that size, and the others are left out (see the README). PNR_PARAMS_<unit> adds
 # top-level parameters as name and value pairs, and a Cfg among them replaces the small build's.
 # The runs take hours, so this target stays outside CI. The units go smallest first.
-PNR_UNITS := cct_queue_readout cct_seed cct_sweep cct_jet cct_split cct_pileup cct_sums cct_ingest \
-	cct_calib cct_queue_engine cct_csr_spy
+PNR_UNITS := cct_queue_readout cct_seed cct_split_delay cct_sweep cct_jet cct_split cct_pileup \
+	cct_sums cct_ingest cct_calib cct_queue_engine cct_csr_spy
 PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
 PNR_PARAMS_cct_sweep := Forward 0 BreakRow 30 NextBreak 66
 PNR_PARAMS_cct_jet := Cfg $(call PNR_CFG,4,1)
 PNR_PARAMS_cct_split := Cfg $(call PNR_CFG,4,1)
 PNR_PARAMS_cct_pileup := Cfg $(call PNR_CFG,8,2)
 PNR_PARAMS_cct_calib := Cfg $(call PNR_CFG,4,1)
+PNR_PARAMS_cct_csr_spy := Cfg $(call PNR_CFG,8,2)
 
 .PHONY: pnr pnr-unit
 
