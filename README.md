@@ -219,6 +219,7 @@ GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, w
 | `cct_csr_spy` (large parameters, 264,182 cells), rerun | reset from X | pass, 17 outputs known for 200 cycles (Icarus 44 s and 2.7 GB to compile, 42 s and 0.9 GB to run) | `make gate-units GATE_UNITS=cct_csr_spy` |
 | `cct_pileup` (large parameters, 301,587 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 41 s and 3.0 GB to compile, 35 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_pileup` |
 | `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split`, `cct_jet`, `cct_sums` (small build) | reset from X | pass | `make gate-small-units` |
+| `cct_sums` (small build, 26,747 cells) with the trig table as OR-ed rows, rerun | reset from X | pass, 1 output known for 200 cycles | `make gate-small-units GATE_PARTS=sums` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
 | `cct_sort_out` (large parameters), cut to the fan-in cone of its 4 checked outputs (4,586 of 299,442 cells, 728 flops) | reset from X, and reset withheld | pass, and X on 3 of 4 outputs without reset | `make gate-cone-units` |
 | `cct_sort_out` (large parameters, 299,442 cells) | reset from X | not run, Icarus needs more than 2 GB | `make gate-units GATE_UNITS=cct_sort_out` |
