@@ -225,7 +225,7 @@ GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, w
 | `cct_sort_out` (large parameters, 299,442 cells) | reset from X | not run, Icarus needs more than 2 GB | `make gate-units GATE_UNITS=cct_sort_out` |
 | `cct_sort_out` (small build, 209,515 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 124 s and 2.1 GB to compile, 56 s and 0.8 GB to run) | `make gate-small-units GATE_PARTS=sort_out` |
 | `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
-| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
+| `cct_sums` (small build) in the RTL top, trig table as OR-ed rows, rerun | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
 | `cct_seed` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=seed` |
 | `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
