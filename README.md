@@ -167,36 +167,54 @@ the three ready outputs.
 `make pnr` lays out every unit in `PNR_UNITS` with the stock OpenROAD flow from one config and
 one SDC (`syn/pnr`), at 2.5 ns with a maximum external delay of 500 ps and a minimum of 125 ps on
 every other port, in the small build's configuration or the reduced one given below. The figures
-are after detailed routing, timed on the extracted parasitics at the ASAP7 slow corner, with the
-flow on two cores. Utilization is the cell area over the core area.
+are after detailed routing, timed on the extracted parasitics at the ASAP7 slow and fast corners,
+with the flow on two cores under `nice` beside other jobs, so the run times are long.
+Utilization is the cell area over the core area. Every unit in the table has every net routed.
 
-| unit | configuration | cells | flops | macros | core area | utilization | worst setup slack | worst hold slack | DRC violations | run time, peak memory | make target |
+| unit | configuration | cells | flops | macros | core area | utilization | worst setup slack, slow / fast corner | worst hold slack, slow / fast corner | DRC violations | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps | +14 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
+| `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
 
-Every net of `cct_queue_readout` is routed, and at the fast corner its worst setup and hold slacks
-are +1,339 ps and +43 ps. The other units were not laid out here. A detailed route above 3 GB did
-not fit beside the whole-design synthesis on this machine, so a unit was stopped when its router
-passed that.
+The units below have no layout result. The cell counts are from the flow's own synthesis stage,
+before buffering and the clock tree.
 
-| unit | configuration | cells after the flow's synthesis | not laid out because | make target |
+| unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
-| `cct_seed` | small build | 11,070 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_seed` |
-| `cct_sweep` | small build, pass 2 | 20,526 | the detailed router passed 3 GB in its first iteration (4.0 GB after 7 minutes, 5.0 GB when stopped) | `make pnr-unit UNIT=cct_sweep` |
-| `cct_jet` | 4 eta, 1 lane | 21,880 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_jet` |
-| `cct_split` | 4 eta, 1 lane | 24,773 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_split` |
-| `cct_pileup` | 8 eta, 2 lanes | 25,165 | not run for lack of time | `make pnr-unit UNIT=cct_pileup` |
-| `cct_sums` | small build | none | the flow's synthesis stops because the 72-entry cosine and sine table is inferred as a 128 x 48-bit ROM (6,144 bits), over the flow's limit of 4,096 bits for a memory | `make pnr-unit UNIT=cct_sums` |
-| `cct_ingest` | small build | 30,943 | not run for lack of time | `make pnr-unit UNIT=cct_ingest` |
-| `cct_calib` | 4 eta, 1 lane | 32,812 | not run for lack of time | `make pnr-unit UNIT=cct_calib` |
-| `cct_queue_engine` | small build | 36,084 | not run for lack of time | `make pnr-unit UNIT=cct_queue_engine` |
-| `cct_csr_spy` | small build | 40,686 (4 macros) | not run for lack of time | `make pnr-unit UNIT=cct_csr_spy` |
+| `cct_seed` | small build | 11,070 | in detailed routing | `make pnr-unit UNIT=cct_seed` |
+| `cct_sweep` | small build, pass 2 | 20,207 | in detailed routing | `make pnr-unit UNIT=cct_sweep` |
+| `cct_pileup` | 8 eta, 2 lanes | 25,165 (earlier run) | queued behind the two above | `make pnr-unit UNIT=cct_pileup` |
+| `cct_sums` | small build | not yet synthesized in the flow | queued | `make pnr-unit UNIT=cct_sums` |
+| `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
+| `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
+| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | queued | `make pnr-unit UNIT=cct_csr_spy` |
+| `cct_split_delay` | small build | 18,791 | queued | `make pnr-unit UNIT=cct_split_delay` |
+| `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | queued | `make pnr-unit UNIT=cct_split` |
+| `cct_jet` | 4 eta, 1 lane | 21,880 (earlier run) | waits for the jet changes | `make pnr-unit UNIT=cct_jet` |
+| `cct_queue_engine` | small build | 36,084 (earlier run) | waits for the queue changes | `make pnr-unit UNIT=cct_queue_engine` |
 
-The cell counts of this table are from the flow's own synthesis stage, before buffering and the
-clock tree. `cct_props`, `cct_cluster`, `cct_sort_out`, `cct_split_delay`, the whole `cct_queue`
-and the top level are not in `PNR_UNITS`, and no reduced configuration has been chosen for them.
-The queue is laid out as its engine and readout, because its three frame copies alone are 27,648
-flops in the small build.
+We keep the small build wherever a unit comes to about 30,000 cells after the flow's synthesis,
+which routes in about an hour, and reduce the eta and lane counts where it is past 40,000.
+
+- `cct_sweep` is laid out as pass 2 of the schedule (`Forward 0 BreakRow 30 NextBreak 66`), one
+  of the four instances of the small build.
+- `cct_pileup` goes at 8 eta and 2 lanes, because the small build is 49,205 cells.
+- `cct_csr_spy` goes at 8 eta and 2 lanes, because the small build is 40,686 cells. Its registers,
+  counters and spy frame do not depend on the lane count, so two lanes bring it only to 38,531.
+- `cct_split` and `cct_calib` go at 4 eta and 1 lane, as chosen for the earlier runs. Their
+  small-build sizes in the flow were not measured here.
+- `cct_split_delay` is laid out in the small build. Its row types default to those of the cluster
+  unit, so that it can be the flow's top level.
+- `cct_sums` is laid out in the small build. Its cosine and sine table is generated as one select
+  per row with the rows OR-ed together, because the flow's synthesis turned the earlier case
+  statement into a 6,144-bit ROM, over its limit of 4,096 bits for a memory.
+- `cct_sort_out` is not in `PNR_UNITS`. Its small-build netlist is 209,515 cells
+  (`syn/synth_instance.sh`), and it takes only the latency and the slot period from the
+  configuration, so no configuration makes it smaller. It is sized by the 64 clusters of the
+  package.
+- `cct_jet`, `cct_queue_engine` and `cct_props` are laid out once their pending changes have
+  landed. `cct_cluster`, the whole `cct_queue` and the top level are not in `PNR_UNITS`, and the
+  queue is laid out as its engine and readout, because its three frame copies alone are 27,648
+  flops in the small build.
 
 The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops)
 and the kept units of the small build, each synthesized alone with its macros by the commands of
@@ -261,13 +279,14 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- `make pnr` has not passed, because only `cct_queue_readout` has been laid out. It passes
+- `make pnr` has not passed, because only `cct_queue_readout` has a layout result. It passes
   (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
-  and +14 ps hold at the slow corner). The detailed router of `cct_seed`, `cct_sweep`, `cct_jet`
-  and `cct_split` passed the 3 GB it could be given on two cores beside the whole-design synthesis
-  and was stopped, `cct_sums` stops in the flow's synthesis on its 6,144-bit trig table ROM, and
-  the larger units were not run (tables above). Timing after routing, the reset tree and hold are
-  therefore known for one unit only.
+  and +14 ps hold at the slow corner). `cct_seed` and `cct_sweep` were in detailed routing when
+  these figures were recorded, and the other units of `PNR_UNITS` were queued behind them, two
+  at a time for memory (layout tables above). `cct_jet` and `cct_queue_engine` wait for their
+  pending changes, and `cct_sort_out` is left out because no configuration brings it near the
+  size that routes. Timing after routing, the reset tree and hold are therefore known for one unit
+  only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
   `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
   netlist of this release's RTL with a limit of 5 GB and stopped at that limit (table above),
