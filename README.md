@@ -174,15 +174,15 @@ Utilization is the cell area over the core area. Every unit in the table has eve
 | unit | configuration | cells | flops | macros | core area | utilization | worst setup slack, slow / fast corner | worst hold slack, slow / fast corner | DRC violations | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
+| `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
 
 The units below have no layout result. The cell counts are from the flow's own synthesis stage,
 before buffering and the clock tree.
 
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
-| `cct_seed` | small build | 11,070 | in detailed routing | `make pnr-unit UNIT=cct_seed` |
 | `cct_sweep` | small build, pass 2 | 20,207 | in detailed routing | `make pnr-unit UNIT=cct_sweep` |
-| `cct_pileup` | 8 eta, 2 lanes | 25,165 (earlier run) | queued behind the two above | `make pnr-unit UNIT=cct_pileup` |
+| `cct_pileup` | 8 eta, 2 lanes | 24,957 | in floorplan | `make pnr-unit UNIT=cct_pileup` |
 | `cct_sums` | small build | not yet synthesized in the flow | queued | `make pnr-unit UNIT=cct_sums` |
 | `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
@@ -279,14 +279,14 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- `make pnr` has not passed, because only `cct_queue_readout` has a layout result. It passes
-  (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
-  and +14 ps hold at the slow corner). `cct_seed` and `cct_sweep` were in detailed routing when
-  these figures were recorded, and the other units of `PNR_UNITS` were queued behind them, two
-  at a time for memory (layout tables above). `cct_jet` and `cct_queue_engine` wait for their
-  pending changes, and `cct_sort_out` is left out because no configuration brings it near the
-  size that routes. Timing after routing, the reset tree and hold are therefore known for one unit
-  only.
+- `make pnr` has not passed, because only `cct_queue_readout` and `cct_seed` have layout
+  results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
+  negative setup or hold slack at either corner). `cct_sweep` was in detailed routing and
+  `cct_pileup` had started when these figures were recorded, and the other units of `PNR_UNITS`
+  were queued behind them, two at a time for memory (layout tables above). `cct_jet` and
+  `cct_queue_engine` wait for their pending changes, and `cct_sort_out` is left out because no
+  configuration brings it near the size that routes. Timing after routing, the reset tree and
+  hold are therefore known for two units only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
   `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
   netlist of this release's RTL with a limit of 5 GB and stopped at that limit (table above),
