@@ -224,10 +224,12 @@ holds the inputs idle and requires every control output of `dv/gate/units.txt` t
 jets, 41 register writes), checked against the model as on the RTL. Earlier runs were limited to
 2.5 GB per process, and the runs on the whole netlist to 5 GB. The runs marked as rerun below had
 no limit of their own and were to be stopped if the machine's available memory fell under 6 GB
-beside the layouts. The verification notes describe the checks. Of the units whose RTL or macro wiring changed in this release, `cct_csr_spy` and
-`cct_split_delay` were checked again in the small build (`make gate-small-units
-GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, while `cct_props` and
-`cct_sort_out` have only the results in the table.
+beside the layouts. The verification notes describe the checks. Of the units whose RTL or macro
+wiring changed in this release, `cct_csr_spy` and `cct_split_delay` were checked again in the
+small build (`make gate-small-units GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for
+each) and pass, and `cct_sums` was checked again after its trig table changed. The new default
+row types of `cct_split_delay` do not reach the small build, where the cluster unit sets them.
+`cct_props` and `cct_sort_out` have only the results in the table.
 
 | unit | check | result | make target |
 | --- | --- | --- | --- |
