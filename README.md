@@ -182,7 +182,7 @@ before buffering and the clock tree.
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
 | `cct_sweep` | small build, pass 2 | 20,207 | in detailed routing | `make pnr-unit UNIT=cct_sweep` |
-| `cct_pileup` | 8 eta, 2 lanes | 24,957 | in floorplan | `make pnr-unit UNIT=cct_pileup` |
+| `cct_pileup` | 8 eta, 2 lanes | 24,957 | in clock tree synthesis | `make pnr-unit UNIT=cct_pileup` |
 | `cct_sums` | small build | not yet synthesized in the flow | queued | `make pnr-unit UNIT=cct_sums` |
 | `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
@@ -253,7 +253,7 @@ row types of `cct_split_delay` do not reach the small build, where the cluster u
 | `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=pileup` |
 | `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=ingest` |
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
-| `cct_calib` (small build, 118,275 cells) in the RTL top, rerun | `small_registers` | no result, the Verilator build was stopped twice for the memory of the layouts beside it, once in the C++ compile after a 2.5 GB front end | `make gate-top-unit GATE_UNIT=calib` |
+| `cct_calib` (small build, 118,275 cells) in the RTL top, rerun | `small_registers` | no result, the Verilator build was stopped three times for the memory of the layouts beside it, twice in the C++ compile (2.5 GB front end, 3.8 GB with the compile) | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
 | whole small build (`make synth-small` netlist of this release's RTL) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
 | whole small build (`make synth-small` netlist of this release's RTL) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
@@ -304,10 +304,10 @@ Each line is an open item of this release, with its reason.
   reset check in Icarus at 2.1 GB, and its large-parameter netlist has not been checked since.
   The large-parameter `cct_csr_spy` and `cct_pileup` pass it at 2.7 GB and 3.0 GB. The reset
   checks of `cct_queue` and `cct_props` need more than 2.5 GB in Icarus and were not run.
-  `cct_calib` inside the RTL top has no result. One Verilator build finished its front end
-  (2.5 GB, 16 minutes) and was stopped in the C++ compile, and a second was stopped after
-  3 minutes at 1.9 GB, both to keep the machine's available memory above the floor set for the
-  layouts beside them. `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the
+  `cct_calib` inside the RTL top has no result. Three Verilator builds were stopped to keep the
+  machine's available memory above the floor set for the layouts beside them, two of them in the
+  C++ compile after the front end (2.5 GB for the front end, 3.8 GB with the compile) and one
+  after 3 minutes at 1.9 GB. `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the
   RTL top.
 - CI takes 36 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone of this
   release pinned to two cores (`taskset -c 6,7`, empty `HOME`, nothing else running) took 2,189 s:
