@@ -167,62 +167,85 @@ the three ready outputs.
 `make pnr` lays out every unit in `PNR_UNITS` with the stock OpenROAD flow from one config and
 one SDC (`syn/pnr`), at 2.5 ns with a maximum external delay of 500 ps and a minimum of 125 ps on
 every other port, in the small build's configuration or the reduced one given below. The figures
-are after detailed routing, timed on the extracted parasitics at the ASAP7 slow corner, with the
-flow on two cores. Utilization is the cell area over the core area.
+are after detailed routing, timed on the extracted parasitics at the ASAP7 slow and fast corners,
+with the flow on two cores under `nice` beside other jobs, so the run times are long.
+Utilization is the cell area over the core area. Every unit in the table has every net routed.
 
-| unit | configuration | cells | flops | macros | core area | utilization | worst setup slack | worst hold slack | DRC violations | run time, peak memory | make target |
+| unit | configuration | cells | flops | macros | core area | utilization | worst setup slack, slow / fast corner | worst hold slack, slow / fast corner | DRC violations | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps | +14 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
+| `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
+| `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
 
-Every net of `cct_queue_readout` is routed, and at the fast corner its worst setup and hold slacks
-are +1,339 ps and +43 ps. The other units were not laid out here. A detailed route above 3 GB did
-not fit beside the whole-design synthesis on this machine, so a unit was stopped when its router
-passed that.
+The units below have no layout result. The cell counts are from the flow's own synthesis stage,
+before buffering and the clock tree.
 
-| unit | configuration | cells after the flow's synthesis | not laid out because | make target |
+| unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
-| `cct_seed` | small build | 11,070 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_seed` |
-| `cct_sweep` | small build, pass 2 | 20,526 | the detailed router passed 3 GB in its first iteration (4.0 GB after 7 minutes, 5.0 GB when stopped) | `make pnr-unit UNIT=cct_sweep` |
-| `cct_jet` | 4 eta, 1 lane | 21,880 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_jet` |
-| `cct_split` | 4 eta, 1 lane | 24,773 | the detailed router passed 3 GB in its first iteration | `make pnr-unit UNIT=cct_split` |
-| `cct_pileup` | 8 eta, 2 lanes | 25,165 | not run for lack of time | `make pnr-unit UNIT=cct_pileup` |
-| `cct_sums` | small build | none | the flow's synthesis stops because the 72-entry cosine and sine table is inferred as a 128 x 48-bit ROM (6,144 bits), over the flow's limit of 4,096 bits for a memory | `make pnr-unit UNIT=cct_sums` |
-| `cct_ingest` | small build | 30,943 | not run for lack of time | `make pnr-unit UNIT=cct_ingest` |
-| `cct_calib` | 4 eta, 1 lane | 32,812 | not run for lack of time | `make pnr-unit UNIT=cct_calib` |
-| `cct_queue_engine` | small build | 36,084 | not run for lack of time | `make pnr-unit UNIT=cct_queue_engine` |
-| `cct_csr_spy` | small build | 40,686 (4 macros) | not run for lack of time | `make pnr-unit UNIT=cct_csr_spy` |
+| `cct_sweep` | small build, pass 2 | 20,207 | in detailed routing | `make pnr-unit UNIT=cct_sweep` |
+| `cct_pileup` | 8 eta, 2 lanes | 24,957 | in clock tree synthesis | `make pnr-unit UNIT=cct_pileup` |
+| `cct_sums` | small build | not yet synthesized in the flow | queued | `make pnr-unit UNIT=cct_sums` |
+| `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
+| `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
+| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | queued | `make pnr-unit UNIT=cct_csr_spy` |
+| `cct_split_delay` | small build | 18,791 | queued | `make pnr-unit UNIT=cct_split_delay` |
+| `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | queued | `make pnr-unit UNIT=cct_split` |
+| `cct_jet` | 4 eta, 1 lane | 21,880 (earlier run) | waits for the jet changes | `make pnr-unit UNIT=cct_jet` |
+| `cct_queue_engine` | small build | 36,084 (earlier run) | waits for the queue changes | `make pnr-unit UNIT=cct_queue_engine` |
 
-The cell counts of this table are from the flow's own synthesis stage, before buffering and the
-clock tree. `cct_props`, `cct_cluster`, `cct_sort_out`, `cct_split_delay`, the whole `cct_queue`
-and the top level are not in `PNR_UNITS`, and no reduced configuration has been chosen for them.
-The queue is laid out as its engine and readout, because its three frame copies alone are 27,648
-flops in the small build.
+We keep the small build wherever a unit comes to about 30,000 cells after the flow's synthesis,
+which routes in about an hour, and reduce the eta and lane counts where it is past 40,000.
+
+- `cct_sweep` is laid out as pass 2 of the schedule (`Forward 0 BreakRow 30 NextBreak 66`), one
+  of the four instances of the small build.
+- `cct_pileup` goes at 8 eta and 2 lanes, because the small build is 49,205 cells.
+- `cct_csr_spy` goes at 8 eta and 2 lanes, because the small build is 40,686 cells. Its registers,
+  counters and spy frame do not depend on the lane count, so two lanes bring it only to 38,531.
+- `cct_split` and `cct_calib` go at 4 eta and 1 lane, as chosen for the earlier runs. Their
+  small-build sizes in the flow were not measured here.
+- `cct_split_delay` is laid out in the small build. Its row types default to those of the cluster
+  unit, so that it can be the flow's top level.
+- `cct_sums` is laid out in the small build. Its cosine and sine table is generated as one select
+  per row with the rows OR-ed together, because the flow's synthesis turned the earlier case
+  statement into a 6,144-bit ROM, over its limit of 4,096 bits for a memory.
+- `cct_sort_out` is not in `PNR_UNITS`. Its small-build netlist is 209,515 cells
+  (`syn/synth_instance.sh`), and it takes only the latency and the slot period from the
+  configuration, so no configuration makes it smaller. It is sized by the 64 clusters of the
+  package.
+- `cct_jet`, `cct_queue_engine` and `cct_props` are laid out once their pending changes have
+  landed. `cct_cluster`, the whole `cct_queue` and the top level are not in `PNR_UNITS`, and the
+  queue is laid out as its engine and readout, because its three frame copies alone are 27,648
+  flops in the small build.
 
 The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops)
 and the kept units of the small build, each synthesized alone with its macros by the commands of
 `make synth` (`build/synth/small_parts`). The reset check starts every flop and macro word at X,
 holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
 200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
-jets, 41 register writes), checked against the model as on the RTL. Runs were limited to 2.5 GB
-per process, and the runs on the whole netlist to 5 GB. The verification notes describe the
-checks. Of the units whose RTL or macro wiring changed in this release, `cct_csr_spy` and
-`cct_split_delay` were checked again in the small build (`make gate-small-units
-GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, while `cct_props` and
-`cct_sort_out` have only the results in the table.
+jets, 41 register writes), checked against the model as on the RTL. Earlier runs were limited to
+2.5 GB per process, and the runs on the whole netlist to 5 GB. The runs marked as rerun below had
+no limit of their own and were to be stopped if the machine's available memory fell under 6 GB
+beside the layouts. The verification notes describe the checks. Of the units whose RTL or macro
+wiring changed in this release, `cct_csr_spy` and `cct_split_delay` were checked again in the
+small build (`make gate-small-units GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for
+each) and pass, and `cct_sums` was checked again after its trig table changed. The new default
+row types of `cct_split_delay` do not reach the small build, where the cluster unit sets them.
+`cct_props` and `cct_sort_out` have only the results in the table.
 
 | unit | check | result | make target |
 | --- | --- | --- | --- |
 | flop models | shift chains, platform models in Icarus and ours in Verilator | pass in both | `make gate-flops` |
 | `cct_ingest` (large parameters) | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
 | `cct_ingest`, `cct_seed`, `cct_sweep` (pass 2), `cct_jet`, `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | `make gate-units` |
-| `cct_csr_spy`, `cct_pileup` (large parameters) | reset from X | not run, Icarus needs more than 2.5 GB for the flop RAMs | `make gate-units` |
+| `cct_csr_spy` (large parameters, 264,182 cells), rerun | reset from X | pass, 17 outputs known for 200 cycles (Icarus 44 s and 2.7 GB to compile, 42 s and 0.9 GB to run) | `make gate-units GATE_UNITS=cct_csr_spy` |
+| `cct_pileup` (large parameters, 301,587 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 41 s and 3.0 GB to compile, 35 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_pileup` |
 | `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split`, `cct_jet`, `cct_sums` (small build) | reset from X | pass | `make gate-small-units` |
+| `cct_sums` (small build, 26,747 cells) with the trig table as OR-ed rows, rerun | reset from X | pass, 1 output known for 200 cycles | `make gate-small-units GATE_PARTS=sums` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
 | `cct_sort_out` (large parameters), cut to the fan-in cone of its 4 checked outputs (4,586 of 299,442 cells, 728 flops) | reset from X, and reset withheld | pass, and X on 3 of 4 outputs without reset | `make gate-cone-units` |
 | `cct_sort_out` (large parameters, 299,442 cells) | reset from X | not run, Icarus needs more than 2 GB | `make gate-units GATE_UNITS=cct_sort_out` |
-| `cct_sort_out` (small build, 209,335 cells) | reset from X | not run since `out_tlast_o` was masked, Icarus passed 2 GB and was stopped | `make gate-small-units` |
+| `cct_sort_out` (small build, 209,515 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 124 s and 2.1 GB to compile, 56 s and 0.8 GB to run) | `make gate-small-units GATE_PARTS=sort_out` |
 | `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
-| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=sums` |
+| `cct_sums` (small build) in the RTL top, trig table as OR-ed rows, rerun | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
 | `cct_seed` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=seed` |
 | `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
@@ -230,7 +253,7 @@ GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for each) and pass, w
 | `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=pileup` |
 | `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=ingest` |
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
-| `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | not run, the Verilator build passed 2.5 GB and was stopped | `make gate-top-unit GATE_UNIT=calib` |
+| `cct_calib` (small build, 118,275 cells) in the RTL top, rerun | `small_registers` | no result, the Verilator build was stopped three times for the memory of the layouts beside it, twice in the C++ compile (2.5 GB front end, 3.8 GB with the compile) | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
 | whole small build (`make synth-small` netlist of this release's RTL) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
 | whole small build (`make synth-small` netlist of this release's RTL) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
@@ -258,13 +281,14 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- `make pnr` has not passed, because only `cct_queue_readout` has been laid out. It passes
-  (`make pnr-unit UNIT=cct_queue_readout`: every net routed, no DRC violation, +1,153 ps setup
-  and +14 ps hold at the slow corner). The detailed router of `cct_seed`, `cct_sweep`, `cct_jet`
-  and `cct_split` passed the 3 GB it could be given on two cores beside the whole-design synthesis
-  and was stopped, `cct_sums` stops in the flow's synthesis on its 6,144-bit trig table ROM, and
-  the larger units were not run (tables above). Timing after routing, the reset tree and hold are
-  therefore known for one unit only.
+- `make pnr` has not passed, because only `cct_queue_readout` and `cct_seed` have layout
+  results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
+  negative setup or hold slack at either corner). `cct_sweep` was in detailed routing and
+  `cct_pileup` had started when these figures were recorded, and the other units of `PNR_UNITS`
+  were queued behind them, two at a time for memory (layout tables above). `cct_jet` and
+  `cct_queue_engine` wait for their pending changes, and `cct_sort_out` is left out because no
+  configuration brings it near the size that routes. Timing after routing, the reset tree and
+  hold are therefore known for two units only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
   `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
   netlist of this release's RTL with a limit of 5 GB and stopped at that limit (table above),
@@ -276,11 +300,15 @@ Each line is an open item of this release, with its reason.
   the top-level case where they
   ran (table above). `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output
   data register of its FIFO has no reset, and its four checked outputs are known after reset on
-  the fan-in cone cut from its netlist (`make gate-cone-units`). Its whole netlists need more than
-  2 GB in Icarus and have not been checked since. The reset checks of `cct_queue`, `cct_props` and the
-  large-parameter `cct_csr_spy` and `cct_pileup` need more than 2.5 GB in Icarus, and so does
-  the Verilator build of `cct_calib` inside the RTL top, so these were not run. The larger
-  `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the RTL top.
+  the fan-in cone cut from its netlist (`make gate-cone-units`). Its small-build netlist passes the
+  reset check in Icarus at 2.1 GB, and its large-parameter netlist has not been checked since.
+  The large-parameter `cct_csr_spy` and `cct_pileup` pass it at 2.7 GB and 3.0 GB. The reset
+  checks of `cct_queue` and `cct_props` need more than 2.5 GB in Icarus and were not run.
+  `cct_calib` inside the RTL top has no result. Three Verilator builds were stopped to keep the
+  machine's available memory above the floor set for the layouts beside them, two of them in the
+  C++ compile after the front end (2.5 GB for the front end, 3.8 GB with the compile) and one
+  after 3 minutes at 1.9 GB. `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the
+  RTL top.
 - CI takes 36 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone of this
   release pinned to two cores (`taskset -c 6,7`, empty `HOME`, nothing else running) took 2,189 s:
   `make lint` 23 s, `make elab` 136 s, `make test` 750 s, `make formal` 226 s, `make coverage` 2 s
