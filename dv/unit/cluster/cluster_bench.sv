@@ -258,6 +258,12 @@ module cluster_bench
                    item.deadline);
           errors++;
         end
+        // The properties' own schedule check must hold them to this deadline or an earlier one.
+        if (u_dut.u_props.Budget > item.deadline - item.readout_cycle) begin
+          $display("%s: event %0d allows %0d cycles after the first readout row, budget %0d", Name,
+                   checked, item.deadline - item.readout_cycle, u_dut.u_props.Budget);
+          errors++;
+        end
         if (clusters_tag != item.tag) begin
           $display("%s: event %0d tag %h expected %h", Name, checked, clusters_tag, item.tag);
           errors++;
