@@ -590,7 +590,11 @@ The twelve far cases and ``far_records`` passed on the RTL with the eight label 
 builds and with every frame bit-exact. They were run by ``dv/tb/run_top.sh`` on the builds of
 ``make tb-build``, and in CI they run in ``make test-top``. The model study
 (``python3 -m dv.model.far_study``) finds at most five far labels in a row on the high-occupancy,
-shower and mixed latency sets, so none of their events is expected to drop far towers.
+shower and mixed latency sets, so none of their events is expected to drop far towers. On the same
+RTL, ``make test-convergence`` reported a far drop in 0 of the 10,000 high-occupancy events (8,028
+under the three run records of the first release) and passed with all 10,000 frames bit-exact and
+exact in time. Its convergence stayed at 99.87 %, with the same 13 unconverged events.
+``make test-showers`` and ``make test-latency`` were not run on this RTL.
 
 To see what the cases can tell apart, ``python3 -m dv.model.far_variants <case.json> ...`` applies
 deliberate test bugs to a copy of the model's far stage and counts the events of each case whose
