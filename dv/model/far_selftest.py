@@ -23,7 +23,8 @@ def test_far_runs_split_on_label_and_gap():
 
 def test_far_worst_images():
     # Twenty records of twenty labels, or of two labels in turn, in all but the seed rows
-    for image, labels in ((far_columns(NE, range(0, NE, 2), [30] * 20, [100] * 20), 20), (far_combs(NE, 10, 100, 120), 2)):
+    columns = far_columns(NE, range(0, NE, 2), [30] * 20, [100] * 20)
+    for image, labels in ((columns, 20), (far_combs(NE, 10, 100, 120), 2)):
         result = process_event(image.astype(np.int64), 0, identity())
         rows = far_runs(result.far, result.final)
         assert sum(len(row) == 20 for row in rows) >= 65

@@ -29,8 +29,9 @@ MET_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 # Events with the far-drop flag among the expanded events, with the same age check
 FAR_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
-	&& awk '/^events evaluated / {n = $$3; sub(/,/, "", n)} /^events with seed overflow / {sub(/.*far drop /, ""); \
-	  sub(/,.*/, ""); print "$(1): events with a far drop: " $$0 " of " n; found = 1} \
+	&& awk '/^events evaluated / {n = $$3; sub(/,/, "", n)} \
+	  /^events with seed overflow / {sub(/.*far drop /, ""); sub(/,.*/, ""); \
+	  print "$(1): events with a far drop: " $$0 " of " n; found = 1} \
 	  END {exit !found}' $(TB_CASES)/$(1)/summary.txt \
 	|| { echo "$(1): no far-drop count from this expansion in $(TB_CASES)/$(1)"; false; }
 
