@@ -1427,12 +1427,12 @@ it cannot parse. ``PNR_CORES`` sets the flow's threads (all cores by default).
 continues it, so that the memory of global routing can be checked before the detailed router
 starts. The reports are in ``build/pnr/<module>``.
 
-In this release the flow ran on two cores beside the whole-design synthesis, with the detailed
-router held under 3 GB. ``cct_queue_readout`` was laid out and passes. The detailed router of ``cct_seed``, ``cct_sweep``,
-``cct_jet`` and ``cct_split`` passed 3 GB in its first iteration and was stopped, ``cct_sums``
-stops in the flow's synthesis because its trig table is inferred as a ROM over the flow's
-4,096-bit memory limit, and the larger units were not run for lack of time. The results and the
-reason for every unit are in the README.
+In this release the flow ran on two cores per unit, two units at a time, beside the simulations
+of the jet, far-tower and queue work. ``cct_queue_readout`` and ``cct_seed`` were laid out and
+pass. ``cct_sums`` now passes the flow's synthesis, because its trig table is generated as one
+select per row with the rows OR-ed together and no longer infers a ROM. The other units were
+still running or queued when the results were recorded. The results and the reason for every
+unit are in the README.
 
 Coverage
 --------
@@ -1624,8 +1624,8 @@ drew 30 lines once with ``shuf`` over the units' RTL outside the assertion secti
 on lines that name control state, and took each fault from a fixed list of operators. A later
 draw added 30 rows for the jet finder and the sums (rows 31 to 60). A third draw (``FILL=1``, seed
 ``corundumite-fill``) added one row on each unit file that had none, 18 rows in all (rows 61 to
-78), 9 of them on control lines. The generated trig table has no line that an operator applies
-to, and the top level, package, RAM wrappers and reset synchronizer belong to no unit. Each draw
+78), 9 of them on control lines. The generated trig table had no line that an operator applies
+to when these draws were made, and the top level, package, RAM wrappers and reset synchronizer belong to no unit. Each draw
 was committed before any of its rows ran. A row on a file without a testbench of its own names
 the unit testbench that instantiates it (``test-unit-front`` for calibration, pile-up and the
 register and spy files, ``test-unit-cluster`` for the splitter, the delay line and the divider).

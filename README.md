@@ -38,11 +38,13 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 - A hybrid queue of 80 pops per event on two alternating engines with a 180-cycle deadline,
   three frame copies in nine (eta mod 3, phi mod 3) banks with forwarding. An event is flagged
   unconverged exactly when its final labels are not a fixed point.
-- Energy sharing between the two leading seeds within two towers, three far-tower records per
-  row into label pools, cluster ET, centroids in 1/16 tower weighted by shares with four fraction
-  bits, shape and isolation.
+- Energy sharing between the two leading seeds within two towers, far towers merged by final
+  label into up to eight label slots per row and accumulated into label pools at the rate of the
+  rows, cluster ET, centroids in 1/16 tower weighted by shares with four fraction bits, shape and
+  isolation.
 - Jets from full-width 9x9 window sums of the unsubtracted towers (row sums over nine towers,
-  column sums over nine line buffers), a separable 9x9 local-maximum test with the seed tie rule,
+  column sums over nine line buffers), a separable 9x9 local-maximum test on a key of window sum,
+  centre tower, cross sum and a row bit, with the seed tie rule only between equal keys,
   area subtraction with the event's density and a pipelined top 12, valid at T0+199.
 - HT from the jets, and missing ET from per-row sums and 72-entry cosine and sine tables (a
   generated constant table, `rtl/gen/trig_table.py`) with magnitude and angle by a pipelined
@@ -106,10 +108,11 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every CI frame bit-exact, both builds | `make test-top` |
 | convergence | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
+| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy events (8,028 with the earlier three records per row), every frame bit-exact | `make test-convergence` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) against a float split of the shares, and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
-| jets, unit | bit-exact against an independent implementation | 312 jets of 70 events (seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
+| jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs 1 to 8 apart, hot towers beside single counts, patterns repeating around phi, seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
 | coverage | 90 % of lines and branches, cover points hit | 98.9 % of lines (794 of 803) and 98.7 % of branches (993 of 1,006), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
 | mutants | every row caught or waived with a reason | 70 rows: 66 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
@@ -124,8 +127,8 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | `cct_sweep` (pass 2 of the overlapped schedule) | +1,514 ps | `make synth-unit UNIT=cct_sweep SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"` |
 | `cct_queue` (two engines, three copies) | +888 ps (pop pipeline 1,601 ps) | `make synth-unit UNIT=cct_queue` |
 | `cct_split` (with the divider) | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_props` | +420 ps | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_jet` | +938 ps | `make synth-unit UNIT=cct_jet` |
+| `cct_props` | +522 ps (far stage bank select) | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
+| `cct_jet` | +895 ps | `make synth-unit UNIT=cct_jet` |
 | `cct_sums` | +194 ps | `make synth-unit UNIT=cct_sums` |
 | `cct_sort_out` (with the jet and sums store) | +1,180 ps | `make synth-unit UNIT=cct_sort_out` |
 
@@ -145,8 +148,11 @@ to the macros only under `CCT_RAM_MACROS`, which the synthesis script alone defi
 simulation see the behavioural arrays. An array more than eight tiles wide drives its enables and
 addresses through a buffer tree (`cct_ram_fanout`), because the mapper takes the tile pins for one
 small load. Without it the 65 tiles of the large build's seed row FIFO cost about 2 ns on one
-minimum-size gate. Both builds were run on the RTL of this release while other jobs shared the
-machine, so the wall times are long.
+minimum-size gate. Both builds were run while other jobs shared the machine, so the wall times are
+long. They ran on the RTL before the jet peak key, the far-tower label slots and the trig table
+without a ROM, and have not been run again. Those changes were timed by unit synthesis only
+(table above): the jet unit grew from 181,472 to 356,979 cells and the properties unit from
+1,113,924 to 1,199,410 cells in `make synth-unit`.
 
 | build | cells | flops | macros | worst setup slack at 2.5 ns | time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -262,20 +268,25 @@ row types of `cct_split_delay` do not reach the small build, where the cluster u
 
 Each line is an open item of this release, with its reason.
 
-- Convergence is 99.87 % (9,987 of 10,000, `make test-convergence`) on the high-occupancy set against the required 99.9 %. This is the
-  best figure of the break-row sets that fit the latency with one frame buffer per sweep. At the
-  180-cycle deadline every unconverged event has used all 80 pops, so the pop budget of the
-  requirements is now the limit. In the model, 90 pops would give 99.92 % and 100 pops 99.94 %.
-  Earlier attempts (a fixed-point flag alone, 97.5 %, and a moved pass-4 break, 99.15 %) were
-  measured in the model only.
-- 8,028 of the 10,000 high-occupancy events drop at least one far-tower record
-  (`make test-convergence`), because their rows hold up to nine runs of far towers and the
-  properties keep three per row. The dropped ET goes to unclustered ET and the event carries the
-  far-drop flag. No shower event drops a record.
-- A jet follows the specification's tie rule on window sums, so an isolated tower gives 81 equal
-  sums and its jet sits at the first of them, four rows and four rings before the tower, and no
-  centre within four rings of the upper eta edge can win. The rule is kept as specified in this
-  release.
+- Convergence is 99.87 % (9,987 of 10,000, `make test-convergence`) on the high-occupancy set
+  against the required 99.9 %. This is the best figure of the break-row sets that fit the latency
+  with one frame buffer per sweep. At the 180-cycle deadline every unconverged event has used all
+  80 pops, so the pop budget of the requirements is now the limit. A study of the queue model
+  (`python3 -m dv.model.queue_study`, architecture notes, Queue pushes) found one duplicate push
+  in 19,304 pops. A queued bit per tower against duplicate pushes, a drop of entries known to be
+  useless without a frame read, and serving higher labels first each leave the same 13 events
+  unconverged, so none of them is built. Only rules that know before a pop that it will raise
+  nothing reach 99.94 %, and they need a second read of the frame ahead of issue. Earlier
+  attempts (a fixed-point flag alone, 97.5 %, a moved pass-4 break, 99.15 %, and 90 pops, which
+  the requirements do not allow, 99.92 %) were measured in the model only.
+- A row with more than eight far labels drops the towers of its ninth and later labels into
+  unclustered ET, with the far-drop flag and `CNT_FAR_DROP`. No event of the generated sets has
+  more than five far labels in a row (`python3 -m dv.model.far_study`), while the eta width allows
+  20 in a converged event. The `far_worst` cases reach the drop path.
+- A pattern that repeats around the whole phi ring (for example every tower saturated, or an eta
+  ring lit evenly) gives no seed, because every tower has an equal neighbour above it and the
+  seed tie rule needs that one to be strictly lower. Such a pattern forms no cluster. The jet key
+  has a row bit against the same effect, and the seed rule is unchanged in this release.
 - The missing-ET angle is compared with float only where the float magnitude is at least one
   count, because below that the angle is rounding noise. The magnitude is compared on every
   event.
