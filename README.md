@@ -187,16 +187,16 @@ before buffering and the clock tree.
 
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
-| `cct_sweep` | small build, pass 2 | 20,207 | in detailed routing | `make pnr-unit UNIT=cct_sweep` |
-| `cct_pileup` | 8 eta, 2 lanes | 24,957 | in clock tree synthesis | `make pnr-unit UNIT=cct_pileup` |
+| `cct_sweep` | small build, pass 2 | 20,207 | stopped in detailed routing (7.0 GB at 10 % of the first iteration) when the runs of this release ended | `make pnr-unit UNIT=cct_sweep` |
+| `cct_pileup` | 8 eta, 2 lanes | 24,957 | stopped in clock tree synthesis when the runs of this release ended | `make pnr-unit UNIT=cct_pileup` |
 | `cct_sums` | small build | not yet synthesized in the flow | queued | `make pnr-unit UNIT=cct_sums` |
 | `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | queued | `make pnr-unit UNIT=cct_csr_spy` |
 | `cct_split_delay` | small build | 18,791 | queued | `make pnr-unit UNIT=cct_split_delay` |
 | `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | queued | `make pnr-unit UNIT=cct_split` |
-| `cct_jet` | 4 eta, 1 lane | 21,880 (earlier run) | waits for the jet changes | `make pnr-unit UNIT=cct_jet` |
-| `cct_queue_engine` | small build | 36,084 (earlier run) | waits for the queue changes | `make pnr-unit UNIT=cct_queue_engine` |
+| `cct_jet` | 4 eta, 1 lane | 21,880 (before the peak key) | not run since the peak key landed | `make pnr-unit UNIT=cct_jet` |
+| `cct_queue_engine` | small build | 36,084 (earlier run) | not run for lack of time | `make pnr-unit UNIT=cct_queue_engine` |
 
 We keep the small build wherever a unit comes to about 30,000 cells after the flow's synthesis,
 which routes in about an hour, and reduce the eta and lane counts where it is past 40,000.
@@ -217,8 +217,8 @@ which routes in about an hour, and reduce the eta and lane counts where it is pa
   (`syn/synth_instance.sh`), and it takes only the latency and the slot period from the
   configuration, so no configuration makes it smaller. It is sized by the 64 clusters of the
   package.
-- `cct_jet`, `cct_queue_engine` and `cct_props` are laid out once their pending changes have
-  landed. `cct_cluster`, the whole `cct_queue` and the top level are not in `PNR_UNITS`, and the
+- `cct_props` has no configuration that brings it near the size that routes (1,199,410 cells in
+  `make synth-unit` at the large build), and is not in `PNR_UNITS`. `cct_cluster`, the whole `cct_queue` and the top level are not in `PNR_UNITS`, and the
   queue is laid out as its engine and readout, because its three frame copies alone are 27,648
   flops in the small build.
 
@@ -235,7 +235,9 @@ wiring changed in this release, `cct_csr_spy` and `cct_split_delay` were checked
 small build (`make gate-small-units GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for
 each) and pass, and `cct_sums` was checked again after its trig table changed. The new default
 row types of `cct_split_delay` do not reach the small build, where the cluster unit sets them.
-`cct_props` and `cct_sort_out` have only the results in the table.
+`cct_props` and `cct_sort_out` have only the results in the table. The results of `cct_jet` and
+`cct_props` below come from their RTL before the peak key and the far-tower slots, and neither
+has been checked at gate level since.
 
 | unit | check | result | make target |
 | --- | --- | --- | --- |
@@ -261,8 +263,8 @@ row types of `cct_split_delay` do not reach the small build, where the cluster u
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
 | `cct_calib` (small build, 118,275 cells) in the RTL top, rerun | `small_registers` | no result, the Verilator build was stopped three times for the memory of the layouts beside it, twice in the C++ compile (2.5 GB front end, 3.8 GB with the compile) | `make gate-top-unit GATE_UNIT=calib` |
 | `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
-| whole small build (`make synth-small` netlist of this release's RTL) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
-| whole small build (`make synth-small` netlist of this release's RTL) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
 
 ## Known issues
 
@@ -294,15 +296,15 @@ Each line is an open item of this release, with its reason.
   new `ARM`.
 - `make pnr` has not passed, because only `cct_queue_readout` and `cct_seed` have layout
   results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
-  negative setup or hold slack at either corner). `cct_sweep` was in detailed routing and
-  `cct_pileup` had started when these figures were recorded, and the other units of `PNR_UNITS`
-  were queued behind them, two at a time for memory (layout tables above). `cct_jet` and
-  `cct_queue_engine` wait for their pending changes, and `cct_sort_out` is left out because no
-  configuration brings it near the size that routes. Timing after routing, the reset tree and
+  negative setup or hold slack at either corner). `cct_sweep` reached detailed routing and
+  `cct_pileup` clock tree synthesis before the runs of this release ended, and the other units
+  of `PNR_UNITS` were not run (layout tables above). `cct_jet` has not been laid out since its
+  peak key changed, and `cct_props` and `cct_sort_out` are left out because no configuration
+  brings them near the size that routes. Timing after routing, the reset tree and
   hold are therefore known for two units only.
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
   `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
-  netlist of this release's RTL with a limit of 5 GB and stopped at that limit (table above),
+  netlist of the RTL before the jet peak key and the far-tower slots, with a limit of 5 GB and stopped at that limit (table above),
   Icarus while compiling and Verilator before it had written any code. This is with every
   combinational cell written as an assignment, which needs less memory than the cell instances.
   A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist, on four cores beside other
