@@ -97,7 +97,10 @@ of CI, because one unit takes from minutes to hours, and it needs OpenROAD-flow-
 ## Measured results
 
 All figures below come from the make target named beside them, run with seed 1 on the RTL of
-this release unless the row says otherwise. Targets are the requirements' figures. Timing is
+this release unless the row says otherwise. The three long runs (`make test-latency`, `make
+test-showers`, `make test-convergence`) ran on it before the trig table was regenerated as logic
+instead of a ROM, a change that keeps every table value (`make lint` compares the table with its
+generator, and `make test-unit-sums` and the CI cases pass on it). Targets are the requirements' figures. Timing is
 pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 | target | requirement | measured | make target |
@@ -108,7 +111,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every CI frame bit-exact, both builds | `make test-top` |
 | convergence | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
-| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy events (8,028 with the earlier three records per row), every frame bit-exact | `make test-convergence` |
+| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy events (8,028 with the earlier three records per row), 0 of 20,000 shower events and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) against a float split of the shares, and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
