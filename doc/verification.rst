@@ -1290,7 +1290,7 @@ jets, HT and missing ET, so "bit-exact" includes them.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 4,593 in 48 cases (4,572 exact), every one bit-exact, and the spy packets of ``spy``,
+     - 4,782 in 65 cases (4,761 exact), every one bit-exact, and the spy packets of ``spy``,
        ``small_spy`` and ``lock_corners``
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots

@@ -105,7 +105,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 48 CI cases, variation 0 | `make test-top` |
+| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 65 CI cases (4,761 of 4,782 frames), variation 0 | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
