@@ -116,9 +116,9 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs 1 to 8 apart, hot towers beside single counts, patterns repeating around phi, seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
-| coverage | 90 % of lines and branches, cover points hit | 98.9 % of lines (794 of 803) and 98.7 % of branches (993 of 1,006), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
+| coverage | 90 % of lines and branches, cover points hit | 98.8 % of lines (733 of 742) and 98.7 % of branches (991 of 1,004), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
-| mutants | every row caught or waived with a reason | 70 rows: 66 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
+| mutants | every row caught or waived with a reason | 82 rows: 78 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -325,13 +325,17 @@ Each line is an open item of this release, with its reason.
   C++ compile after the front end (2.5 GB for the front end, 3.8 GB with the compile) and one
   after 3 minutes at 1.9 GB. `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the
   RTL top.
-- CI takes 36 minutes on two cores against the half-hour aim. `.ci/run` on a clean clone of this
-  release pinned to two cores (`taskset -c 6,7`, empty `HOME`, nothing else running) took 2,189 s:
-  `make lint` 23 s, `make elab` 136 s, `make test` 750 s, `make formal` 226 s, `make coverage` 2 s
-  (it reuses the data files of `make test`) and `make mutants` 1,052 s. On eight cores, beside a
-  three-core `make test-latency`, it took 1,164 s. The time goes to building the mutant copies
-  (70 rows, of which the two eqy rows take 125 s and 200 s on eight cores), the unit and
-  top-level builds, and the queue proofs at the large build's size.
+- CI on two cores has not been measured for this release, and the previous release took 36
+  minutes there against the half-hour aim (2,189 s pinned to two cores with nothing else
+  running). `.ci/run` on a clean clone of this release on eight cores, beside two layouts on two
+  cores each, took 1,330 s: `make lint` 30 s, `make elab` 183 s, `make test` 380 s, `make formal`
+  239 s, `make coverage` 3 s (it reuses the data files of `make test`) and `make mutants` 495 s.
+  This release adds 17 top-level CI cases and 12 mutant rows. The time goes to building the
+  mutant copies (82 rows, whose faults mostly change the generated model's main header, so that
+  each copy recompiles nearly all of its unit), the unit and top-level builds, and the queue
+  proofs at the large build's size. Building each unit testbench once from an unchanged copy
+  before the faulted copies cut the CPU time of `make mutants` by about 11 % in one two-core
+  comparison.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
