@@ -196,7 +196,7 @@ before buffering and the clock tree.
 | `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | queued | `make pnr-unit UNIT=cct_csr_spy` |
-| `cct_split_delay` | small build | 18,791 | queued | `make pnr-unit UNIT=cct_split_delay` |
+| `cct_split_delay` | small build | 18,791 | failed in clock tree synthesis: detailed placement could not place one clock load buffer (DPL-0036) beside the macros; not rerun | `make pnr-unit UNIT=cct_split_delay` |
 | `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | queued | `make pnr-unit UNIT=cct_split` |
 | `cct_jet` | 4 eta, 1 lane | 21,880 (before the peak key) | not run since the peak key landed | `make pnr-unit UNIT=cct_jet` |
 | `cct_queue_engine` | small build | 36,084 (earlier run) | not run for lack of time | `make pnr-unit UNIT=cct_queue_engine` |
@@ -300,8 +300,9 @@ Each line is an open item of this release, with its reason.
 - `make pnr` has not passed, because only `cct_queue_readout` and `cct_seed` have layout
   results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
   negative setup or hold slack at either corner). `cct_sweep` reached detailed routing and
-  `cct_pileup` clock tree synthesis before the runs of this release ended, and the other units
-  of `PNR_UNITS` were not run (layout tables above). `cct_jet` has not been laid out since its
+  `cct_pileup` clock tree synthesis before the runs of this release ended, `cct_split_delay`
+  failed in clock tree synthesis on one clock buffer that detailed placement could not place, and
+  the other units of `PNR_UNITS` were not run (layout tables above). `cct_jet` has not been laid out since its
   peak key changed, and `cct_props` and `cct_sort_out` are left out because no configuration
   brings them near the size that routes. Timing after routing, the reset tree and
   hold are therefore known for two units only.
