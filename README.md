@@ -192,7 +192,7 @@ before buffering and the clock tree.
 | --- | --- | --- | --- | --- |
 | `cct_sweep` | small build, pass 2 | 20,207 | stopped in detailed routing (7.0 GB at 10 % of the first iteration) when the runs of this release ended | `make pnr-unit UNIT=cct_sweep` |
 | `cct_pileup` | 8 eta, 2 lanes | 24,957 | stopped in clock tree synthesis when the runs of this release ended | `make pnr-unit UNIT=cct_pileup` |
-| `cct_sums` | small build | not yet synthesized in the flow | queued | `make pnr-unit UNIT=cct_sums` |
+| `cct_sums` | small build | passes the flow's synthesis with the new table | in detailed routing (4,082 violations after the first iteration, 7.1 GB) when this release was recorded | `make pnr-unit UNIT=cct_sums` |
 | `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | queued | `make pnr-unit UNIT=cct_csr_spy` |
@@ -301,8 +301,8 @@ Each line is an open item of this release, with its reason.
   results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
   negative setup or hold slack at either corner). `cct_sweep` reached detailed routing and
   `cct_pileup` clock tree synthesis before the runs of this release ended, `cct_split_delay`
-  failed in clock tree synthesis on one clock buffer that detailed placement could not place, and
-  the other units of `PNR_UNITS` were not run (layout tables above). `cct_jet` has not been laid out since its
+  failed in clock tree synthesis on one clock buffer that detailed placement could not place,
+  `cct_sums` passed the flow's synthesis and was still in detailed routing, and the other units of `PNR_UNITS` were not run (layout tables above). `cct_jet` has not been laid out since its
   peak key changed, and `cct_props` and `cct_sort_out` are left out because no configuration
   brings them near the size that routes. Timing after routing, the reset tree and
   hold are therefore known for two units only.
