@@ -28,7 +28,9 @@ PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The tiles have their pins on one long side. A 5 um halo beside them leaves a channel with rows
+# at those pins, where clock tree synthesis places the macros' clock buffers and dummy loads.
+export MACRO_PLACE_HALO = 5 2
 
 # CORNERS
 # Synthesis and repair work at the slow corner. Both corners are timed at every stage.
