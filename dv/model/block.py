@@ -317,11 +317,16 @@ class BlockModel:
         ne = self.build.num_eta
         raw = np.zeros((NUM_PHI, ne), dtype=np.uint16)
         for k, timeline in enumerate(self.timelines):
+            headers = timeline.headers_between(t0 - 1, t0 + LAST_SLOT_CYCLE)
+            in_window = [h for h in headers if h[0] <= t0 + WINDOW_CYCLES - 2]
+            # The first header of the period is accepted when it lies in the window, whatever its
+            # contents, and LANE_SKEW takes it for disabled lanes too
+            if headers and headers[0][0] <= t0 + WINDOW_CYCLES - 2:
+                h = headers[0][0]
+                self.skew_updates[k].append((h, t0 + LAST_SLOT_CYCLE + 1, h - t0 + 1, True))
             if not enable >> k & 1:
                 slot.lane_fail |= 1 << k
                 continue
-            headers = timeline.headers_between(t0 - 1, t0 + LAST_SLOT_CYCLE)
-            in_window = [h for h in headers if h[0] <= t0 + WINDOW_CYCLES - 2]
             ok = len(headers) == 1 and len(in_window) == 1
             if ok:
                 h, _, segment = headers[0]
@@ -329,16 +334,15 @@ class BlockModel:
                 words = timeline.frame_after(h, segment)
                 ok = (bcid == slot.bcid and number == k and words is not None
                       and crc32_words(words[:-1]) == int(words[-1]) & 0xFFFFFFFF)
-            if in_window:
-                h = in_window[-1][0]
-                self.skew_updates[k].append((h, t0 + LAST_SLOT_CYCLE + 1, h - t0 + 1, ok))
             if ok:
                 lo = k * TOWERS_PER_LANE
                 raw[:, lo:lo + TOWERS_PER_LANE] = towers_from_words(words)
                 slot.skews[k] = h - t0 + 1
             else:
                 slot.lane_fail |= 1 << k
-                self.count(("lane", k), t0 - 1, t0 + self.build.latency - 1)
+                # The counters step with the lane-failure mask at T0+90, and a snapshot within
+                # a cycle of it is refused
+                self.count(("lane", k), t0 + SLOT_CYCLES - 2, t0 + SLOT_CYCLES)
         slot.raw = raw
 
     def submit(self, slot):
