@@ -7,6 +7,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
+from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
@@ -1234,6 +1235,7 @@ CASES = {
     "lock": lock_case,
     **JET_CASES,
     **FAR_CASES,
+    **EDGE_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
