@@ -707,6 +707,114 @@ def resync_edges_case(sc, count):
     sc.finish(hcycles[-1] + 1)
 
 
+# WRITES ONE CYCLE EITHER SIDE OF A T0 AND CAPTURE ENDS
+
+def cycle_edges_case(sc, count):
+    """LANE_ENABLE written in the cycle before a T0 and in a T0, ARM in the cycle before a T0,
+    and DISARM in the last cycle of each capture and in the cycle after the input capture."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 800))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    if count < 30:
+        raise ValueError("the cycle edges case needs at least 30 slots")
+    in_words = 1 + FRAME_WORDS * nl
+
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~(1 << 1), at=t0s[2] - 1)
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[3] - 1)
+    sc.intended[t0s[2]] = 1 << 1
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~(1 << 2 % nl), at=t0s[4])
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[5] + 40)
+    sc.intended[t0s[5]] = 1 << 2 % nl
+
+    # The input capture ends in T0+90, so a DISARM there drops it and one a cycle later keeps it
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[7] - 1)
+    sc.read(ADDR_SPY_EVENT, at=t0s[7] + 2)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=t0s[7] + SLOT_CYCLES)
+    sc.read(ADDR_SPY_STATUS, at=t0s[7] + SLOT_CYCLES + 2)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[7] + SLOT_CYCLES + 4)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[9] - 1)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=t0s[9] + SLOT_CYCLES + 1)
+    sc.read(ADDR_SPY_STATUS, at=t0s[9] + SLOT_CYCLES + 3)
+    start = t0s[9] + SLOT_CYCLES + 5
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=start)
+
+    # The output capture ends with the transfer of beat 39, where a DISARM drops it
+    k = next(i for i, t in enumerate(t0s) if t - 30 > start + in_words + 10)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[k] - 30)
+    last_beat = t0s[k] + latency + FRAME_BEATS - 1
+    sc.write(ADDR_SPY_CTRL, DISARM, at=last_beat)
+    sc.read(ADDR_SPY_STATUS, at=last_beat + 2)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat + 4)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=last_beat + 6)
+    if last_beat + 6 + in_words + 10 > t0s[-1] + latency:
+        raise ValueError("the cycle edges case needs more slots")
+    sc.finish(t0s[-1])
+
+
+# STATUS THROUGH LOCK, RESYNC AND RESET
+
+def status_case(sc, count):
+    """STATUS read before the first lock, during a lock attempt, while locked, during a resync
+    with a failed attempt and after the takeover, and after a reset in traffic."""
+    first_h = sc.setup(sc.options)
+    status = reg.ADDR_STATUS
+    for at in (16, 18, first_h - 10, first_h + 30):
+        sc.read(status, at=at)
+    hcycles = []
+    mods = {}
+    bcid = 3400
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    h = run(first_h, 5)
+    t0s = [c + 1 for c in hcycles[1:]]
+    sc.read(status, at=first_h + FRAME_WORDS + 3)
+    sc.read(status, at=t0s[0] + 7)
+
+    # Resync, a failed attempt on the old phase, then a lock 100 cycles after it
+    command = t0s[3] + 20
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=command)
+    for at in (command + 1, command + 4, command + 60):
+        sc.read(status, at=at)
+    failed = h
+    mods[failed] = [LaneMod(0, 0, MODE_CRC, 0x4)]
+    h = run(h, 1)
+    h_new = failed + 100
+    bcid = sc.next_bcid(bcids[failed], 2)
+    h = run(h_new, 9)
+    verdict = h_new + FRAME_WORDS
+    takeover = h_new + 1 + SLOT_CYCLES
+    for at in (failed + 20, h_new + 20, verdict + 1, takeover + 3, takeover + 50):
+        sc.read(status, at=at)
+
+    # Reset with the output idle, and a lock on the next frame set
+    t0k = hcycles[-2] + 1
+    sc.records.append(Reset(t0k + 42, 4))
+    relock = hcycles[-1]
+    for at in (t0k + 48, relock + 30, relock + FRAME_WORDS + 3, relock + 1 + SLOT_CYCLES + 44):
+        sc.read(status, at=at)
+    h = run(h, max(4, count - len(hcycles)))
+
+    for c in hcycles:
+        sc.frame(c, bcids[c], mods=mods.get(c, []))
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, h_new, relock]
+    sc.resync_frames = [t0s[3] + SLOT_CYCLES, t0s[3] + 2 * SLOT_CYCLES]
+    sc.finish(hcycles[-1] + 1)
+
+
 EDGE_CASES = {
     "settings_limits": settings_limits_case,
     "calibration_limits": calibration_limits_case,
@@ -719,4 +827,6 @@ EDGE_CASES = {
     "lanes_off": lanes_off_case,
     "lane_counters": lane_counters_case,
     "resync_edges": resync_edges_case,
+    "cycle_edges": cycle_edges_case,
+    "status": status_case,
 }
