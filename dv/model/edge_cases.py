@@ -815,6 +815,102 @@ def status_case(sc, count):
     sc.finish(hcycles[-1] + 1)
 
 
+# RESYNC QUIET COUNT AND SPY MATCH ON A RESYNC SLOT
+
+def resync_quiet_case(sc, count):
+    """A resync written ten cycles before the first header of the new phase: the quiet count
+    runs from the last header, not from the command, so that header opens the window. A spy
+    armed for the crossing ID of the resync slot passes over it."""
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 150
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    run(first_h, 6)
+    last_old = hcycles[-1]
+    resync_bcid = sc.next_bcid(bcids[last_old])
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | resync_bcid, at=last_old - 100)
+    sc.write(ADDR_SPY_CTRL, ARM, at=last_old - 98)
+    # The new phase starts in the window of the resync slot, where no lane is checked
+    h_new = last_old + SLOT_CYCLES + 5
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=h_new - 10)
+    bcid = sc.next_bcid(bcids[last_old], 2)
+    run(h_new, max(8, count - 5))
+    resync_t0 = last_old + 1 + SLOT_CYCLES
+    verdict = h_new + FRAME_WORDS
+    takeover = h_new + 1 + SLOT_CYCLES
+    while takeover <= verdict or takeover < resync_t0 + SLOT_CYCLES:
+        takeover += SLOT_CYCLES
+    sc.read(ADDR_SPY_STATUS, at=resync_t0 + 10)
+    sc.read(ADDR_SPY_EVENT, at=resync_t0 + 12)
+
+    # The spy then takes a slot of the new timer by its crossing ID
+    target = takeover + 2 * SLOT_CYCLES
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[target - 1], at=takeover + 10)
+    sc.write(ADDR_SPY_CTRL, ARM, at=takeover + 12)
+    sc.read(ADDR_SPY_EVENT, at=target + 2)
+    sc.read(ADDR_SPY_STATUS, at=target + SLOT_CYCLES + 1)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=target + SLOT_CYCLES + 3)
+
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, h_new]
+    sc.resync_frames = [resync_t0]
+    sc.finish(hcycles[-1] + 1)
+
+
+# RESYNC HELD FOR THE TAKEOVER
+
+def resync_deferred_case(sc, count):
+    """A resync written two cycles before a takeover acts at the takeover. Its search starts in
+    the cycle before the takeover T0, where the header of the unchanged upstream locks again."""
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 1900
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    run(first_h, 5)
+    t0s = [c + 1 for c in hcycles[1:]]
+    t0s += [t0s[-1] + SLOT_CYCLES, t0s[-1] + 2 * SLOT_CYCLES]  # the resync slots
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0s[3] + 20)
+    h_new = t0s[4] - 1 + 40
+    verdict = h_new + FRAME_WORDS
+    takeover = h_new + 1 + SLOT_CYCLES
+    while takeover <= verdict or takeover < t0s[5] + SLOT_CYCLES:
+        takeover += SLOT_CYCLES
+    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
+    run(h_new, max(8, count - 4))
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=takeover - 2)
+    sc.read(reg.ADDR_STATUS, at=takeover + 30)
+    sc.read(reg.ADDR_STATUS, at=takeover + 2 * SLOT_CYCLES + 10)
+
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, h_new, takeover - 1]
+    sc.resync_frames = [t0s[4], t0s[5], takeover]
+    sc.finish(hcycles[-1] + 1)
+
+
 EDGE_CASES = {
     "settings_limits": settings_limits_case,
     "calibration_limits": calibration_limits_case,
@@ -829,4 +925,6 @@ EDGE_CASES = {
     "resync_edges": resync_edges_case,
     "cycle_edges": cycle_edges_case,
     "status": status_case,
+    "resync_quiet": resync_quiet_case,
+    "resync_deferred": resync_deferred_case,
 }
