@@ -911,6 +911,46 @@ def resync_deferred_case(sc, count):
     sc.finish(hcycles[-1] + 1)
 
 
+# WRITES WHILE A COMMIT IS PENDING
+
+def pending_writes_case(sc, count):
+    """While a commit is pending only the shadow set and COMMIT are refused: LANE_ENABLE,
+    SPY_MATCH, SNAPSHOT, a CTRL write without byte 0 and read-only addresses answer OKAY."""
+    nl = sc.build.num_lanes
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 500))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    base = t0s[2]
+    sc.setting("nbr_thr", 11, at=base + 5)
+    sc.commit(at=base + 10)
+    writes = [
+        (reg.ADDR_LANE_ENABLE, everything & ~(1 << (nl - 1)), 0xF),
+        (ADDR_SPY_MATCH, 0x00010123, 0xF),
+        (reg.ADDR_CTRL, reg.CTRL_SNAPSHOT, 0xF),
+        (reg.ADDR_CTRL, reg.CTRL_COMMIT, 0xE),
+        (reg.ADDR_ID, 0, 0xF),
+        (reg.cal_addr(1, 1), 0x0180, 0xF),
+        (reg.mask_addr(7, False), 0x1, 0xF),
+        (reg.SETTING_ADDR["jet_thr"], 300, 0x0),
+        (reg.ADDR_CTRL, reg.CTRL_COMMIT | reg.CTRL_SNAPSHOT, 0x1),
+        (0x0014, 0x1, 0xF),
+    ]
+    at = base + 12
+    for addr, data, strb in writes:
+        sc.write(addr, data, strb=strb, at=at)
+        at += 2
+    sc.intended[t0s[3]] = 1 << (nl - 1)
+    reads = [reg.ADDR_LANE_ENABLE, ADDR_SPY_MATCH, reg.COUNTER_ADDR["events"],
+             reg.cal_addr(1, 1), reg.mask_addr(7, False), reg.SETTING_ADDR["jet_thr"],
+             reg.SETTING_ADDR["nbr_thr"]]
+    for i, addr in enumerate(reads):
+        sc.read(addr, at=base + 13 + 2 * i + 2 * len(writes))
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[3] + 40)
+    sc.finish(t0s[-1])
+
+
 EDGE_CASES = {
     "settings_limits": settings_limits_case,
     "calibration_limits": calibration_limits_case,
@@ -927,4 +967,5 @@ EDGE_CASES = {
     "status": status_case,
     "resync_quiet": resync_quiet_case,
     "resync_deferred": resync_deferred_case,
+    "pending_writes": pending_writes_case,
 }
