@@ -1,7 +1,8 @@
 import numpy as np
 
 from . import registers as reg
-from .build import ET_MAX, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES
+from .build import (ET_MAX, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, SLOT_CYCLES,
+                    TOWERS_PER_LANE)
 from .event import EventSettings, process_event
 from .events import showers_event
 from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_LANE_NUMBER,
@@ -612,8 +613,14 @@ def lane_counters_case(sc, count):
         3: [LaneMod(0, 0, MODE_SILENT, 0), LaneMod(2 % nl, 4, MODE_SILENT, 0)],
         5: [LaneMod(nl - 1, 16, MODE_CRC, 0x1)],
     }
+    # Saturated towers only on the lanes that fail, so the event's saturation flag stays clear
+    images = [showers_event(sc.rng, sc.build.num_eta) for _ in range(count)]
+    for i, mods in plan.items():
+        for m in mods:
+            for phi in range(5, NUM_PHI, 9):
+                images[i][phi, TOWERS_PER_LANE * m.lane + phi % TOWERS_PER_LANE] = SAT | 50
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3100),
-                       mods=lambda i: plan.get(i, []))
+                       mods=lambda i: plan.get(i, []), images=images)
     for i, t0 in enumerate(t0s):
         sc.intended[t0] = sum(1 << m.lane for m in plan.get(i, []))
 
