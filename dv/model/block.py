@@ -407,8 +407,6 @@ class BlockModel:
             self.search_from = attempt.settled
             return
         t0 = attempt.h0 + 1
-        for k, h in attempt.headers.items():
-            self.skew_updates[k].append((h, n, h - attempt.h0, True))
         if self.ever_locked_at is None:
             self.ever_locked_at = n
         old = self.timer

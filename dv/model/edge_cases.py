@@ -467,8 +467,18 @@ def lane_skew_case(sc, count):
     }
     # Later slots keep a skew of 12, so that no header of the next slot races a read
     later = [LaneMod(k, 12, 0, 0) for k in range(nl)]
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2200),
-                       mods=lambda i: plan[i][0] if i in plan else later)
+    bcid = sc.options.get("lock_bcid", 2200)
+    sc.frame(first_h, bcid, mods=[LaneMod(k, 3 * k, 0, 0) for k in range(nl)])
+    t0s = []
+    for i in range(count):
+        bcid = sc.next_bcid(bcid)
+        sc.frame(first_h + SLOT_CYCLES * (i + 1), bcid, mods=plan[i][0] if i in plan else later)
+        t0s.append(first_h + SLOT_CYCLES * (i + 1) + 1)
+
+    # The lock event is no slot, so its headers leave LANE_SKEW at its reset value
+    verdict = first_h + 3 * (nl - 1) + FRAME_WORDS
+    for k in range(nl):
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=verdict + 1 + 2 * k)
     for i, t0 in enumerate(t0s):
         sc.intended[t0] = plan[i][1] if i in plan else 0
     sc.intended[t0s[1]] |= 1 << 2
