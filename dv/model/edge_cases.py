@@ -692,14 +692,16 @@ def resync_edges_case(sc, count):
     bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
     h = run(h_new, per_run + 3)
 
-    # RESYNC in the cycle before a T0, with the upstream already silent at that T0
-    command = h - 2 * SLOT_CYCLES
+    # RESYNC in the cycle before a T0 (or earlier by the option), with the upstream already
+    # silent at that T0
+    first_resync = h - 2 * SLOT_CYCLES + 1
+    command = first_resync - sc.options.get("resync_lead", 1)
     hcycles.pop()
     hcycles.pop()
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=command)
-    h_new = command + 60
+    h_new = first_resync - 1 + 60
     locks.append(h_new)
-    resync_frames += [command + 1, command + 1 + SLOT_CYCLES]
+    resync_frames += [first_resync, first_resync + SLOT_CYCLES]
     bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
     h = run(h_new, 10)
 
