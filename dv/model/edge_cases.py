@@ -973,16 +973,18 @@ def pending_writes_case(sc, count):
 # DISARM RIGHT AFTER THE SPY EVENT'S T0
 
 def spy_disarm_case(sc, count):
-    """DISARM two cycles after the spy event's T0, then one cycle after it (or at the offset of
-    the option). The event was taken at its T0, so SPY_EVENT keeps it, while the capture stops."""
+    """DISARM (or a second ARM) two cycles after the spy event's T0, then one cycle after it or
+    at the offset of the option. The event was taken at its T0, so SPY_EVENT keeps it, while the
+    capture stops or starts over."""
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1000))
     for t0 in t0s:
         sc.intended[t0] = 0
+    command = ARM if sc.options.get("command") == "arm" else DISARM
     for slot, offset in ((3, 2), (6, sc.options.get("disarm_offset", 1))):
         t0 = t0s[slot]
         sc.write(ADDR_SPY_CTRL, ARM, at=t0 - 5)
-        sc.write(ADDR_SPY_CTRL, DISARM, at=t0 + offset)
+        sc.write(ADDR_SPY_CTRL, command, at=t0 + offset)
         sc.read(ADDR_SPY_EVENT, at=t0 + 3)
         sc.read(ADDR_SPY_STATUS, at=t0 + 5)
         sc.write(ADDR_SPY_CTRL, READ_IN, at=t0 + SLOT_CYCLES + 5)
