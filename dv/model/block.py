@@ -23,6 +23,17 @@ LAST_SLOT_CYCLE = SLOT_CYCLES - 2  # T0+88 closes the header period
 LATE_DISCARD = WINDOW_CYCLES + 74  # latest cycle after h0 at which a failed attempt is known
 
 
+STATUS_LOCKED = 1 << 0
+STATUS_PENDING = 1 << 1
+STATUS_RESYNC = 1 << 2
+STATUS_PHASE = 0x7F << 8
+
+
+def masked(value, known):
+    """A read value with only the known bits compared."""
+    return value if known == 0xFFFFFFFF else (value & known, known)
+
+
 class AmbiguousStimulus(Exception):
     """Raised for a stimulus whose outcome depends on behaviour left open."""
 
@@ -433,18 +444,26 @@ class BlockModel:
     # REGISTER ACCESSES
 
     def status(self, n):
-        if not self.ever_locked(n) or self.state != LOCKED or n < self.ever_locked_at + 3:
-            return UNCHECKED
-        if self.deferred_resync:
-            return UNCHECKED
-        if self.takeover_t0 is not None and self.resync_at is not None \
-                and n <= self.takeover_t0 + 2:
-            return UNCHECKED
         pending = self.pending(n)
-        if pending is None:
+        known = 0xFFFFFFFF & ~(STATUS_PENDING if pending is None else 0)
+        if not self.ever_locked(n):
+            # Nothing but the pending bit is set before the first lock, and PHASE is undefined
+            value = reg.status_word(False, bool(pending), False, False, 0)
+            return masked(value, known & ~STATUS_PHASE)
+        if n < self.ever_locked_at + 3:
             return UNCHECKED
+        if self.state != LOCKED:
+            # A resync search reads as active from three cycles after the command
+            active = n >= self.resync_at + 3
+            value = reg.status_word(False, bool(pending), active, True, 0)
+            known &= ~(STATUS_LOCKED | STATUS_PHASE | (0 if active else STATUS_RESYNC))
+            return masked(value, known)
+        if self.deferred_resync or (self.takeover_t0 is not None and self.resync_at is not None
+                                    and n <= self.takeover_t0 + 2):
+            value = reg.status_word(False, bool(pending), False, True, 0)
+            return masked(value, known & ~(STATUS_LOCKED | STATUS_PHASE | STATUS_RESYNC))
         phase = (n - self.timer.next_t0) % SLOT_CYCLES
-        return reg.status_word(True, pending, False, True, phase)
+        return masked(reg.status_word(True, bool(pending), False, True, phase), known)
 
     def lane_skew(self, n, lane):
         values = []
