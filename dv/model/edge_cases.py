@@ -199,14 +199,18 @@ def calibration_limits_case(sc, count):
             if (gain, offset) != (0x100, 0):
                 sc.write(reg.cal_addr(ring, segment), gain | (offset << 16))
     # A masked raw saturated tower and a masked full-scale tower
-    sc.masks[(10, False)] = 1 << 4
-    sc.masks[(30, False)] = 1 << 7
+    masked_towers = {(10, 4): SAT | 100, (30, 7): ET_MAX}
+    if ne > 32:
+        masked_towers[(50, 35)] = SAT | 200
+    for (phi, eta), _ in masked_towers.items():
+        key = (phi, eta >= 32)
+        sc.masks[key] = sc.masks.get(key, 0) | (1 << eta % 32)
     first_h = sc.setup(sc.options)
     images = []
     for i in range(count):
         image = calibration_image(ne, sc.rng, i % 2)
-        image[10, 4] = SAT | 100
-        image[30, 7] = ET_MAX
+        for (phi, eta), word in masked_towers.items():
+            image[phi, eta] = word
         images.append(image)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 300), images=images)
     for t0 in t0s:
@@ -287,7 +291,7 @@ def spy_corners_case(sc, count):
 
     # Armed before the first lock: the lock event is no slot, so the first slot after it is the
     # spy event. The input buffer is read in the first cycle that it reads as captured.
-    mods[0] = [LaneMod(k, 3 * k, 0, 0) for k in range(nl)]
+    mods[0] = [LaneMod(k, 3 * k % 17, 0, 0) for k in range(nl)]
     command(ARM, first_h - 30)
     status(first_h - 28)
     sc.read(ADDR_SPY_EVENT, at=t0[0] + 2)
@@ -306,12 +310,13 @@ def spy_corners_case(sc, count):
     status(t0[a] + 152)
     command(READ_OUT, t0[a] + 154)
     done = readout("in", t0[a] + 156)
-    status(max(done, t0[a] + latency + FRAME_BEATS + 5))
-    command(READ_OUT, max(done, t0[a] + latency + FRAME_BEATS + 5) + 2)
+    last = max(done, t0[a] + latency + FRAME_BEATS + 5)
+    status(last)
+    command(READ_OUT, last + 2)
 
     # ARM again while the output of the spy event is awaited: the capture starts over with the
     # next slot, and the old event's frame is not taken
-    b = slot_after(t0[a] + latency + FRAME_BEATS + 10)
+    b = slot_after(last + 30)
     mods[b] = [LaneMod(0, 0, MODE_DROP, 50)]
     mods[b + 2] = [LaneMod(3 % nl, 16, 0, 0), LaneMod(1 % nl, 0, MODE_CRC, 0x2)]
     command(ARM, t0[b] - 20)
