@@ -996,6 +996,49 @@ def spy_disarm_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# NEW LOCK VERDICT ONE CYCLE EITHER SIDE OF AN OLD T0
+
+def verdict_edges_case(sc, count):
+    """Resyncs whose new lock is decided one cycle before an old T0, so that slot is never
+    produced, and one cycle after an old T0, so that slot is the last resync frame."""
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 2300
+    bcids = {}
+    locks = [first_h]
+    resync_frames = []
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    h = run(first_h, 5)
+    for shift in sc.options.get("shifts", (16, 18)):
+        old_h = hcycles[-1]
+        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=old_h + 40)
+        h_new = old_h + SLOT_CYCLES + shift
+        verdict = h_new + FRAME_WORDS
+        old_t0s = [old_h + 1 + SLOT_CYCLES * i for i in range(1, 4)]
+        produced = [t for t in old_t0s if t <= verdict]
+        resync_frames += produced
+        locks.append(h_new)
+        bcid = sc.next_bcid(bcids[old_h], 2)
+        h = run(h_new, 7)
+        for t in old_t0s:
+            sc.read(reg.ADDR_STATUS, at=t + 3)
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = locks
+    sc.resync_frames = resync_frames
+    sc.finish(hcycles[-1] + 1)
+
+
 EDGE_CASES = {
     "settings_limits": settings_limits_case,
     "calibration_limits": calibration_limits_case,
@@ -1014,4 +1057,5 @@ EDGE_CASES = {
     "resync_deferred": resync_deferred_case,
     "pending_writes": pending_writes_case,
     "spy_disarm": spy_disarm_case,
+    "verdict_edges": verdict_edges_case,
 }
