@@ -1039,6 +1039,38 @@ def verdict_edges_case(sc, count):
     sc.finish(hcycles[-1] + 1)
 
 
+# COMMITS THAT APPLY AT A SLOT WITHOUT A GOOD LANE
+
+def commit_dead_slot_case(sc, count):
+    """Commits that apply at a slot with every lane disabled and at one where the upstream is
+    silent. The pending bit must still clear within 30 cycles of that T0."""
+    nl = sc.build.num_lanes
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    silent = 6
+    mods = {silent: [LaneMod(k, 0, MODE_SILENT, 0) for k in range(nl)]}
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1300),
+                       mods=lambda i: mods.get(i, []))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    sc.intended[t0s[3]] = everything
+    sc.intended[t0s[silent]] = everything
+    sc.write(reg.ADDR_LANE_ENABLE, 0, at=t0s[2] + 20)
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[3] + 60)
+    for slot, ring, gain in ((3, 1, 0x0180), (silent, 2, 0x0140)):
+        before = t0s[slot - 1]
+        for segment in range(3):
+            sc.write(reg.cal_addr(ring, segment), gain, at=before + 30 + 2 * segment)
+        sc.setting("seed_thr", 30 + slot, at=before + 38)
+        sc.commit(at=before + 40)
+        apply = t0s[slot]
+        sc.read(reg.ADDR_STATUS, at=apply + 31)
+        sc.setting("nbr_thr", 6 + slot, at=apply + 31)
+        sc.commit(at=apply + 33)
+        sc.read(reg.SETTING_ADDR["nbr_thr"], at=apply + 35)
+    sc.finish(t0s[-1])
+
+
 EDGE_CASES = {
     "settings_limits": settings_limits_case,
     "calibration_limits": calibration_limits_case,
@@ -1058,4 +1090,5 @@ EDGE_CASES = {
     "pending_writes": pending_writes_case,
     "spy_disarm": spy_disarm_case,
     "verdict_edges": verdict_edges_case,
+    "commit_dead_slot": commit_dead_slot_case,
 }
