@@ -329,6 +329,110 @@ model.
        counts beside a hot tower, saturated towers at the upper eta edge, two showers whose
        windows overlap across the seam, 40 and 30 five rings apart in one row, and patterns
        that repeat around phi
+   * - ``small_settings_limits``
+     - small
+     - 14
+     - ``JET_THR`` and ``HT_THR`` at 65535 against windows of 65535, 65536 and more, every
+       threshold at 0, seed and neighbour thresholds at 8190, ``PU_CUT`` at 8191 on towers
+       spread over the full range
+   * - ``small_calibration_limits``, ``calibration_limits``
+     - small, large
+     - 8, 8
+     - gains from 0 to 0xFFFF and offsets from -32768 to 32767 on lone towers at segment and
+       clamp edges (32 and 33 at gain 0xFFFF, 4095 and 4096 with 4096 added), masked saturated
+       towers, in the large build one masked through ``MASK_HI``
+   * - ``small_crossing_orbit``
+     - small
+     - 12
+     - lock on the first header that reset allows, with commits from the first cycle after
+       reset, then crossing IDs that reach ``ORBIT_LEN`` exactly, stay above it and sum past
+       12 bits, and a step of 0
+   * - ``small_spy_corners``, ``spy_corners``
+     - small, large
+     - 46, 52
+     - ``ARM`` before the first lock, ``READ_IN`` at T0+91 and ``READ_OUT`` at T0+L+40,
+       ``DISARM`` between the input and the output capture, a second ``ARM`` while the output
+       is awaited, ``SPY_MATCH`` bits and strobes, writes to ``SPY_STATUS`` and ``SPY_EVENT``,
+       the addresses beside the spy registers, a match three slots on and one that never comes,
+       and a spy frame held by ``TREADY``
+   * - ``small_resync_commits``
+     - small
+     - 12
+     - commits that apply at the T0 of two resync slots and at the takeover, the lane error
+       counters and ``LANE_SKEW`` across the resync slots
+   * - ``small_lane_skew``
+     - small
+     - 12
+     - ``LANE_SKEW`` after a skewed lock event, after headers accepted on lanes that fail (CRC,
+       crossing ID, lane number, drop, duplicate), on a disabled lane and on a lane 17 cycles
+       late, and the lane error counters
+   * - ``small_full_scale``, ``full_scale``
+     - small, large
+     - 5, 5
+     - the whole detector at or near full scale (a seed lattice past 64 seeds, every tower raw
+       saturated, every tower 8191, alternating rows, half the ring), so that total and
+       unclustered ET need bit 24 in the large build and ``et``, ``iso``, HT and ``met`` clamp
+   * - ``small_counter_edges``
+     - small
+     - 14
+     - snapshots in the release cycle of a frame and one cycle later, ``COMMIT`` with
+       ``SNAPSHOT`` refused while a commit is pending and carried out once it is not
+   * - ``small_lanes_off``, ``lanes_off``
+     - small, large
+     - 16, 16
+     - no lock while ``LANE_ENABLE`` is 0, a lock on the one enabled lane while the others
+       carry faults, and slots with every lane disabled
+   * - ``small_lane_counters``
+     - small
+     - 9
+     - snapshots just before and after the lane error counters step at T0+90, with saturated
+       towers only on the failing lanes
+   * - ``small_resync_edges``, ``small_resync_lead``
+     - small
+     - 16, 16
+     - a resync accepted in a T0 and one accepted in the cycle before a T0 (two cycles before in
+       ``small_resync_lead``), a commit in the cycle after the first lock verdict, and after a
+       reset a commit three cycles before the verdict. ``small_resync_edges`` is a known issue
+   * - ``small_cycle_edges``
+     - small
+     - 30
+     - ``LANE_ENABLE`` in the cycle before a T0 and in a T0, ``ARM`` in the cycle before a T0,
+       ``DISARM`` in the last cycle of the input and the output capture and one cycle after the
+       input capture
+   * - ``small_status``
+     - small
+     - 18
+     - ``STATUS`` before the first lock, during a lock attempt, locked, during a resync with a
+       failed attempt, after the takeover and after a reset in traffic
+   * - ``small_resync_quiet``
+     - small
+     - 14
+     - a resync written ten cycles before the first header of the new phase, which opens the
+       window because the quiet count runs from the last header, and a spy match on the
+       crossing ID of the resync slot
+   * - ``small_resync_deferred``
+     - small
+     - 14
+     - a resync written two cycles before a takeover, which locks again on the header before
+       that T0
+   * - ``small_verdict_edges``
+     - small
+     - 16
+     - resync locks decided one cycle before and one cycle after an old T0
+   * - ``small_pending_writes``
+     - small
+     - 8
+     - the writes that a pending commit allows (``LANE_ENABLE``, ``SPY_MATCH``, ``SNAPSHOT``,
+       ``CTRL`` without byte 0, read-only addresses) and refuses
+   * - ``small_commit_dead_slot``
+     - small
+     - 12
+     - commits that apply at a slot with every lane disabled and at one with a silent upstream
+   * - ``small_spy_disarm``, ``small_spy_disarm_t0``, ``small_spy_rearm``
+     - small
+     - 10, 10, 12
+     - ``DISARM`` or a second ``ARM`` two cycles after the spy event's T0, then one cycle
+       after it or in it. All three are known issues
 
 Queue overflow
 ~~~~~~~~~~~~~~
@@ -817,13 +921,16 @@ or a read that races a lane-error count, a shadow write while the pending bit ma
 lock window that may open before a failed attempt with a bad frame is discarded, a release that
 finds 39 beats free while a beat leaves, a resync written in the cycle in which a held resync
 search would start, and a spy command or a reset that may meet the end of a readout. ``STATUS``
-is read unchecked (``x``) before the first lock and during a resync, because ``PHASE`` is not
-defined there.
+is read unchecked (``x``) in the first three cycles of the first lock.
 
 A register bit that is defined only after a window is read with that bit masked. The stimulus
 then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
 This applies to ``SPY_STATUS.TRIGGERED`` and ``SPY_EVENT`` before ``T0+2``, to ``OUT_DROPPED``
-up to ``T0+L+4`` and to ``READ_SEL`` outside a readout. The first spy word may come one to four
+up to ``T0+L+4`` and to ``READ_SEL`` outside a readout. In ``STATUS`` it applies to ``PHASE``
+before the first lock, to ``LOCKED``, ``PHASE`` and ``RESYNC_ACTIVE`` from a resync command to
+two cycles after the takeover that ends it (``RESYNC_ACTIVE`` is compared, and must be set, from
+the third cycle after the search starts up to the verdict of the new lock), and to
+``COMMIT_PENDING`` while it may be clearing. The first spy word may come one to four
 cycles after its command, so the end of a readout is known only within three cycles.
 
 The model follows the specification at these corners, and the cases drive them:
@@ -834,7 +941,12 @@ The model follows the specification at these corners, and the cases drive them:
 * ``LANE_ENABLE`` completed in a T0 or in the cycle a window opens is seen from the next one;
 * ``CTRL.RESYNC`` written between a verdict and the takeover, the verdict cycle included, acts at
   the takeover, whose slot is then a resync frame, and its search starts in the cycle before that
-  T0, so the header in that cycle opens the next window.
+  T0, so the header in that cycle opens the next window;
+* ``LANE_SKEW`` takes the first header of a normal slot's period when it lies in the window,
+  whatever its contents and for disabled lanes too, and the headers of a lock event leave it
+  unchanged;
+* the lane error counters step at T0+90, so a snapshot up to T0+88 leaves the slot's failures
+  out and one from T0+91 takes them in (the two cycles between are refused).
 
 Independent check
 ~~~~~~~~~~~~~~~~~
