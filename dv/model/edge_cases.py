@@ -1018,6 +1018,7 @@ def verdict_edges_case(sc, count):
         return h
 
     h = run(first_h, 5)
+    mods = {}
     for shift in sc.options.get("shifts", (16, 18)):
         old_h = hcycles[-1]
         sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=old_h + 40)
@@ -1027,16 +1028,28 @@ def verdict_edges_case(sc, count):
         produced = [t for t in old_t0s if t <= verdict]
         resync_frames += produced
         locks.append(h_new)
+        takeover = h_new + 1 + SLOT_CYCLES
+        while takeover <= verdict or takeover < produced[-1] + SLOT_CYCLES:
+            takeover += SLOT_CYCLES
+        # A frame set between the lock and the takeover belongs to no slot, so its faults
+        # count no lane error
+        for c in range(h_new + SLOT_CYCLES, takeover - 1, SLOT_CYCLES):
+            mods[c] = [LaneMod(1, 0, MODE_CRC, 0x2), LaneMod(2, 0, MODE_SILENT, 0)]
         bcid = sc.next_bcid(bcids[old_h], 2)
         h = run(h_new, 7)
         for t in old_t0s:
             sc.read(reg.ADDR_STATUS, at=t + 3)
     for c in hcycles:
-        sc.frame(c, bcids[c])
+        sc.frame(c, bcids[c], mods=mods.get(c, []))
         sc.intended[c + 1] = 0
     sc.locks = locks
     sc.resync_frames = resync_frames
-    sc.finish(hcycles[-1] + 1)
+    if not mods:
+        raise ValueError("no frame set falls between a lock and its takeover")
+    last = hcycles[-1] + 1 + sc.build.latency
+    sc.snapshot(at=last + 2)
+    sc.read_counters(lanes=True, at=last + 4)
+    sc.end(last + 60)
 
 
 # COMMITS THAT APPLY AT A SLOT WITHOUT A GOOD LANE
