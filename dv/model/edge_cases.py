@@ -1084,6 +1084,51 @@ def commit_dead_slot_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# CROSSING-ID STEP CHANGED DURING A RESYNC
+
+def resync_step_case(sc, count):
+    """BCID_STEP committed to apply at the first resync slot, and again at a takeover two periods
+    after its lock event, where the new step is applied twice."""
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 500
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    run(first_h, 5)
+    t0s = [c + 1 for c in hcycles[1:]]
+    resync_t0 = [t0s[-1] + SLOT_CYCLES, t0s[-1] + 2 * SLOT_CYCLES]
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0s[-1] + 20)
+    sc.setting("bcid_step", 11, at=t0s[-1] + 25)
+    sc.commit(at=t0s[-1] + 30)
+    h_new = resync_t0[0] - 1 + 40
+    verdict = h_new + FRAME_WORDS
+    takeover = h_new + 1 + SLOT_CYCLES
+    while takeover <= verdict or takeover < resync_t0[-1] + SLOT_CYCLES:
+        takeover += SLOT_CYCLES
+    if takeover != h_new + 1 + 2 * SLOT_CYCLES or not resync_t0[-1] < verdict:
+        raise ValueError("the takeover is not two periods after the lock event")
+    sc.setting("bcid_step", 13, at=verdict + 5)
+    sc.commit(at=verdict + 7)
+    sc.step = 13
+    bcid = 3500
+    run(h_new, max(8, count - 4))
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, h_new]
+    sc.resync_frames = resync_t0
+    sc.finish(hcycles[-1] + 1)
+
+
 EDGE_CASES = {
     "settings_limits": settings_limits_case,
     "calibration_limits": calibration_limits_case,
@@ -1104,4 +1149,5 @@ EDGE_CASES = {
     "spy_disarm": spy_disarm_case,
     "verdict_edges": verdict_edges_case,
     "commit_dead_slot": commit_dead_slot_case,
+    "resync_step": resync_step_case,
 }
