@@ -864,9 +864,11 @@ def resync_quiet_case(sc, count):
     resync_bcid = sc.next_bcid(bcids[last_old])
     sc.write(ADDR_SPY_MATCH, (1 << 16) | resync_bcid, at=last_old - 100)
     sc.write(ADDR_SPY_CTRL, ARM, at=last_old - 98)
-    # The new phase starts in the window of the resync slot, where no lane is checked
-    h_new = last_old + SLOT_CYCLES + 5
-    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=h_new - 10)
+    # The new phase starts in the window of the resync slot, where no lane is checked. With the
+    # options it starts earlier, inside the period of the last old slot, whose lanes then fail
+    # on the second header, and the command may come in the cycle of its first header.
+    h_new = last_old + sc.options.get("new_phase", SLOT_CYCLES + 5)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=h_new - sc.options.get("command_lead", 10))
     bcid = sc.next_bcid(bcids[last_old], 2)
     run(h_new, max(8, count - 5))
     resync_t0 = last_old + 1 + SLOT_CYCLES
@@ -888,6 +890,8 @@ def resync_quiet_case(sc, count):
     for c in hcycles:
         sc.frame(c, bcids[c])
         sc.intended[c + 1] = 0
+    if h_new <= last_old + SLOT_CYCLES - 1:
+        sc.intended[last_old + 1] = sc.build.lane_mask
     sc.locks = [first_h, h_new]
     sc.resync_frames = [resync_t0]
     sc.finish(hcycles[-1] + 1)
