@@ -418,7 +418,18 @@ model.
    * - ``small_verdict_edges``
      - small
      - 16
-     - resync locks decided one cycle before and one cycle after an old T0
+     - resync locks decided one cycle before and one cycle after an old T0, lane faults on a
+       frame set that belongs to no slot, and the lane error counters
+   * - ``small_resync_step``
+     - small
+     - 12
+     - ``BCID_STEP`` committed to apply at the first resync slot and at a takeover two periods
+       after its lock event
+   * - ``small_resync_same_cycle``
+     - small
+     - 14
+     - a resync written in the cycle of the first header of the new phase, which opens the
+       window in that cycle. A known issue
    * - ``small_pending_writes``
      - small
      - 8
