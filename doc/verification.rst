@@ -954,8 +954,8 @@ The model follows the specification at these corners, and the cases drive them:
   the takeover, whose slot is then a resync frame, and its search starts in the cycle before that
   T0, so the header in that cycle opens the next window;
 * ``LANE_SKEW`` takes the first header of a normal slot's period when it lies in the window,
-  whatever its contents and for disabled lanes too, and the headers of a lock event leave it
-  unchanged;
+  whatever its contents and for disabled lanes too, and changes at T0+90 (a read at T0+89 is
+  refused). The headers of a lock event leave it unchanged;
 * the lane error counters step at T0+90, so a snapshot up to T0+88 leaves the slot's failures
   out and one from T0+91 takes them in (the two cycles between are refused).
 

@@ -331,10 +331,12 @@ class BlockModel:
             headers = timeline.headers_between(t0 - 1, t0 + LAST_SLOT_CYCLE)
             in_window = [h for h in headers if h[0] <= t0 + WINDOW_CYCLES - 2]
             # The first header of the period is accepted when it lies in the window, whatever its
-            # contents, and LANE_SKEW takes it for disabled lanes too
+            # contents, and LANE_SKEW takes it for disabled lanes too. It changes at T0+90, and a
+            # read in the cycle before is refused.
             if headers and headers[0][0] <= t0 + WINDOW_CYCLES - 2:
                 h = headers[0][0]
-                self.skew_updates[k].append((h, t0 + LAST_SLOT_CYCLE + 1, h - t0 + 1, True))
+                self.skew_updates[k].append((t0 + LAST_SLOT_CYCLE, t0 + LAST_SLOT_CYCLE + 1,
+                                             h - t0 + 1, True))
             if not enable >> k & 1:
                 slot.lane_fail |= 1 << k
                 continue

@@ -492,6 +492,9 @@ def lane_skew_case(sc, count):
     for i in range(5):
         for k in range(nl):
             sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 * k)
+        # The headers of the slot have arrived, and LANE_SKEW still holds the slot before
+        for k in range(nl):
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + 60 + 2 * k)
     snap = t0s[3] + sc.build.latency + 5
     sc.snapshot(at=snap)
     sc.read_counters(lanes=True, at=snap + 2)
