@@ -410,11 +410,12 @@ model.
      - a resync written ten cycles before the first header of the new phase, which opens the
        window because the quiet count runs from the last header, and a spy match on the
        crossing ID of the resync slot
-   * - ``small_resync_deferred``
+   * - ``small_resync_deferred``, ``small_resync_before_verdict``
      - small
-     - 14
+     - 14, 14
      - a resync written two cycles before a takeover, which locks again on the header before
-       that T0
+       that T0, and one written in the cycle before the verdict of a resync lock, which has no
+       effect
    * - ``small_verdict_edges``
      - small
      - 16

@@ -930,15 +930,22 @@ def resync_deferred_case(sc, count):
         takeover += SLOT_CYCLES
     bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
     run(h_new, max(8, count - 4))
-    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=takeover - 2)
     sc.read(reg.ADDR_STATUS, at=takeover + 30)
     sc.read(reg.ADDR_STATUS, at=takeover + 2 * SLOT_CYCLES + 10)
-
     for c in hcycles:
         sc.frame(c, bcids[c])
         sc.intended[c + 1] = 0
-    sc.locks = [first_h, h_new, takeover - 1]
-    sc.resync_frames = [t0s[4], t0s[5], takeover]
+
+    # With the option the command comes in the cycle before the verdict instead, while the
+    # search still runs, and has no effect
+    if sc.options.get("before_verdict"):
+        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=verdict - 1)
+        sc.locks = [first_h, h_new]
+        sc.resync_frames = [t0s[4], t0s[5]]
+    else:
+        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=takeover - 2)
+        sc.locks = [first_h, h_new, takeover - 1]
+        sc.resync_frames = [t0s[4], t0s[5], takeover]
     sc.finish(hcycles[-1] + 1)
 
 
