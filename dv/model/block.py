@@ -23,6 +23,17 @@ LAST_SLOT_CYCLE = SLOT_CYCLES - 2  # T0+88 closes the header period
 LATE_DISCARD = WINDOW_CYCLES + 74  # latest cycle after h0 at which a failed attempt is known
 
 
+STATUS_LOCKED = 1 << 0
+STATUS_PENDING = 1 << 1
+STATUS_RESYNC = 1 << 2
+STATUS_PHASE = 0x7F << 8
+
+
+def masked(value, known):
+    """A read value with only the known bits compared."""
+    return value if known == 0xFFFFFFFF else (value & known, known)
+
+
 class AmbiguousStimulus(Exception):
     """Raised for a stimulus whose outcome depends on behaviour left open."""
 
@@ -317,11 +328,18 @@ class BlockModel:
         ne = self.build.num_eta
         raw = np.zeros((NUM_PHI, ne), dtype=np.uint16)
         for k, timeline in enumerate(self.timelines):
+            headers = timeline.headers_between(t0 - 1, t0 + LAST_SLOT_CYCLE)
+            in_window = [h for h in headers if h[0] <= t0 + WINDOW_CYCLES - 2]
+            # The first header of the period is accepted when it lies in the window, whatever its
+            # contents, and LANE_SKEW takes it for disabled lanes too. It changes at T0+90, and a
+            # read in the cycle before is refused.
+            if headers and headers[0][0] <= t0 + WINDOW_CYCLES - 2:
+                h = headers[0][0]
+                self.skew_updates[k].append((t0 + LAST_SLOT_CYCLE, t0 + LAST_SLOT_CYCLE + 1,
+                                             h - t0 + 1, True))
             if not enable >> k & 1:
                 slot.lane_fail |= 1 << k
                 continue
-            headers = timeline.headers_between(t0 - 1, t0 + LAST_SLOT_CYCLE)
-            in_window = [h for h in headers if h[0] <= t0 + WINDOW_CYCLES - 2]
             ok = len(headers) == 1 and len(in_window) == 1
             if ok:
                 h, _, segment = headers[0]
@@ -329,16 +347,15 @@ class BlockModel:
                 words = timeline.frame_after(h, segment)
                 ok = (bcid == slot.bcid and number == k and words is not None
                       and crc32_words(words[:-1]) == int(words[-1]) & 0xFFFFFFFF)
-            if in_window:
-                h = in_window[-1][0]
-                self.skew_updates[k].append((h, t0 + LAST_SLOT_CYCLE + 1, h - t0 + 1, ok))
             if ok:
                 lo = k * TOWERS_PER_LANE
                 raw[:, lo:lo + TOWERS_PER_LANE] = towers_from_words(words)
                 slot.skews[k] = h - t0 + 1
             else:
                 slot.lane_fail |= 1 << k
-                self.count(("lane", k), t0 - 1, t0 + self.build.latency - 1)
+                # The counters step with the lane-failure mask at T0+90, and a snapshot within
+                # a cycle of it is refused
+                self.count(("lane", k), t0 + SLOT_CYCLES - 2, t0 + SLOT_CYCLES)
         slot.raw = raw
 
     def submit(self, slot):
@@ -403,8 +420,6 @@ class BlockModel:
             self.search_from = attempt.settled
             return
         t0 = attempt.h0 + 1
-        for k, h in attempt.headers.items():
-            self.skew_updates[k].append((h, n, h - attempt.h0, True))
         if self.ever_locked_at is None:
             self.ever_locked_at = n
         old = self.timer
@@ -431,18 +446,26 @@ class BlockModel:
     # REGISTER ACCESSES
 
     def status(self, n):
-        if not self.ever_locked(n) or self.state != LOCKED or n < self.ever_locked_at + 3:
-            return UNCHECKED
-        if self.deferred_resync:
-            return UNCHECKED
-        if self.takeover_t0 is not None and self.resync_at is not None \
-                and n <= self.takeover_t0 + 2:
-            return UNCHECKED
         pending = self.pending(n)
-        if pending is None:
+        known = 0xFFFFFFFF & ~(STATUS_PENDING if pending is None else 0)
+        if not self.ever_locked(n):
+            # Nothing but the pending bit is set before the first lock, and PHASE is undefined
+            value = reg.status_word(False, bool(pending), False, False, 0)
+            return masked(value, known & ~STATUS_PHASE)
+        if n < self.ever_locked_at + 3:
             return UNCHECKED
+        if self.state != LOCKED:
+            # A resync search reads as active from three cycles after the command
+            active = n >= self.resync_at + 3
+            value = reg.status_word(False, bool(pending), active, True, 0)
+            known &= ~(STATUS_LOCKED | STATUS_PHASE | (0 if active else STATUS_RESYNC))
+            return masked(value, known)
+        if self.deferred_resync or (self.takeover_t0 is not None and self.resync_at is not None
+                                    and n <= self.takeover_t0 + 2):
+            value = reg.status_word(False, bool(pending), False, True, 0)
+            return masked(value, known & ~(STATUS_LOCKED | STATUS_PHASE | STATUS_RESYNC))
         phase = (n - self.timer.next_t0) % SLOT_CYCLES
-        return reg.status_word(True, pending, False, True, phase)
+        return masked(reg.status_word(True, bool(pending), False, True, phase), known)
 
     def lane_skew(self, n, lane):
         values = []
