@@ -175,6 +175,7 @@ module cct_ingest
 
   // LOCK SEARCH
   lock_state_e                    lock_state_q;
+  logic                           resync_now;
   lock_state_e                    lock_state_d;
   logic        [AttemptWidth-1:0] attempt_cycle_q;
   logic                           attempt_active;
@@ -183,7 +184,8 @@ module cct_ingest
   bcid_t                          open_bcid;
   bcid_t                          lock_bcid_q;
 
-  assign attempt_open = lock_state_q == LockSearch && 32'(quiet_q) == QuietCycles && header_seen;
+  assign attempt_open = (lock_state_q == LockSearch || resync_now) &&
+      32'(quiet_q) == QuietCycles && header_seen;
   assign attempt_active = lock_state_q == LockAttempt;
   assign attempt_window = attempt_open || (attempt_active && 32'(attempt_cycle_q) <= WindowLast);
   assign attempt_close = attempt_active && 32'(attempt_cycle_q) == WindowLast;
@@ -257,6 +259,11 @@ module cct_ingest
   assign resync_take = lock_state_q == Locked && resync_request &&
       (!takeover_pending_q || takeover_now);
 
+  // The command arrives a cycle after its write was accepted, but its search starts in the write
+  // cycle. A request taken at once therefore lets the header of the write cycle open a window and
+  // makes a T0 in this cycle a resync slot. A request held for a takeover starts on time.
+  assign resync_now = resync_i && lock_state_q == Locked && !takeover_pending_q;
+
   always_comb begin
     lock_state_d = lock_state_q;
     unique case (lock_state_q)
@@ -273,7 +280,9 @@ module cct_ingest
         end
       end
       Locked: begin
-        if (resync_take) begin
+        if (attempt_open && !attempt_fail) begin
+          lock_state_d = LockAttempt;
+        end else if (resync_take) begin
           lock_state_d = LockSearch;
         end
       end
@@ -395,7 +404,7 @@ module cct_ingest
 
     t0_tag.seq      = seq_q;
     t0_tag.bcid     = bcid_advance(bcid_base, settings_now.bcid_step, settings_now.orbit_len);
-    t0_tag.resync   = resync_active_q;
+    t0_tag.resync   = resync_active_q || resync_now;
     t0_tag.bank     = bank_i ^ commit_pending_i;
     t0_tag.settings = settings_now;
   end
@@ -429,7 +438,7 @@ module cct_ingest
       frame_slot_q   <= '0;
     end else if (t0) begin
       emit_cycle_q   <= CycleWidth'(1);
-      frame_resync_q <= resync_active_q;
+      frame_resync_q <= t0_tag.resync;
       frame_enable_q <= lane_enable_i;
       frame_slot_q   <= seq_q[SlotIndexWidth-1:0];
     end else if (emit_cycle_q != EmitIdle) begin
@@ -532,9 +541,9 @@ module cct_ingest
   assign phase_cycle = frame_run_q ? frame_cycle_q : timer_cycle_q;
   assign phase_o = !(frame_run_q || timer_run_q) ? Cycle0 :
       (phase_cycle == Cycle0) ? CycleLast : phase_cycle - 1'b1;
-  assign locked_o = lock_state_q == Locked;
+  assign locked_o = lock_state_q == Locked && !resync_now;
   assign ever_locked_o = ever_locked_q;
-  assign resync_active_o = resync_active_q;
+  assign resync_active_o = resync_active_q || resync_now;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -565,6 +574,12 @@ module cct_ingest
   else $error("illegal lock state");
   assert property (@(posedge clk_i) disable iff (!rst_ni) locked_o |-> ever_locked_o)
   else $error("locked but never locked");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resync_now |-> resync_take && !takeover_now)
+  else $error("resync taken at once during a takeover");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      attempt_open |-> lock_state_q != LockAttempt)
+  else $error("lock window opened during an attempt");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       frame_cycle_q <= CycleLast && timer_cycle_q <= CycleLast && slot_cycle_q <= CycleLast)
   else $error("timer cycle out of range");

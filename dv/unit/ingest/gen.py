@@ -413,6 +413,12 @@ class Model:
                 state["resync_active"] = take
                 if take:
                     state.update(mode="search", search_from=t, locked=False)
+            # A resync pulse reaches the ingest a cycle after its write, and a search taken at once
+            # starts in the write cycle. A held one starts at the takeover as above.
+            if (t + 1 < n and case.rst[t + 1] and case.resync[t + 1] and state["mode"] == "locked"
+                    and state["pending"] is None):
+                state.update(mode="search", search_from=t, locked=False, resync_active=True)
+
             # Window opening
             if (state["mode"] == "search" and t >= state["search_from"] and self.quiet[t] >= QUIET
                     and any(self.header[k][t] and case.enable[t] >> k & 1 for k in range(lanes))):
@@ -640,6 +646,17 @@ def case_resync_early(lanes, seed, name="resync_early"):
     return case
 
 
+def case_resync_at_t0(lanes, seed, name="resync_shift_0"):
+    # The pulse comes in a T0, a cycle after its write, so that slot is a resync slot and the
+    # header of lane 0 in the write cycle opens the new window on the same phase.
+    case = Case(name, lanes, 1500, seed)
+    t0s, _ = stream(case, 60, 15, 1700, random_skews(case))
+    case.resync[t0s[5]] = 1
+    case.expect_t0 = t0s[1:]
+    case.expect_resync = [t0s[5]]
+    return case
+
+
 def case_commit_takeover(lanes, seed, name="commit_takeover"):
     # A commit applies at a takeover that comes two periods after the lock event.
     case = Case(name, lanes, 1500, seed)
@@ -716,6 +733,7 @@ def build_cases(lanes, large):
             case_quiet_edge(lanes, seed + 17),
             case_resync_early(lanes, seed + 18),
             case_commit_takeover(lanes, seed + 19),
+            case_resync_at_t0(lanes, seed + 20),
         ]
     else:
         cases = [
@@ -725,6 +743,7 @@ def build_cases(lanes, large):
             case_lock_retry(lanes, seed + 5, "small_lock_retry"),
             case_resync(lanes, seed + 4, 45, lambda t0s: t0s[5] + 70, "small_resync_shift_45",
                         failed=[(5, (1 << lanes) - 1)]),
+            case_resync_at_t0(lanes, seed + 6, "small_resync_shift_0"),
         ]
     for case in cases:
         case.filler()
@@ -768,9 +787,10 @@ def check_resync(case, model, shift):
     times = [f["t0"] for f in frames]
     if any(b - a < PERIOD for a, b in zip(times, times[1:])):
         raise SystemExit(f"{case.name}: T0s closer than a period: {times}")
+    # The pulse comes a cycle after its write, so a T0 in the pulse cycle is already a resync slot
     command = case.resync.index(1)
     resync = [f for f in frames if f["resync"]]
-    if not resync or any(f["t0"] <= command for f in resync):
+    if not resync or any(f["t0"] < command for f in resync):
         raise SystemExit(f"{case.name}: resync frames {[f['t0'] for f in resync]}")
     after = [f for f in frames if resync[-1]["t0"] < f["t0"] <= case.traffic_end + shift]
     if not after or any((f["t0"] - 60 - shift) % PERIOD for f in after):

@@ -17,7 +17,7 @@ obj_dir/Vtb_ingest +outdir=OUTDIR +verilator+rand+reset+2 +verilator+seed+1
 
 For each build, `gen.py` writes `<build>_stim.txt`, `<build>_exp.txt` and `<build>_cases.txt`. A stimulus line holds the inputs of one cycle. An expected line holds the outputs of that cycle, or a single 0 for a cycle in reset, which is not checked.
 
-The register unit is emulated. A commit written in cycle W is pending from W+1. At the T0 where it applies, the bank bit toggles and the active settings take the shadow values in the next cycle, and the pending bit clears 12 cycles after that T0.
+The register unit is emulated. A commit written in cycle W is pending from W+1. At the T0 where it applies, the bank bit toggles and the active settings take the shadow values in the next cycle, and the pending bit clears 12 cycles after that T0. A resync written in cycle W arrives as a pulse in W+1, and a search that it starts at once starts in W.
 
 The bench checks these outputs in every cycle:
 
@@ -52,6 +52,7 @@ Traffic is random apart from what a case sets. Idle cycles carry valid words wit
 | `reset_mid_header` | large | reset released inside a header burst, and again later |
 | `resync_shift_1`, `_45`, `_89` | large | resync after the traffic phase moves by 1, 45 and 89 cycles |
 | `small_resync_shift_45` | small | as `resync_shift_45` |
+| `resync_shift_0` | both | resync pulse in a T0, so that slot is a resync slot and the header in the cycle before opens the new window on the same phase |
 | `resync_early` | large | traffic 40 cycles early, so the new window opens inside the last normal slot |
 | `resync_hold` | large | resync between the first verdict and the takeover, again when locked, once during a search |
 | `commit` | large | commit changing the crossing-ID step and orbit, a sum that reaches the orbit exactly |
