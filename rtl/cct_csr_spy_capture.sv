@@ -64,39 +64,52 @@ module cct_csr_spy_capture
   assign command = arm_i || disarm_i;
 
   // ARMING
-  // The T0 stage keeps the arm state of the T0 cycle, so an arm accepted at T0 waits for the
-  // next slot. A command in the stage cycle wins over the trigger.
+  // The T0 stage keeps the arm state and match settings from before the T0 cycle, so an arm
+  // accepted at T0 waits for the next slot. SPY_EVENT takes the spy event even when a command
+  // meets it, because the event was taken at its T0. A command at T0 or in the stage cycle stops
+  // the capture instead.
   logic  armed_q;
   logic  triggered_q;
   logic  match_enable_q;
   bcid_t match_bcid_q;
   logic  t0_q;
   logic  t0_armed_q;
+  logic  t0_command_q;
+  logic  t0_match_enable_q;
+  bcid_t t0_match_bcid_q;
   seq_t  t0_seq_q;
   bcid_t t0_bcid_q;
   logic  t0_resync_q;
+  logic  take;
   logic  trigger;
   logic  in_done;
   logic  out_done;
   logic  out_drop;
   logic  finished;
 
-  assign trigger = t0_q && t0_armed_q && !t0_resync_q && !command &&
-      (!match_enable_q || t0_bcid_q == match_bcid_q);
+  assign take = t0_q && t0_armed_q && !t0_resync_q &&
+      (!t0_match_enable_q || t0_bcid_q == t0_match_bcid_q);
+  assign trigger = take && !t0_command_q && !command;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      t0_q        <= 1'b0;
-      t0_armed_q  <= 1'b0;
-      t0_seq_q    <= '0;
-      t0_bcid_q   <= '0;
-      t0_resync_q <= 1'b0;
+      t0_q              <= 1'b0;
+      t0_armed_q        <= 1'b0;
+      t0_command_q      <= 1'b0;
+      t0_match_enable_q <= 1'b0;
+      t0_match_bcid_q   <= '0;
+      t0_seq_q          <= '0;
+      t0_bcid_q         <= '0;
+      t0_resync_q       <= 1'b0;
     end else begin
-      t0_q        <= t0_i;
-      t0_armed_q  <= armed_q && !triggered_q && !command;
-      t0_seq_q    <= t0_tag_i.seq;
-      t0_bcid_q   <= t0_tag_i.bcid;
-      t0_resync_q <= t0_tag_i.resync;
+      t0_q              <= t0_i;
+      t0_armed_q        <= armed_q && !triggered_q;
+      t0_command_q      <= command;
+      t0_match_enable_q <= match_enable_q;
+      t0_match_bcid_q   <= match_bcid_q;
+      t0_seq_q          <= t0_tag_i.seq;
+      t0_bcid_q         <= t0_tag_i.bcid;
+      t0_resync_q       <= t0_tag_i.resync;
     end
   end
 
@@ -126,7 +139,7 @@ module cct_csr_spy_capture
     if (!rst_ni) begin
       event_seq_q  <= '0;
       event_bcid_q <= '0;
-    end else if (trigger) begin
+    end else if (take) begin
       event_seq_q  <= t0_seq_q;
       event_bcid_q <= t0_bcid_q;
     end
