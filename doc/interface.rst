@@ -160,8 +160,9 @@ Resync
   than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect, and one written between
   a verdict and the takeover acts at the takeover, so that slot is already a resync frame. A
   write accepted in the verdict cycle itself counts as written after the verdict. A command that
-  acts at a takeover starts the new search in the cycle before the takeover slot's T0, so a
-  header in that cycle can already open the new window.
+  acts at once starts the new search in the cycle in which the write is accepted, and one that
+  acts at a takeover starts it in the cycle before the takeover slot's T0. In either case a header
+  in that cycle can already open the new window.
   Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. Frames are never produced
   before the first lock after reset. A resync frame carries zero towers, a zero lane-failure mask
   and the resync flag.
@@ -937,7 +938,9 @@ Meeting requests
   The spy acts on the state before the cycle in which a command is accepted. A capture that would
   end in the cycle of an ARM or DISARM is dropped. A READ command in the cycle in which the capture
   of its buffer ends is refused, because the captured bit is not yet set. An ARM accepted in the
-  cycle of a slot's T0 does not take that slot.
+  cycle of a slot's T0 does not take that slot. A DISARM or ARM accepted in the cycle of the spy
+  event's T0 or later comes after the spy event, so ``SPY_EVENT`` takes that event while the
+  capture stops or starts over.
 
 Reset
   Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout.
