@@ -9,8 +9,9 @@ the architecture notes that describe it. Row 30 is the jet placement defect of t
 Three changes before the release (the jet peak key, far towers merged by label, and a queued bit
 against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
 the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
-32 to 34 and 36 to 40. Each row below is a fault a reviewer showed with a concrete case, the fix
-now in the design or the specification, and the test or run that covers it.
+32 to 34 and 36 to 40. Rows 44 and 45 are RTL faults found after the release by top-level cases
+written from the specification. Each row below is a fault shown with a concrete case, the fix now
+in the design or the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +378,22 @@ now in the design or the specification, and the test or run that covers it.
      - medium
      - No queued bit is built (row 41).
      - Not applicable.
+   * - 44
+     - A resync accepted in the cycle before an old T0 left that slot a normal slot with every lane
+       failed instead of a resync frame, and a header in the cycle of the write did not open the
+       new window. The command reaches the ingest through a register, so the ingest acted a cycle
+       after the write.
+     - medium
+     - The ingest takes a request that arrives while it is locked with no takeover pending as if in
+       the cycle of the write. A T0 in the arrival cycle is a resync slot, and a header of the write
+       cycle can open the window. A request held for a takeover keeps its timing.
+     - ``small_resync_edges`` and ``small_resync_same_cycle``, and ``resync_shift_0`` of the ingest
+       unit test (``make test-unit-ingest``), which puts the pulse in a T0.
+   * - 45
+     - A ``DISARM`` at the spy event's T0 or one cycle after it, or a second ``ARM`` one cycle after
+       it, left ``SPY_EVENT`` at the previous spy event. The event register was written only with
+       the capture trigger, which any command blocked.
+     - low
+     - ``SPY_EVENT`` is written from the arm state and the match settings before the T0 cycle,
+       whatever command follows. A command at T0 or one cycle later still stops the capture.
+     - ``small_spy_disarm``, ``small_spy_disarm_t0`` and ``small_spy_rearm``.
