@@ -392,7 +392,7 @@ model.
      - 16, 16
      - a resync accepted in a T0 and one accepted in the cycle before a T0 (two cycles before in
        ``small_resync_lead``), a commit in the cycle after the first lock verdict, and after a
-       reset a commit three cycles before the verdict. ``small_resync_edges`` is a known issue
+       reset a commit three cycles before the verdict
    * - ``small_cycle_edges``
      - small
      - 30
@@ -430,7 +430,7 @@ model.
      - small
      - 14
      - a resync written in the cycle of the first header of the new phase, which opens the
-       window in that cycle. A known issue
+       window in that cycle
    * - ``small_pending_writes``
      - small
      - 8
@@ -444,7 +444,7 @@ model.
      - small
      - 10, 10, 12
      - ``DISARM`` or a second ``ARM`` two cycles after the spy event's T0, then one cycle
-       after it or in it. All three are known issues
+       after it or in it
 
 Queue overflow
 ~~~~~~~~~~~~~~
