@@ -557,23 +557,29 @@ module tb_front_spy
     end
   endtask
 
-  // Arms in cycle at and returns the first slot whose T0 is later and that the spy takes.
-  task automatic arm_at(int at, logic [31:0] match);
-    int accepted;
-    write_expect(SpyMatch, match, Okay, accepted);
+  // Sends a SPY_CTRL command that must be accepted in cycle at.
+  task automatic command_at(int at, logic [31:0] data);
     at_cycle(at);
     awaddr  = SpyCtrl;
-    wdata   = Arm;
+    wdata   = data;
     wstrb   = 4'h1;
     awvalid = 1'b1;
     wvalid  = 1'b1;
     @(posedge clk);
-    if (!(awready && wready) || cyc != at) fail("arm not accepted in its cycle");
+    if (!(awready && wready) || cyc != at)
+      fail($sformatf("command %h not accepted in its cycle", data));
     @(negedge clk);
     awvalid = 1'b0;
     wvalid  = 1'b0;
     while (!bvalid) @(negedge clk);
-    if (bresp !== Okay) fail("arm refused");
+    if (bresp !== Okay) fail($sformatf("command %h refused", data));
+  endtask
+
+  // Arms in cycle at and returns the first slot whose T0 is later and that the spy takes.
+  task automatic arm_at(int at, logic [31:0] match);
+    int accepted;
+    write_expect(SpyMatch, match, Okay, accepted);
+    command_at(at, Arm);
   endtask
 
   function automatic int spy_slot(int armed_at, logic [31:0] match);
@@ -777,6 +783,18 @@ module tb_front_spy
     while (cyc < t + Lat + 400) @(negedge clk);
     expect_status(32'h04, "no output capture after disarm");
     command(ReadOut, Slverr);
+
+    // DISARM in the spy event's T0 or a cycle later, or ARM a cycle later, stops the capture and
+    // leaves that event in SPY_EVENT
+    for (int variant = 0; variant < 3; variant++) begin
+      t = next_t0 + Period;
+      arm_at(t - 5, 32'h0);
+      command_at(variant == 0 ? t : t + 1, variant == 2 ? Arm : Disarm);
+      at_cycle(t + 3);
+      expect_event(slot_index(t));
+      expect_status(variant == 2 ? 32'h01 : 32'h00, "command at the spy event's T0");
+      command(Disarm, Okay);
+    end
 
     // re-arm while armed starts over with the next slot
     t = next_t0 + Period;
