@@ -396,4 +396,5 @@ in the design or the specification, and the test or run that covers it.
      - low
      - ``SPY_EVENT`` is written from the arm state and the match settings before the T0 cycle,
        whatever command follows. A command at T0 or one cycle later still stops the capture.
-     - ``small_spy_disarm``, ``small_spy_disarm_t0`` and ``small_spy_rearm``.
+     - ``small_spy_disarm``, ``small_spy_disarm_t0`` and ``small_spy_rearm``, and the same three
+       commands in the spy scenarios of the front-end unit test (``make test-unit-front``).
