@@ -938,9 +938,9 @@ Meeting requests
   The spy acts on the state before the cycle in which a command is accepted. A capture that would
   end in the cycle of an ARM or DISARM is dropped. A READ command in the cycle in which the capture
   of its buffer ends is refused, because the captured bit is not yet set. An ARM accepted in the
-  cycle of a slot's T0 does not take that slot. A DISARM or ARM accepted in the cycle of the spy
-  event's T0 or later comes after the spy event, so ``SPY_EVENT`` takes that event while the
-  capture stops or starts over.
+  cycle of a slot's T0 does not take that slot. For the same reason a DISARM or ARM accepted in
+  the cycle of the spy event's T0 does not cancel that event. ``SPY_EVENT`` still takes it, while
+  the capture stops or starts over.
 
 Reset
   Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout.
