@@ -3,8 +3,43 @@ module cct_props_gather
   import cct_pkg::*;
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
-    parameter type in_row_t = logic,
-    parameter type out_row_t = logic
+    parameter type in_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      logic parity;
+      struct packed {
+        cct_label_t     label;
+        cct_own_label_t own;
+        cct_tower_t     tower;
+        struct packed {
+          logic               valid;
+          logic [4:0]         position;
+          et_t                part;
+          logic [EtWidth+3:0] weight;
+        } [1:0] share;
+      } [Cfg.num_eta-1:0] tower;
+    },
+    parameter type out_row_t = struct packed {
+      logic parity;
+      logic last;
+      phi_t phi;
+      struct packed {
+        logic                valid;
+        logic                high;
+        label_id_t           id;
+        et_t                 et;
+        cct_label_t          label;
+        logic [EtWidth+4:0]  share_sum;
+        logic [EtWidth+8:0]  weight_sum;
+        logic [EtWidth+10:0] eta_moment;
+        logic [EtWidth+10:0] phi_moment;
+        logic                share_sat;
+        logic [EtWidth+3:0]  core_et;
+        logic [IsoWidth-1:0] iso;
+      } [Cfg.num_eta/2-1:0] slot;
+    }
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -73,9 +108,11 @@ module cct_props_gather
   } seat_t;
 
   // WINDOW
-  // Rows c-4 to c+4 around the seed row c, the newest straight from the input.
-  in_row_t window_q[WindowRows-1];
-  in_row_t window  [  WindowRows];
+  // Rows c-4 to c+4 around the seed row c, the newest straight from the input. The rows are
+  // packed arrays, because the layout flow's synthesis makes a memory of an unpacked shift
+  // register and rejects it for its size.
+  in_row_t [WindowRows-2:0] window_q;
+  in_row_t [WindowRows-1:0] window;
   logic    [WindowRows-2:0] window_valid_q;
 
   always_comb begin
