@@ -4,9 +4,42 @@ module cct_props_seeds
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned NumLanes = 4,
-    parameter type in_row_t = logic,
-    parameter type entry_t = logic,
-    parameter type lead_t = logic,
+    parameter type in_row_t = struct packed {
+      logic parity;
+      logic last;
+      phi_t phi;
+      struct packed {
+        logic                valid;
+        logic                high;
+        label_id_t           id;
+        et_t                 et;
+        cct_label_t          label;
+        logic [EtWidth+4:0]  share_sum;
+        logic [EtWidth+8:0]  weight_sum;
+        logic [EtWidth+10:0] eta_moment;
+        logic [EtWidth+10:0] phi_moment;
+        logic                share_sat;
+        logic [EtWidth+3:0]  core_et;
+        logic [IsoWidth-1:0] iso;
+      } [Cfg.num_eta/2-1:0] slot;
+    },
+    parameter type entry_t = struct packed {
+      phi_t                phi;
+      eta_t                eta;
+      cct_label_t          label;
+      logic [EtWidth+4:0]  share_sum;
+      logic [EtWidth+8:0]  weight_sum;
+      logic [EtWidth+10:0] eta_moment;
+      logic [EtWidth+10:0] phi_moment;
+      logic                share_sat;
+      logic [EtWidth+3:0]  core_et;
+      logic [IsoWidth-1:0] iso;
+    },
+    parameter type lead_t = struct packed {
+      logic      valid;
+      label_id_t id;
+      et_t       et;
+    },
     localparam int unsigned StoreDepth = 2 * MaxSeeds / NumLanes,
     localparam int unsigned StoreAddrWidth = $clog2(StoreDepth)
 ) (
