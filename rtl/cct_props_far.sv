@@ -5,9 +5,36 @@ module cct_props_far
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned RowLabels = 8,  // far labels accumulated per row
     parameter int unsigned PoolsLatency = 5,  // last share row in to done, checked in every run
-    parameter type in_row_t = logic,
-    parameter type pool_t = logic,
-    parameter type sums_t = logic
+    parameter int unsigned NumLabels = MaxSeeds,  // fewer only for a layout at reduced size
+    parameter type in_row_t = struct packed {
+      logic first;
+      logic last;
+      phi_t phi;
+      logic [6:0] index;
+      logic parity;
+      struct packed {
+        cct_label_t     label;
+        cct_own_label_t own;
+        cct_tower_t     tower;
+        struct packed {
+          logic               valid;
+          logic [4:0]         position;
+          et_t                part;
+          logic [EtWidth+3:0] weight;
+        } [1:0] share;
+      } [Cfg.num_eta-1:0] tower;
+    },
+    parameter type pool_t = struct packed {
+      logic [FullSumWidth-1:0]          et;
+      logic [FullSumWidth+EtaWidth-1:0] eta_moment;
+      logic [FullSumWidth+PhiWidth-1:0] phi_moment;
+      logic                             sat;
+    },
+    parameter type sums_t = struct packed {
+      logic [FullSumWidth-1:0] total;
+      logic [FullSumWidth-1:0] unclustered;
+      logic                    far_drop;
+    }
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,12 +48,12 @@ module cct_props_far
     input logic event_valid_i,
     input logic event_parity_i,
 
-    input phi_t [1:0][MaxSeeds-1:0] seed_phi_i,
+    input phi_t [1:0][NumLabels-1:0] seed_phi_i,
 
-    output pool_t [1:0][MaxSeeds-1:0] pools_o,
-    output sums_t [1:0]               sums_o,
-    output logic                      done_o,
-    output logic                      done_parity_o
+    output pool_t [1:0][NumLabels-1:0] pools_o,
+    output sums_t [1:0]                sums_o,
+    output logic                       done_o,
+    output logic                       done_parity_o
 );
 
   localparam int unsigned NumEta = Cfg.num_eta;
@@ -41,6 +68,7 @@ module cct_props_far
   localparam int unsigned DphiWidth = PhiWidth;  // signed, -36 to 35
   localparam int unsigned RecordPhiWidth = RowSumWidth + DphiWidth;  // signed
   localparam int unsigned HalfPhi = NumPhi / 2;
+  localparam int unsigned IndexWidth = $clog2(NumLabels);
   localparam pool_t PoolProbe = '0;
   localparam int unsigned PoolEtaWidth = $bits(PoolProbe.eta_moment);
   localparam int unsigned PoolPhiWidth = $bits(PoolProbe.phi_moment);
@@ -228,7 +256,7 @@ module cct_props_far
 
     for (int slot = 0; slot < RowLabels; slot++) begin
       record_sat2_q[slot] <= |(member[slot] & sat1_q);
-      seed_phi2_q[slot]   <= seed_phi_i[meta1_q.parity][slot_label1_q[slot]];
+      seed_phi2_q[slot]   <= seed_phi_i[meta1_q.parity][IndexWidth'(slot_label1_q[slot])];
     end
     record_valid2_q <= slot_valid1_q;
     label2_q        <= slot_label1_q;
@@ -319,9 +347,9 @@ module cct_props_far
   // The slots of a row hold distinct labels, so each entry takes at most one record per row.
   // Each entry has its own adder, shared by the two banks, because the rows of two events never
   // reach this stage together.
-  pool_t [1:0][MaxSeeds-1:0] pools_q;
+  pool_t [1:0][NumLabels-1:0] pools_q;
 
-  for (genvar label = 0; label < MaxSeeds; label++) begin : g_pool
+  for (genvar label = 0; label < NumLabels; label++) begin : g_pool
     logic    [RowLabels-1:0] hit;
     addend_t                 add;
     pool_t                   current;
