@@ -4,13 +4,38 @@ module cct_props_final
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
     parameter int unsigned NumLanes = 4,
+    parameter int unsigned NumLabels = MaxSeeds,  // fewer only for a layout at reduced size
     parameter int unsigned Budget = 166,
     parameter int unsigned FinishLatency = 35,  // start to clusters valid, checked in every run
-    parameter type entry_t = logic,
-    parameter type pool_t = logic,
-    parameter type lead_t = logic,
-    parameter type sums_t = logic,
-    localparam int unsigned StoreAddrWidth = $clog2(2 * MaxSeeds / NumLanes)
+    parameter type entry_t = struct packed {
+      phi_t                phi;
+      eta_t                eta;
+      cct_label_t          label;
+      logic [EtWidth+4:0]  share_sum;
+      logic [EtWidth+8:0]  weight_sum;
+      logic [EtWidth+10:0] eta_moment;
+      logic [EtWidth+10:0] phi_moment;
+      logic                share_sat;
+      logic [EtWidth+3:0]  core_et;
+      logic [IsoWidth-1:0] iso;
+    },
+    parameter type pool_t = struct packed {
+      logic [FullSumWidth-1:0]          et;
+      logic [FullSumWidth+EtaWidth-1:0] eta_moment;
+      logic [FullSumWidth+PhiWidth-1:0] phi_moment;
+      logic                             sat;
+    },
+    parameter type lead_t = struct packed {
+      logic      valid;
+      label_id_t id;
+      et_t       et;
+    },
+    parameter type sums_t = struct packed {
+      logic [FullSumWidth-1:0] total;
+      logic [FullSumWidth-1:0] unclustered;
+      logic                    far_drop;
+    },
+    localparam int unsigned StoreAddrWidth = $clog2(2 * NumLabels / NumLanes)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,18 +47,18 @@ module cct_props_final
     input logic pools_done_i,
     input logic pools_parity_i,
 
-    output logic                                        read_en_o,
-    output logic     [StoreAddrWidth-1:0]               read_addr_o,
-    input  entry_t   [      NumLanes-1:0]               read_data_i,
-    input  logic     [               1:0][MaxSeeds-1:0] present_i,
-    input  lead_t    [               1:0][MaxSeeds-1:0] leads_i,
-    input  pool_t    [               1:0][MaxSeeds-1:0] pools_i,
-    input  phi_t     [               1:0][MaxSeeds-1:0] seed_phi_i,
-    input  sums_t    [               1:0]               sums_i,
-    input  cct_tag_t [               1:0]               tags_i,
+    output logic                                         read_en_o,
+    output logic     [StoreAddrWidth-1:0]                read_addr_o,
+    input  entry_t   [      NumLanes-1:0]                read_data_i,
+    input  logic     [               1:0][NumLabels-1:0] present_i,
+    input  lead_t    [               1:0][NumLabels-1:0] leads_i,
+    input  pool_t    [               1:0][NumLabels-1:0] pools_i,
+    input  phi_t     [               1:0][NumLabels-1:0] seed_phi_i,
+    input  sums_t    [               1:0]                sums_i,
+    input  cct_tag_t [               1:0]                tags_i,
 
     output logic                                  clusters_valid_o,
-    output cct_cluster_entry_t [    MaxSeeds-1:0] clusters_o,
+    output cct_cluster_entry_t [   NumLabels-1:0] clusters_o,
     output logic               [             6:0] cluster_count_o,
     output logic               [FullSumWidth-1:0] total_et_o,
     output logic               [FullSumWidth-1:0] unclustered_et_o,
@@ -44,7 +69,8 @@ module cct_props_final
 
   localparam int unsigned HalfPhi = NumPhi / 2;
   localparam int unsigned NumEta = Cfg.num_eta;
-  localparam int unsigned NumSteps = MaxSeeds / NumLanes;
+  localparam int unsigned NumSteps = NumLabels / NumLanes;
+  localparam int unsigned IndexWidth = $clog2(NumLabels);
   localparam int unsigned StepWidth = $clog2(NumSteps);
   localparam int unsigned CentroidScale = 1 << CentroidFrac;
   localparam int unsigned PhiRange = NumPhi * CentroidScale;  // 1152
@@ -227,15 +253,15 @@ module cct_props_final
     always_ff @(posedge clk_i) begin
       entry_t entry;
       label_id_t own;
-      label_id_t label;
+      logic [IndexWidth-1:0] label;
       logic bank;
       logic present;
       logic take_lead;
       logic take_own;
 
       entry = read_data_i[lane];
-      own = {step_pipe_q[1], (LabelWidth - StepWidth)'(lane)};
-      label = entry.label.id;
+      own = label_id_t'(step_pipe_q[1]) * label_id_t'(NumLanes) + label_id_t'(lane);
+      label = IndexWidth'(entry.label.id);
       bank = parity_pipe_q[1];
       present = present_i[bank][own];
       take_lead = present && entry.label.valid && leads_i[bank][label].valid &&
@@ -478,7 +504,7 @@ module cct_props_final
   end
 
   // CLUSTER OBJECTS
-  cct_cluster_entry_t [MaxSeeds-1:0] clusters_q;
+  cct_cluster_entry_t [NumLabels-1:0] clusters_q;
 
   function automatic cct_cluster_entry_t finish(object_t item, logic [EtaCentroidWidth-1:0] eta,
                                                 logic [QuoWidth-1:0] phi,
@@ -529,7 +555,7 @@ module cct_props_final
     end
   end
 
-  for (genvar label = 0; label < MaxSeeds; label++) begin : g_cluster
+  for (genvar label = 0; label < NumLabels; label++) begin : g_cluster
     localparam int unsigned Lane = label % NumLanes;
     localparam int unsigned Step = label / NumLanes;
 
