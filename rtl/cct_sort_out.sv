@@ -2,7 +2,9 @@
 module cct_sort_out
   import cct_pkg::*;
 #(
-    parameter cct_cfg_t Cfg = CfgLarge
+    parameter cct_cfg_t Cfg = CfgLarge,
+    // Fewer clusters only for a layout at reduced size, a power of two
+    parameter int unsigned NumClusters = MaxSeeds
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,7 +17,7 @@ module cct_sort_out
 
     // Clusters of one event
     input logic                                  clusters_valid_i,
-    input cct_cluster_entry_t [    MaxSeeds-1:0] clusters_i,
+    input cct_cluster_entry_t [ NumClusters-1:0] clusters_i,
     input logic               [             6:0] cluster_count_i,
     input logic               [FullSumWidth-1:0] total_et_i,
     input logic               [FullSumWidth-1:0] unclustered_et_i,
@@ -50,7 +52,6 @@ module cct_sort_out
 );
 
   // PARAMETERS
-  localparam int unsigned NumClusters = MaxSeeds;
   localparam int unsigned KeyWidth = 1 + FullSumWidth + LabelWidth;
   localparam int unsigned LayersPerStage = 2;  // two compare layers meet 2.5 ns with margin
   localparam int unsigned NumSlots = 1 << SlotIndexWidth;
