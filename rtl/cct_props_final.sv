@@ -71,6 +71,7 @@ module cct_props_final
   localparam int unsigned NumEta = Cfg.num_eta;
   localparam int unsigned NumSteps = NumLabels / NumLanes;
   localparam int unsigned IndexWidth = $clog2(NumLabels);
+  localparam int unsigned LaneIndexWidth = $clog2(NumLanes);
   localparam int unsigned StepWidth = $clog2(NumSteps);
   localparam int unsigned CentroidScale = 1 << CentroidFrac;
   localparam int unsigned PhiRange = NumPhi * CentroidScale;  // 1152
@@ -260,7 +261,7 @@ module cct_props_final
       logic take_own;
 
       entry = read_data_i[lane];
-      own = label_id_t'(step_pipe_q[1]) * label_id_t'(NumLanes) + label_id_t'(lane);
+      own = (label_id_t'(step_pipe_q[1]) << LaneIndexWidth) | label_id_t'(lane);
       label = IndexWidth'(entry.label.id);
       bank = parity_pipe_q[1];
       present = present_i[bank][own];
