@@ -111,6 +111,11 @@ $(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 # and a run that fails leaves none. The runs are short, so TEST_OPT keeps the C++ compile cheap.
 # The code that runs once at start-up stays at Verilator's default of no optimization.
 TEST_OPT ?= -O1
+# Most unit runs take seconds against minutes of compiling, so their models are compiled without
+# optimization. The units in UNIT_OPTIMIZED run long enough to repay TEST_OPT. The Verilator
+# library keeps TEST_OPT in every unit.
+UNIT_OPTIMIZED ?= jet queue
+unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(TEST_OPT),-O0)
 COV_FLAGS := --coverage-line --coverage-user
 COV_DIR ?= $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data/seed$(SEED)
@@ -123,7 +128,7 @@ rm -rf $(BUILD)/unit/$*/out $(BUILD)/unit/$*/run.log $(COV_DATA)/unit_$*.dat
 mkdir -p $(BUILD)/unit/$*/out $(COV_DIR)/unit/$* $(COV_DATA)
 verilator $(UNIT_FLAGS) $(COV_FLAGS) \
   -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(COV_DIR)/unit/$*/obj -j $(JOBS) $(SPLIT) \
-  -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_GLOBAL=$(TEST_OPT)" \
+  -MAKEFLAGS "OPT_FAST=$(call unit_opt,$*) OPT_GLOBAL=$(TEST_OPT)" \
   >$(COV_DIR)/unit/$*/build.log 2>&1 || { tail -n 40 $(COV_DIR)/unit/$*/build.log; exit 1; }
 if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$*/out; fi
 $(COV_DIR)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
