@@ -111,9 +111,9 @@ $(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 # and a run that fails leaves none. The runs are short, so TEST_OPT keeps the C++ compile cheap.
 # The code that runs once at start-up stays at Verilator's default of no optimization.
 TEST_OPT ?= -O1
-# Most unit runs take seconds against minutes of compiling, so their models are compiled without
-# optimization. The units in UNIT_OPTIMIZED run long enough to repay TEST_OPT. The Verilator
-# library keeps TEST_OPT in every unit.
+# The unit models are compiled without optimization, because their compile takes minutes and
+# their runs take seconds even so. The jet and queue units (UNIT_OPTIMIZED) keep TEST_OPT, as
+# does the Verilator library in every unit. The data files do not change with the level.
 UNIT_OPTIMIZED ?= jet queue
 unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),$(TEST_OPT),-O0)
 COV_FLAGS := --coverage-line --coverage-user
