@@ -9,7 +9,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
-from .path_cases import PATH_CASES
+from .path_cases import PATH_CASES, PATH_GENERATORS
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1250,7 +1250,7 @@ CASES = {
     "queue_repeats": queue_repeats_case,
     **{kind: (lambda sc, count, kind=kind: seed_case(sc, count, kind)) for kind in SEED_LAYOUTS},
 }
-GENERATORS = {**GENERATORS, **JET_GENERATORS}
+GENERATORS = {**GENERATORS, **JET_GENERATORS, **PATH_GENERATORS}
 
 
 def build_case(spec):

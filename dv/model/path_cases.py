@@ -1,6 +1,7 @@
 import numpy as np
 
-from .build import ET_MAX, NUM_PHI
+from . import registers as reg
+from .build import ET_MAX, NUM_PHI, NUM_SEGMENTS
 from .event import EventSettings, process_event
 from .events import showers_event
 from .sums import missing_components, polar
@@ -26,12 +27,15 @@ def evaluate(image, settings):
     return process_event(image.astype(np.int64), 0, settings)
 
 
-def settings_with(ne, values, tower_mask=None):
+def settings_with(ne, values, tower_mask=None, calibration=None):
     settings = EventSettings.identity(ne)
     for name, value in values.items():
         setattr(settings, name, value)
     if tower_mask is not None:
         settings.tower_mask = tower_mask
+    for ring, (gain, offset) in (calibration or {}).items():
+        settings.gain[ring, :] = gain
+        settings.offset[ring, :] = offset
     return settings
 
 
@@ -195,6 +199,12 @@ def soft_rings(ne, cut, rng):
     return image, mask
 
 
+# Rings whose calibration moves towers across PU_CUT: ring 3 up by one count (every soft
+# tower of 199 becomes hard at a cut of 200), ring 4 halved (every hard tower becomes soft),
+# ring 7 down by 50, and ring 12 times 42, which saturates in calibration.
+PILEUP_CALIBRATION = {3: (0x100, 1), 4: (0x80, 0), 7: (0x100, -50), 12: (0x2A00, 0)}
+
+
 def pileup_phases(ne, rng):
     full, full_mask = soft_rings(ne, ET_MAX, rng)
     full[:, 2] = ET_MAX - 1
@@ -217,17 +227,18 @@ def check_pileup(ne, phases):
     densities = set()
     for values, events in phases:
         for image, mask in events:
-            result = evaluate(image, settings_with(ne, values, mask))
+            result = evaluate(image, settings_with(ne, values, mask, PILEUP_CALIBRATION))
             densities.update(int(r) for r in result.rho)
             if values["pu_cut"] >= 2 and not result.clusters:
                 raise ValueError(f"pile-up phase {values}: no cluster over the density")
-    if not {0, 8190, 8188}.issubset(densities):
+    if not {0, 8189, 8190}.issubset(densities):
         raise ValueError("pile-up phases miss a density edge")
 
 
 def pileup_edges_case(sc, count):
     """Ring densities from one soft tower, two, three, all 72 and none, saturated and masked
-    towers, the reciprocal's truncation, at PU_CUT 200, 8191, 4000, 1 and 0."""
+    towers, the reciprocal's truncation and calibrations that move towers across the cut, at
+    PU_CUT 200, 8191, 1 and 0."""
     ne = sc.build.num_eta
     phases = pileup_phases(ne, sc.rng)
     for _, events in phases:
@@ -241,6 +252,9 @@ def pileup_edges_case(sc, count):
     for phi, eta in zip(*np.nonzero(masks[0])):
         key = (int(phi), int(eta) >= 32)
         sc.masks[key] = sc.masks.get(key, 0) | (1 << (int(eta) % 32))
+    for ring, (gain, offset) in PILEUP_CALIBRATION.items():
+        for segment in range(NUM_SEGMENTS):
+            sc.write(reg.cal_addr(ring, segment), gain | ((offset & 0xFFFF) << 16))
     phased_case(sc, count, mask_phase)
 
 
@@ -562,21 +576,58 @@ def tie_images(ne):
     return images
 
 
+def row_images(ne):
+    """Rows nine apart with towers five rings apart that rise along eta, which gives a jet
+    candidate at the start of every plateau: seven in a row in the large build, three in the
+    small one. The rows are equal, then offset by a count or two, then falling with phi."""
+    images = []
+    for offsets in ([0] * 8, [r % 3 for r in range(8)], [7 - r for r in range(8)]):
+        image = blank(ne)
+        for r, row in enumerate(range(0, NUM_PHI, 9)):
+            for k, eta in enumerate(range(0, ne, 5)):
+                image[row, eta] = 101 + 10 * k + offsets[r]
+        images.append(image)
+    return images
+
+
 def check_ties(ne, images):
     settings = EventSettings.identity(ne)
     for number, image in enumerate(images):
         result = evaluate(image, settings)
         if result.jet_candidates <= 12 or len(result.jets) != 12:
             raise ValueError(f"tie image {number}: fewer than 13 candidates")
+    for number, image in enumerate(row_images(ne)):
+        result = evaluate(image, settings)
+        if result.jet_candidates != 8 * ((ne - 1) // 5):
+            raise ValueError(f"row image {number}: {result.jet_candidates} candidates")
 
 
 def jet_ties_case(sc, count):
+    """Equal candidates beyond the 12th with the seam rows first and last, and rows of up to
+    seven candidates each."""
     ne = sc.build.num_eta
-    images = tie_images(ne)
-    check_ties(ne, images)
+    images = tie_images(ne) + row_images(ne)
+    check_ties(ne, images[:3])
     images = [images[i % len(images)] for i in range(count)]
     directed(sc, images)
 
+
+# RANDOM TIES
+
+def tie_soup_event(rng, ne):
+    """Towers drawn from a few values, so that seeds, shares, cluster energies and jet keys tie
+    often. The occupancy and the share of seed values change from event to event."""
+    occupancy = rng.uniform(0.05, 0.6)
+    values = np.array([20, 41, 60, 100, ET_MAX, SAT | 7])
+    weights = np.array([rng.uniform(1, 4), 1, 1, rng.uniform(0.5, 3), 0.1, 0.05])
+    picks = rng.choice(values, size=(NUM_PHI, ne), p=weights / weights.sum())
+    lit = rng.random((NUM_PHI, ne)) < occupancy
+    return np.where(lit, picks, 0).astype(np.uint16)
+
+
+PATH_GENERATORS = {
+    "tie_soup": tie_soup_event,
+}
 
 PATH_CASES = {
     "sort_keys": sort_keys_case,
