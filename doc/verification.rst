@@ -72,13 +72,16 @@ it needs before the lock event, and then drives one slot every 90 cycles. The st
 cycles after the last frame of the last driven slot, so the slots that follow it, which fail every
 lane, release no frame before the end.
 
-Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak`` and
-``small_seed_soak`` carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add about
-72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
-``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
-take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
-cycles and take 20 seconds together on two cores (Seed rows, below). The two jet key cases add
-4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331).
+Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
+``small_seed_soak``, ``tie_soak`` and ``small_tie_soak`` carries ``"ci": true`` and runs in CI.
+The eleven jet and sums cases add about 72,000 simulated cycles, and the six cases of the control
+path and the spy (``axi``, ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and
+``small_spy``) add 31,000 cycles and take about 20 seconds together, expansion included. The six
+seed-row cases in CI add 20,500 cycles and take 20 seconds together on two cores (Seed rows,
+below). The two jet key cases add 4,600 cycles (``jets_key`` ends at cycle 2,241 and
+``small_jets_key`` at 2,331). The thirteen physics-path edge cases from ``sort_keys`` to
+``small_tie_soup`` in the table add 25,000 cycles and 134 frames, and took 52 seconds together
+one after the other on one core, expansion included, on the builds without coverage counters.
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -445,6 +448,55 @@ model.
      - 10, 10, 12
      - ``DISARM`` or a second ``ARM`` two cycles after the spy event's T0, then one cycle
        after it or in it
+   * - ``sort_keys``, ``small_sort_keys``
+     - large, small
+     - 7, 7
+     - clusters and jets whose full-width E and J lie either side of 2^16, 2^17, 2^18 and 2^22
+       with the larger one later in raster order, a cluster just past 2^24 (2^23 in the small
+       build) after one of 9,000, equal pairs above and below 65535, and exactly 64 lone
+       clusters of one ET or of four ETs in turn
+   * - ``pileup_edges``, ``small_pileup_edges``
+     - large, small
+     - 6, 6
+     - one ring per density edge at ``PU_CUT`` 200, 8191, 1 and 0: one soft tower, two, three,
+       all 72 and none, saturated towers of small raw ET, masked towers, soft sums that the
+       reciprocal cuts by one count, and calibrations that move whole rings across the cut or
+       saturate them
+   * - ``split_ties``, ``small_split_ties``
+     - large, small
+     - 5, 5
+     - four equal seeds round a tower on the seam and four unequal ones elsewhere, clusters with
+       E = 0 and W = 0 or 1, shape at 254 and clamped from 256 and 327, iso at 16382 and 16383
+       and clamped from 16384, 32768 and 65536, towers either side of the 3x3, 5x5 and 9x9 box
+       edges at both eta edges and across the seam, pools of equal seeds, a sat bit from a
+       saturated far tower alone, and ``NBR_THR`` 100 above ``SEED_THR`` 40
+   * - ``ring_centroids``, ``small_ring_centroids``
+     - large, small
+     - 4, 4
+     - single clusters round the whole phi ring with most of their weight opposite the seed,
+       so the phi moment holds large terms of both signs
+   * - ``small_met_directions``
+     - small
+     - 11
+     - missing ET on both axes in both directions, on the four diagonals, one CORDIC unit
+       beside two of them, on the wrap of the angle from 1023.5 to 0, a vector below one
+       CORDIC unit with ``met`` 0 and an angle, and X and Y below the entry shift
+   * - ``jet_ties``, ``small_jet_ties``
+     - large, small
+     - 6, 6
+     - 16 candidates of equal J with the seam rows ranked first and last, the 12th and 13th
+       equal with the 12th on row 0, and eight rows of seven candidates each (three in the
+       small build), equal, offset or falling with phi
+   * - ``tie_soup``, ``small_tie_soup``
+     - large, small
+     - 40, 40
+     - random towers of a few values (20, 41, 60, 100, 8191 and raw saturated), so that seeds,
+       shares, cluster energies and jet keys often tie, with seed overflow and unconverged
+       events
+   * - ``tie_soak``, ``small_tie_soak``
+     - large, small
+     - 300, 300
+     - the same outside CI
 
 Queue overflow
 ~~~~~~~~~~~~~~
