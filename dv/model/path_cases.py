@@ -625,8 +625,23 @@ def tie_soup_event(rng, ne):
     return np.where(lit, picks, 0).astype(np.uint16)
 
 
+def density_soup_event(rng, ne):
+    """Rings of random soft and hard towers around PU_CUT 16, so that the densities vary from
+    ring to ring and subtracted towers land on the mask and seed thresholds and on zero."""
+    image = np.zeros((NUM_PHI, ne), dtype=np.int64)
+    hard = np.array([16, 17, 20, 24, 41, 48, 60, 100, ET_MAX, SAT | 3])
+    weights = np.array([3, 3, 3, 2, 2, 2, 1, 1, 0.05, 0.05])
+    for eta in range(ne):
+        soft = rng.uniform(0, 1)
+        picks = rng.choice(hard, size=NUM_PHI, p=weights / weights.sum())
+        low = rng.integers(0, int(rng.integers(1, 17)), size=NUM_PHI)
+        image[:, eta] = np.where(rng.random(NUM_PHI) < soft, low, picks)
+    return image.astype(np.uint16)
+
+
 PATH_GENERATORS = {
     "tie_soup": tie_soup_event,
+    "density_soup": density_soup_event,
 }
 
 PATH_CASES = {
