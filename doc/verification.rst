@@ -73,13 +73,13 @@ cycles after the last frame of the last driven slot, so the slots that follow it
 lane, release no frame before the end.
 
 Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
-``small_seed_soak``, ``tie_soak`` and ``small_tie_soak`` carries ``"ci": true`` and runs in CI.
-The eleven jet and sums cases add about 72,000 simulated cycles, and the six cases of the control
-path and the spy (``axi``, ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and
-``small_spy``) add 31,000 cycles and take about 20 seconds together, expansion included. The six
-seed-row cases in CI add 20,500 cycles and take 20 seconds together on two cores (Seed rows,
-below). The two jet key cases add 4,600 cycles (``jets_key`` ends at cycle 2,241 and
-``small_jets_key`` at 2,331). The thirteen physics-path edge cases from ``sort_keys`` to
+``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak`` and
+``small_density_soak`` carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
+about 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
+``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
+take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
+cycles and take 20 seconds together on two cores (Seed rows, below). The two jet key cases add
+4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331). The thirteen physics-path edge cases from ``sort_keys`` to
 ``small_tie_soup`` in the table add 25,000 cycles and 147 frames, and took 52 seconds together
 one after the other on one core, expansion included, on the builds without coverage counters.
 
@@ -497,6 +497,11 @@ model.
      - large, small
      - 300, 300
      - the same outside CI
+   * - ``density_soak``, ``small_density_soak``
+     - large, small
+     - 300, 300
+     - outside CI, rings of random soft and hard towers around ``PU_CUT`` 16, so that the
+       density changes from ring to ring and subtracted towers land on the thresholds and on 0
 
 Queue overflow
 ~~~~~~~~~~~~~~
