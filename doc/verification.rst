@@ -79,9 +79,10 @@ about 72,000 simulated cycles, and the six cases of the control path and the spy
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
 cycles and take 20 seconds together on two cores (Seed rows, below). The two jet key cases add
-4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331). The thirteen physics-path edge cases from ``sort_keys`` to
-``small_tie_soup`` in the table add 25,000 cycles and 147 frames, and took 52 seconds together
-one after the other on one core, expansion included, on the builds without coverage counters.
+4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331). The thirteen
+physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,000 cycles
+and 147 frames, and took 52 seconds together one after the other on one core, expansion
+included, on the builds without coverage counters.
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
