@@ -578,13 +578,16 @@ def tie_images(ne):
 
 def row_images(ne):
     """Rows nine apart with towers five rings apart that rise along eta, which gives a jet
-    candidate at the start of every plateau: seven in a row in the large build, three in the
-    small one. The rows are equal, then offset by a count or two, then falling with phi."""
+    candidate at the start of every plateau between two towers: seven in a row in the large
+    build, three in the small one. The rows are equal, then offset by a count or two, then
+    falling with phi. The last image starts the towers at eta 4, which moves every candidate
+    into the next block of five rings."""
     images = []
-    for offsets in ([0] * 8, [r % 3 for r in range(8)], [7 - r for r in range(8)]):
+    for first, offsets in ((0, [0] * 8), (0, [r % 3 for r in range(8)]),
+                           (0, [7 - r for r in range(8)]), (4, [r % 2 for r in range(8)])):
         image = blank(ne)
         for r, row in enumerate(range(0, NUM_PHI, 9)):
-            for k, eta in enumerate(range(0, ne, 5)):
+            for k, eta in enumerate(range(first, ne, 5)):
                 image[row, eta] = 101 + 10 * k + offsets[r]
         images.append(image)
     return images
@@ -598,7 +601,8 @@ def check_ties(ne, images):
             raise ValueError(f"tie image {number}: fewer than 13 candidates")
     for number, image in enumerate(row_images(ne)):
         result = evaluate(image, settings)
-        if result.jet_candidates != 8 * ((ne - 1) // 5):
+        towers = np.count_nonzero(image[0]) or np.count_nonzero(image[9])
+        if result.jet_candidates != 8 * (towers - 1):
             raise ValueError(f"row image {number}: {result.jet_candidates} candidates")
 
 
