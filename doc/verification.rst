@@ -80,8 +80,8 @@ about 72,000 simulated cycles, and the six cases of the control path and the spy
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
 cycles and take 20 seconds together on two cores (Seed rows, below). The two jet key cases add
 4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331). The thirteen
-physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,000 cycles
-and 147 frames, and took 52 seconds together one after the other on one core, expansion
+physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,100 cycles
+and 149 frames, and took 44 seconds together one after the other on one core, expansion
 included, on the builds without coverage counters.
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
@@ -484,10 +484,11 @@ model.
        CORDIC unit with ``met`` 0 and an angle, and X and Y below the entry shift
    * - ``jet_ties``, ``small_jet_ties``
      - large, small
-     - 6, 6
+     - 7, 7
      - 16 candidates of equal J with the seam rows ranked first and last, the 12th and 13th
        equal with the 12th on row 0, and eight rows of seven candidates each (three in the
-       small build), equal, offset or falling with phi
+       small build), equal, offset or falling with phi, once more moved by four rings so that
+       the last block of five rings holds a candidate
    * - ``tie_soup``, ``small_tie_soup``
      - large, small
      - 40, 40
