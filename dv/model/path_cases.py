@@ -4,6 +4,8 @@ from . import registers as reg
 from .build import ET_MAX, NUM_PHI, NUM_SEGMENTS
 from .event import EventSettings, process_event
 from .events import showers_event
+from .link import MODE_CRC
+from .stimulus import LaneMod
 from .sums import missing_components, polar
 
 SAT = 1 << 13
@@ -238,7 +240,8 @@ def check_pileup(ne, phases):
 def pileup_edges_case(sc, count):
     """Ring densities from one soft tower, two, three, all 72 and none, saturated and masked
     towers, the reciprocal's truncation and calibrations that move towers across the cut, at
-    PU_CUT 200, 8191, 1 and 0."""
+    PU_CUT 200, 8191, 1 and 0. Lane 1 fails the second event and lane 0 the fourth, so their
+    rings have no density."""
     ne = sc.build.num_eta
     phases = pileup_phases(ne, sc.rng)
     for _, events in phases:
@@ -255,19 +258,25 @@ def pileup_edges_case(sc, count):
     for ring, (gain, offset) in PILEUP_CALIBRATION.items():
         for segment in range(NUM_SEGMENTS):
             sc.write(reg.cal_addr(ring, segment), gain | ((offset & 0xFFFF) << 16))
-    phased_case(sc, count, mask_phase)
+    phased_case(sc, count, mask_phase, {1: 1, 3: 0})
 
 
-def phased_case(sc, count, phases):
+def phased_case(sc, count, phases, failures=None):
     """Each phase's settings are committed in the slot before its first event, the first
-    phase's in the slot of the lock event."""
+    phase's in the slot of the lock event. failures maps an event to a lane that fails it by a
+    bad CRC."""
+    failures = failures or {}
     images = [image.astype(np.uint16) for _, events in phases for image in events]
     if count != len(images):
         raise ValueError(f"the phases fill {len(images)} events, the case asks {count}")
+
+    def mods(i):
+        return [LaneMod(failures[i], 0, MODE_CRC, 0x10)] if i in failures else []
+
     first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 700), images=images)
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 700), mods, images=images)
+    for i, t0 in enumerate(t0s):
+        sc.intended[t0] = 1 << failures[i] if i in failures else 0
     first = 0
     for values, events in phases:
         cycle = (t0s[first - 1] if first else first_h + 1) + 35
