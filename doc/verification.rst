@@ -461,8 +461,8 @@ model.
      - 6, 6
      - one ring per density edge at ``PU_CUT`` 200, 8191, 1 and 0: one soft tower, two, three,
        all 72 and none, saturated towers of small raw ET, masked towers, soft sums that the
-       reciprocal cuts by one count, and calibrations that move whole rings across the cut or
-       saturate them
+       reciprocal cuts by one count, calibrations that move whole rings across the cut or
+       saturate them, and a failed lane in two events
    * - ``split_ties``, ``small_split_ties``
      - large, small
      - 5, 5
