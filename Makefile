@@ -297,8 +297,7 @@ GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
 GATE_MEM_GB ?= 8
 GATE_UNITS := cct_queue_readout cct_seed cct_sums cct_ingest cct_jet cct_sweep cct_csr_spy \
-	cct_pileup
-GATE_CONE_UNITS := cct_sort_out
+	cct_pileup cct_sort_out
 GATE_SYNTH_cct_sweep := SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"
 GATE_RESET = python3 dv/gate/reset_check.py --table dv/gate/units.txt --cells $(GATE_CELLS) \
 	--summary $(GATE_DIR)/summary.txt
@@ -329,7 +328,7 @@ GATE_PART_DIR := $(BUILD)/synth/small_parts
 # instances of cct_sweep by the netlist of one.
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
-.PHONY: gate gate-flops gate-cells gate-self gate-units gate-cone-units gate-small-units
+.PHONY: gate gate-flops gate-cells gate-self gate-units gate-small-units
 .PHONY: gate-top-units gate-small gate-top gate-netlist-check gate-whole
 
 # Every part runs even after an earlier one failed. The summary lists each check.
@@ -338,8 +337,8 @@ gate:
 	mkdir -p $(GATE_DIR)
 	rm -f $(GATE_DIR)/summary.txt
 	status=0; \
-	for part in gate-flops gate-cells gate-self gate-units gate-cone-units gate-small-units \
-	  gate-top-units gate-small gate-top; do \
+	for part in gate-flops gate-cells gate-self gate-units gate-small-units gate-top-units \
+	  gate-small gate-top; do \
 	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
 	done; \
 	echo "gate summary:"; cat $(GATE_DIR)/summary.txt; exit $$status
@@ -397,25 +396,6 @@ gate-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_UNITS)))
 	for unit in $(GATE_UNITS); do \
 	  $(GATE_RESET) --netlist $(BUILD)/synth/$$unit/netlist.v --top $$unit \
 	    --out $(GATE_DIR)/units/$$unit --cycles $(GATE_CYCLES) || status=1; \
-	done; \
-	exit $$status
-
-# A unit netlist too large for Icarus is cut to the fan-in cone of the outputs that the reset check
-# reads. The cone keeps every cell and flop that can reach them, so after reset they take the
-# values of the whole netlist. Each cone is also run with reset withheld, where X must be seen.
-gate-cone-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_CONE_UNITS)))
-	status=0; \
-	for unit in $(GATE_CONE_UNITS); do \
-	  mkdir -p $(GATE_DIR)/cone/$$unit; \
-	  if python3 dv/gate/cone.py --netlist $(BUILD)/synth/$$unit/netlist.v --top $$unit \
-	    --table dv/gate/units.txt --cells $(GATE_CELLS) --out $(GATE_DIR)/cone/$$unit/netlist.v; then \
-	    $(GATE_RESET) --netlist $(GATE_DIR)/cone/$$unit/netlist.v --top $$unit \
-	      --out $(GATE_DIR)/cone/$$unit/check --cycles $(GATE_CYCLES) || status=1; \
-	    $(GATE_RESET) --netlist $(GATE_DIR)/cone/$$unit/netlist.v --top $$unit \
-	      --out $(GATE_DIR)/cone/$$unit/self --no-reset || status=1; \
-	  else \
-	    status=1; echo "FAIL  $$unit: no cone cut" >>$(GATE_DIR)/summary.txt; \
-	  fi; \
 	done; \
 	exit $$status
 

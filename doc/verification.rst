@@ -2085,10 +2085,6 @@ and 6 GB for the whole build. Timing is not run on them.
    * - ``gate-units``
      - ``synth-unit`` netlists of the units in ``GATE_UNITS``
      - the reset check of each
-   * - ``gate-cone-units``
-     - ``synth-unit`` netlists of the units in ``GATE_CONE_UNITS``, each cut to the fan-in cone
-       of its checked outputs
-     - the reset check of each cone, and the same with reset withheld
    * - ``gate-small-units``
      - every kept unit of the small build, synthesized alone (``GATE_PARTS``)
      - the reset check of each, and of the kept units inside ``cct_queue``
@@ -2221,14 +2217,6 @@ and the AXI-Lite responses are checked in every cycle, which is stricter than th
 ``gate-self`` shows that the check can fail. It runs the ``cct_ingest`` netlist with reset
 withheld and checks from the first edge, and passes only if X is seen.
 
-``gate-cone-units`` is for a ``synth-unit`` netlist that Icarus cannot compile within the memory
-we have (``GATE_CONE_UNITS``, now ``cct_sort_out`` alone). ``dv/gate/cone.py`` keeps the cells
-and flops in the transitive fan-in of the outputs that ``dv/gate/units.txt`` lists for the unit,
-through flops as well as logic, and drops the rest. The listed outputs depend on nothing else, so
-after reset they take exactly the values they have in the whole netlist. A driver that the cut
-misses leaves its net floating, which shows as X, so a faulty cut can fail the check but never
-pass it. The cone is also run with reset withheld, as in ``gate-self``, and X must be seen.
-
 ``gate-small-units`` checks each kept unit of the small build in its own netlist with the macro
 models. The ``cct_queue`` netlist holds its engines, frame and readout as kept modules, and each
 of them is checked too. Each unit's inputs are held idle, so this is weaker than the whole
@@ -2267,15 +2255,11 @@ With the old line put back in a copy of the tree, it failed at its first check a
 seed 1 (``make test-unit-sort_out``). We expect it to fail with any seed once the first frame
 has left, because the register then holds the last beat.
 
-The cone of the four checked outputs of the ``synth-unit`` netlist (4,586 of 299,442 cells, 728
-flops) passes the reset check for 200 cycles, and shows X on ``out_tvalid_o``, ``out_tlast_o``
-and ``frame_report_valid_o`` with reset withheld (``make gate-cone-units``). In a copy of the cone
-with the AND gate of ``out_tlast_o`` replaced by a buffer, as before the change, the check run by
-hand fails on ``out_tlast_o`` from the first cycle after reset. The whole netlists were not
-checked again. Icarus stopped on a failed allocation at 2 GB while compiling the
-``synth-unit`` netlist (``make gate-units GATE_UNITS=cct_sort_out``), and passed 2 GB on the
-small-build netlist (``make gate-small-units``), where the run was stopped. ``cct_top_small``
-lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run since.
+The whole ``synth-unit`` netlist of ``cct_sort_out`` (299,442 cells) now passes the reset check
+for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Icarus to compile
+it, and so does its small-build netlist (``make gate-small-units GATE_PARTS=sort_out``). It is
+in ``GATE_UNITS`` with the other ``synth-unit`` netlists. ``cct_top_small`` lists
+``out_tlast_o`` in the same way, and ``gate-small`` has not been run since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
 The whole-netlist parts ran on the ``make synth-small`` netlist of this release's RTL with
