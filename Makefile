@@ -296,6 +296,9 @@ GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
 GATE_MEM_GB ?= 8
+# Verilator only writes the C++ here, and make compiles it in a second step. With --binary the
+# front end stays resident through the whole compile, which adds its peak to that of the compiler.
+GATE_TB_FLAGS = $(filter-out --binary,$(TB_FLAGS)) --main --exe
 GATE_UNITS := cct_queue_readout cct_seed cct_sums cct_ingest cct_jet cct_sweep cct_csr_spy \
 	cct_pileup cct_sort_out
 GATE_SYNTH_cct_sweep := SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"
@@ -467,10 +470,14 @@ gate-top: gate-whole
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
-	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
+	/usr/bin/time -f "gate-top: Verilator front end %e s, peak %M KB" \
+	  -o $(GATE_DIR)/tb/small/build.time \
+	  verilator $(GATE_TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
 	  $(GATE_WHOLE) $(GATE_VL_CELLS) $(GATE_MACROS) \
 	  $(TB_SOURCES) --Mdir $(GATE_DIR)/tb/small -o Vtb_top >$(GATE_DIR)/tb/small/build.log 2>&1 \
+	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }; \
+	/usr/bin/time -a -f "gate-top: C++ compile %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
+	  make -C $(GATE_DIR)/tb/small -f Vtb_top.mk -j $(JOBS) >>$(GATE_DIR)/tb/small/build.log 2>&1 \
 	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }
 	cat $(GATE_DIR)/tb/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
@@ -493,12 +500,16 @@ gate-top-unit: $(GATE_PART_DIR)/$(GATE_UNIT)/netlist.v
 	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT_MODULE) \
 	  --rtl rtl/$(GATE_UNIT_MODULE).sv --out $(GATE_UNIT_DIR)
 	mkdir -p $(GATE_UNIT_DIR)/small
-	/usr/bin/time -f "gate-top-unit: Verilator build %e s, peak %M KB" \
+	/usr/bin/time -f "gate-top-unit: Verilator front end %e s, peak %M KB" \
 	  -o $(GATE_UNIT_DIR)/small/build.time \
-	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
+	  verilator $(GATE_TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
 	  -f $(GATE_UNIT_DIR)/files.f $(GATE_VL_CELLS) $(GATE_MACROS) $(TB_SOURCES) \
 	  --Mdir $(GATE_UNIT_DIR)/small \
 	  -o Vtb_top >$(GATE_UNIT_DIR)/small/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
+	/usr/bin/time -a -f "gate-top-unit: C++ compile %e s, peak %M KB" \
+	  -o $(GATE_UNIT_DIR)/small/build.time \
+	  make -C $(GATE_UNIT_DIR)/small -f Vtb_top.mk -j $(JOBS) >>$(GATE_UNIT_DIR)/small/build.log 2>&1 \
 	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
 	cat $(GATE_UNIT_DIR)/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \

@@ -2234,6 +2234,12 @@ builds do not define it. The case is ``small_registers`` (``GATE_CASE``): 8 even
 writes and 1,719 cycles, with no deposits. ``dv/tb/run_top.sh`` expands it with the model, and the
 scoreboard, the AXI-Lite master and the spy sink check it exactly as on the RTL.
 
+The gate builds run Verilator without ``--build`` and compile its C++ in a second step, with
+``make`` on the generated makefile and ``JOBS`` compile jobs. Built in one step, the front end
+stays resident through the compile and holds its peak while the compilers run. For ``cct_jet``
+inside the RTL top that was 2.7 GB beside three compilers, 5.8 GB in all. ``build.time`` in the
+build folder gives the time and peak of each step.
+
 ``gate-top-unit`` puts one kept unit's netlist into the RTL top instead. ``dv/gate/unit_shim.py``
 writes a stand-in module with the unit's RTL header, so the top instantiates it with its own
 parameters, and the stand-in connects every port by name to the netlist module. The testbench,
