@@ -2063,9 +2063,9 @@ zero delays, so these runs check function and reset, not timing.
 ``make synth`` does, keeps the one instance (``GATE_PART_<name>`` in the Makefile gives its module
 and path) and maps it with the same commands. A kept unit is mapped on its own in the whole-design
 run as well, so these netlists come from the same elaboration and mapping as the modules of the
-whole netlist, but they have not been compared with them. Most take about a minute and 0.5 GB.
-The largest, ``cct_props`` (408,024 cells), takes 8 minutes and 1.8 GB, against about 40 minutes
-and 6 GB for the whole build. Timing is not run on them.
+whole netlist, but they have not been compared with them. Most take 3 to 7 minutes and under
+1.2 GB on a loaded machine. The largest, ``cct_props`` (449,384 cells), took 10 minutes and
+2.1 GB, against about 40 minutes and 6 GB for the whole build. Timing is not run on them.
 
 .. list-table:: Gate-level targets
    :header-rows: 1
@@ -2108,7 +2108,8 @@ never start the synthesis themselves. When ``build/synth/small/netlist.v`` is mi
 than any RTL file, ``gate-small`` and ``gate-top`` fail with a message that names
 ``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (8) GB
 of address space, so a run too large for the machine stops on its own. The other targets stay
-under 2 GB, except the reset checks of the largest unit netlists (see Runs below).
+under 2 GB, except the reset checks of the largest unit netlists and the Verilator builds of
+``gate-top-unit`` (see Runs below).
 
 Macro models
 ~~~~~~~~~~~~
@@ -2263,13 +2264,16 @@ has left, because the register then holds the last beat.
 
 The whole ``synth-unit`` netlist of ``cct_sort_out`` (299,442 cells) now passes the reset check
 for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Icarus to compile
-it, and so does its small-build netlist (``make gate-small-units GATE_PARTS=sort_out``). It is
-in ``GATE_UNITS`` with the other ``synth-unit`` netlists. ``cct_top_small`` lists
-``out_tlast_o`` in the same way, and ``gate-small`` has not been run since.
+it, and it is in ``GATE_UNITS`` with the other ``synth-unit`` netlists. The small-build netlist
+passed the check with the AND gate in place (``make gate-small-units GATE_PARTS=sort_out``,
+209,515 cells). The one made again for this release (209,277 cells) has not been through the
+reset check. ``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not
+been run since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
-The whole-netlist parts ran on the ``make synth-small`` netlist of this release's RTL with
-``GATE_MEM_GB=5``, and neither finished, so ``make gate`` has not passed:
+The whole-netlist parts ran on the ``make synth-small`` netlist of the RTL before the jet peak
+key and the far-tower slots, with ``GATE_MEM_GB=5``, and neither finished, so ``make gate`` has
+not passed:
 
 * ``gate-small`` stopped when Icarus reached the limit while compiling, after 62 s.
 * ``gate-top`` stopped when the Verilator build reached the limit after 24 s, before it had
@@ -2281,13 +2285,22 @@ way, and the same commands on the cell instances reached the limit sooner, after
 and 22 s in Verilator. No choice of case changes this, because both stop before the simulation
 starts.
 
-The other parts ran on their own targets with a limit of 2.5 GB per process, and these did not
-fit it:
+Earlier unit runs were limited to 2.5 GB per process, which the largest netlists did not fit.
+The runs of this release have no limit of their own. Because layouts share the machine, each
+is stopped when the machine's available memory falls under 3 GB, and a stopped run counts as
+not passed. These passed, with the peak of the largest process:
 
-* The reset checks of the ``synth-unit`` netlists of ``cct_csr_spy`` and ``cct_pileup``, whose
-  RAMs are flops, and of the small-build netlists of ``cct_queue`` (with its 27,648-flop frame)
-  and ``cct_props`` (408,024 cells). Icarus ran out of memory while compiling each of them, so
-  they count as failed. The kept units inside ``cct_queue`` passed on their own.
-* ``gate-top-unit`` for ``cct_calib`` (118,275 cells), whose Verilator build passed 2.5 GB and was
-  stopped, and for the larger ``cct_sort_out``, ``cct_queue`` and ``cct_props`` netlists, which
-  were not started.
+* the reset check of the ``synth-unit`` netlist of ``cct_sort_out`` (3.0 GB in Icarus),
+* the reset check of the small-build ``cct_queue`` with its 27,648-flop frame (2.8 GB in
+  Icarus), and of the engines and readout inside it,
+* the reset check of the small-build ``cct_jet`` with the peak key (1.3 GB),
+* the reset check of the small-build ``cct_props`` with the far-tower slots (449,384 cells,
+  4.6 GB and 13 minutes for Icarus to compile it),
+* ``cct_jet`` and ``cct_calib`` inside the RTL top (2.7 GB and 2.5 GB in Verilator's front
+  end).
+
+``cct_sort_out``, ``cct_queue`` and ``cct_props`` (209,277 to 449,384 cells) have no result
+inside the RTL top. The build for ``cct_sort_out`` was stopped for memory in Verilator's front
+end, at 2.1 GB after 4 minutes, beside layouts in detailed routing that held about 17 GB, and
+the other two were not started. The first build for ``cct_calib`` was stopped in the same way, at 1.2 GB after
+3 minutes, before the second passed.
