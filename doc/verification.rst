@@ -2265,10 +2265,9 @@ has left, because the register then holds the last beat.
 The whole ``synth-unit`` netlist of ``cct_sort_out`` (299,442 cells) now passes the reset check
 for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Icarus to compile
 it, and it is in ``GATE_UNITS`` with the other ``synth-unit`` netlists. The small-build netlist
-passed the check with the AND gate in place (``make gate-small-units GATE_PARTS=sort_out``,
-209,515 cells). The one made again for this release (209,277 cells) has not been through the
-reset check. ``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not
-been run since.
+of the current RTL (209,277 cells) passes it too (``make gate-small-units GATE_PARTS=sort_out``).
+``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run
+since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
 The whole-netlist parts ran on the ``make synth-small`` netlist of the RTL before the jet peak
@@ -2293,6 +2292,7 @@ not passed. These passed, with the peak of the largest process:
 * the reset check of the ``synth-unit`` netlist of ``cct_sort_out`` (3.0 GB in Icarus),
 * the reset check of the small-build ``cct_queue`` with its 27,648-flop frame (2.8 GB in
   Icarus), and of the engines and readout inside it,
+* the reset check of the small-build ``cct_sort_out`` (2.1 GB),
 * the reset check of the small-build ``cct_jet`` with the peak key (1.3 GB),
 * the reset check of the small-build ``cct_props`` with the far-tower slots (449,384 cells,
   4.6 GB and 13 minutes for Icarus to compile it),
