@@ -2302,5 +2302,5 @@ not passed. These passed, with the peak of the largest process:
 ``cct_sort_out``, ``cct_queue`` and ``cct_props`` (209,277 to 449,384 cells) have no result
 inside the RTL top. The build for ``cct_sort_out`` was stopped for memory twice in Verilator's
 front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, beside layouts in detailed routing
-that held about 17 GB, and the other two were not started. The first build for ``cct_calib`` was stopped in the same way, at 1.2 GB after
-3 minutes, before the second passed.
+that held about 17 GB, and the other two were not started. The first build for ``cct_calib``
+was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
