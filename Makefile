@@ -309,9 +309,11 @@ GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
 GATE_MEM_GB ?= 8
+# Verilator only writes the C++ here, and make compiles it in a second step. With --binary the
+# front end stays resident through the whole compile, which adds its peak to that of the compiler.
+GATE_TB_FLAGS = $(filter-out --binary,$(TB_FLAGS)) --main --exe
 GATE_UNITS := cct_queue_readout cct_seed cct_sums cct_ingest cct_jet cct_sweep cct_csr_spy \
-	cct_pileup
-GATE_CONE_UNITS := cct_sort_out
+	cct_pileup cct_sort_out
 GATE_SYNTH_cct_sweep := SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"
 GATE_RESET = python3 dv/gate/reset_check.py --table dv/gate/units.txt --cells $(GATE_CELLS) \
 	--summary $(GATE_DIR)/summary.txt
@@ -342,7 +344,7 @@ GATE_PART_DIR := $(BUILD)/synth/small_parts
 # instances of cct_sweep by the netlist of one.
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
-.PHONY: gate gate-flops gate-cells gate-self gate-units gate-cone-units gate-small-units
+.PHONY: gate gate-flops gate-cells gate-self gate-units gate-small-units
 .PHONY: gate-top-units gate-small gate-top gate-netlist-check gate-whole
 
 # Every part runs even after an earlier one failed. The summary lists each check.
@@ -351,8 +353,8 @@ gate:
 	mkdir -p $(GATE_DIR)
 	rm -f $(GATE_DIR)/summary.txt
 	status=0; \
-	for part in gate-flops gate-cells gate-self gate-units gate-cone-units gate-small-units \
-	  gate-top-units gate-small gate-top; do \
+	for part in gate-flops gate-cells gate-self gate-units gate-small-units gate-top-units \
+	  gate-small gate-top; do \
 	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
 	done; \
 	echo "gate summary:"; cat $(GATE_DIR)/summary.txt; exit $$status
@@ -410,25 +412,6 @@ gate-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_UNITS)))
 	for unit in $(GATE_UNITS); do \
 	  $(GATE_RESET) --netlist $(BUILD)/synth/$$unit/netlist.v --top $$unit \
 	    --out $(GATE_DIR)/units/$$unit --cycles $(GATE_CYCLES) || status=1; \
-	done; \
-	exit $$status
-
-# A unit netlist too large for Icarus is cut to the fan-in cone of the outputs that the reset check
-# reads. The cone keeps every cell and flop that can reach them, so after reset they take the
-# values of the whole netlist. Each cone is also run with reset withheld, where X must be seen.
-gate-cone-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_CONE_UNITS)))
-	status=0; \
-	for unit in $(GATE_CONE_UNITS); do \
-	  mkdir -p $(GATE_DIR)/cone/$$unit; \
-	  if python3 dv/gate/cone.py --netlist $(BUILD)/synth/$$unit/netlist.v --top $$unit \
-	    --table dv/gate/units.txt --cells $(GATE_CELLS) --out $(GATE_DIR)/cone/$$unit/netlist.v; then \
-	    $(GATE_RESET) --netlist $(GATE_DIR)/cone/$$unit/netlist.v --top $$unit \
-	      --out $(GATE_DIR)/cone/$$unit/check --cycles $(GATE_CYCLES) || status=1; \
-	    $(GATE_RESET) --netlist $(GATE_DIR)/cone/$$unit/netlist.v --top $$unit \
-	      --out $(GATE_DIR)/cone/$$unit/self --no-reset || status=1; \
-	  else \
-	    status=1; echo "FAIL  $$unit: no cone cut" >>$(GATE_DIR)/summary.txt; \
-	  fi; \
 	done; \
 	exit $$status
 
@@ -500,10 +483,14 @@ gate-top: gate-whole
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	/usr/bin/time -f "gate-top: Verilator build %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
-	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
+	/usr/bin/time -f "gate-top: Verilator front end %e s, peak %M KB" \
+	  -o $(GATE_DIR)/tb/small/build.time \
+	  verilator $(GATE_TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
 	  $(GATE_WHOLE) $(GATE_VL_CELLS) $(GATE_MACROS) \
 	  $(TB_SOURCES) --Mdir $(GATE_DIR)/tb/small -o Vtb_top >$(GATE_DIR)/tb/small/build.log 2>&1 \
+	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }; \
+	/usr/bin/time -a -f "gate-top: C++ compile %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
+	  make -C $(GATE_DIR)/tb/small -f Vtb_top.mk -j $(JOBS) >>$(GATE_DIR)/tb/small/build.log 2>&1 \
 	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }
 	cat $(GATE_DIR)/tb/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
@@ -526,12 +513,16 @@ gate-top-unit: $(GATE_PART_DIR)/$(GATE_UNIT)/netlist.v
 	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT_MODULE) \
 	  --rtl rtl/$(GATE_UNIT_MODULE).sv --out $(GATE_UNIT_DIR)
 	mkdir -p $(GATE_UNIT_DIR)/small
-	/usr/bin/time -f "gate-top-unit: Verilator build %e s, peak %M KB" \
+	/usr/bin/time -f "gate-top-unit: Verilator front end %e s, peak %M KB" \
 	  -o $(GATE_UNIT_DIR)/small/build.time \
-	  verilator $(TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
+	  verilator $(GATE_TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
 	  -f $(GATE_UNIT_DIR)/files.f $(GATE_VL_CELLS) $(GATE_MACROS) $(TB_SOURCES) \
 	  --Mdir $(GATE_UNIT_DIR)/small \
 	  -o Vtb_top >$(GATE_UNIT_DIR)/small/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
+	/usr/bin/time -a -f "gate-top-unit: C++ compile %e s, peak %M KB" \
+	  -o $(GATE_UNIT_DIR)/small/build.time \
+	  make -C $(GATE_UNIT_DIR)/small -f Vtb_top.mk -j $(JOBS) >>$(GATE_UNIT_DIR)/small/build.log 2>&1 \
 	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
 	cat $(GATE_UNIT_DIR)/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \

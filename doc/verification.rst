@@ -2246,9 +2246,9 @@ zero delays, so these runs check function and reset, not timing.
 ``make synth`` does, keeps the one instance (``GATE_PART_<name>`` in the Makefile gives its module
 and path) and maps it with the same commands. A kept unit is mapped on its own in the whole-design
 run as well, so these netlists come from the same elaboration and mapping as the modules of the
-whole netlist, but they have not been compared with them. Most take about a minute and 0.5 GB.
-The largest, ``cct_props`` (408,024 cells), takes 8 minutes and 1.8 GB, against about 40 minutes
-and 6 GB for the whole build. Timing is not run on them.
+whole netlist, but they have not been compared with them. Most take 3 to 7 minutes and under
+1.2 GB on a loaded machine. The largest, ``cct_props`` (449,384 cells), took 10 minutes and
+2.1 GB, against about 40 minutes and 6 GB for the whole build. Timing is not run on them.
 
 .. list-table:: Gate-level targets
    :header-rows: 1
@@ -2268,10 +2268,6 @@ and 6 GB for the whole build. Timing is not run on them.
    * - ``gate-units``
      - ``synth-unit`` netlists of the units in ``GATE_UNITS``
      - the reset check of each
-   * - ``gate-cone-units``
-     - ``synth-unit`` netlists of the units in ``GATE_CONE_UNITS``, each cut to the fan-in cone
-       of its checked outputs
-     - the reset check of each cone, and the same with reset withheld
    * - ``gate-small-units``
      - every kept unit of the small build, synthesized alone (``GATE_PARTS``)
      - the reset check of each, and of the kept units inside ``cct_queue``
@@ -2295,7 +2291,8 @@ never start the synthesis themselves. When ``build/synth/small/netlist.v`` is mi
 than any RTL file, ``gate-small`` and ``gate-top`` fail with a message that names
 ``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (8) GB
 of address space, so a run too large for the machine stops on its own. The other targets stay
-under 2 GB, except the reset checks of the largest unit netlists (see Runs below).
+under 2 GB, except the reset checks of the largest unit netlists and the Verilator builds of
+``gate-top-unit`` (see Runs below).
 
 Macro models
 ~~~~~~~~~~~~
@@ -2404,14 +2401,6 @@ and the AXI-Lite responses are checked in every cycle, which is stricter than th
 ``gate-self`` shows that the check can fail. It runs the ``cct_ingest`` netlist with reset
 withheld and checks from the first edge, and passes only if X is seen.
 
-``gate-cone-units`` is for a ``synth-unit`` netlist that Icarus cannot compile within the memory
-we have (``GATE_CONE_UNITS``, now ``cct_sort_out`` alone). ``dv/gate/cone.py`` keeps the cells
-and flops in the transitive fan-in of the outputs that ``dv/gate/units.txt`` lists for the unit,
-through flops as well as logic, and drops the rest. The listed outputs depend on nothing else, so
-after reset they take exactly the values they have in the whole netlist. A driver that the cut
-misses leaves its net floating, which shows as X, so a faulty cut can fail the check but never
-pass it. The cone is also run with reset withheld, as in ``gate-self``, and X must be seen.
-
 ``gate-small-units`` checks each kept unit of the small build in its own netlist with the macro
 models. The ``cct_queue`` netlist holds its engines, frame and readout as kept modules, and each
 of them is checked too. Each unit's inputs are held idle, so this is weaker than the whole
@@ -2428,6 +2417,12 @@ the same width, so the testbench connects to it unchanged. ``CCT_GATE`` turns a 
 builds do not define it. The case is ``small_registers`` (``GATE_CASE``): 8 events, 41 register
 writes and 1,719 cycles, with no deposits. ``dv/tb/run_top.sh`` expands it with the model, and the
 scoreboard, the AXI-Lite master and the spy sink check it exactly as on the RTL.
+
+The gate builds run Verilator without ``--build`` and compile its C++ in a second step, with
+``make`` on the generated makefile and ``JOBS`` compile jobs. Built in one step, the front end
+stays resident through the compile and holds its peak while the compilers run. For ``cct_jet``
+inside the RTL top that was 2.7 GB beside three compilers, 5.8 GB in all. ``build.time`` in the
+build folder gives the time and peak of each step.
 
 ``gate-top-unit`` puts one kept unit's netlist into the RTL top instead. ``dv/gate/unit_shim.py``
 writes a stand-in module with the unit's RTL header, so the top instantiates it with its own
@@ -2450,19 +2445,17 @@ With the old line put back in a copy of the tree, it failed at its first check a
 seed 1 (``make test-unit-sort_out``). We expect it to fail with any seed once the first frame
 has left, because the register then holds the last beat.
 
-The cone of the four checked outputs of the ``synth-unit`` netlist (4,586 of 299,442 cells, 728
-flops) passes the reset check for 200 cycles, and shows X on ``out_tvalid_o``, ``out_tlast_o``
-and ``frame_report_valid_o`` with reset withheld (``make gate-cone-units``). In a copy of the cone
-with the AND gate of ``out_tlast_o`` replaced by a buffer, as before the change, the check run by
-hand fails on ``out_tlast_o`` from the first cycle after reset. The whole netlists were not
-checked again. Icarus stopped on a failed allocation at 2 GB while compiling the
-``synth-unit`` netlist (``make gate-units GATE_UNITS=cct_sort_out``), and passed 2 GB on the
-small-build netlist (``make gate-small-units``), where the run was stopped. ``cct_top_small``
-lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run since.
+The whole ``synth-unit`` netlist of ``cct_sort_out`` (299,442 cells) now passes the reset check
+for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Icarus to compile
+it, and it is in ``GATE_UNITS`` with the other ``synth-unit`` netlists. The small-build netlist
+of the current RTL (209,277 cells) passes it too (``make gate-small-units GATE_PARTS=sort_out``).
+``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run
+since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
-The whole-netlist parts ran on the ``make synth-small`` netlist of this release's RTL with
-``GATE_MEM_GB=5``, and neither finished, so ``make gate`` has not passed:
+The whole-netlist parts ran on the ``make synth-small`` netlist of the RTL before the jet peak
+key and the far-tower slots, with ``GATE_MEM_GB=5``, and neither finished, so ``make gate`` has
+not passed:
 
 * ``gate-small`` stopped when Icarus reached the limit while compiling, after 62 s.
 * ``gate-top`` stopped when the Verilator build reached the limit after 24 s, before it had
@@ -2474,13 +2467,23 @@ way, and the same commands on the cell instances reached the limit sooner, after
 and 22 s in Verilator. No choice of case changes this, because both stop before the simulation
 starts.
 
-The other parts ran on their own targets with a limit of 2.5 GB per process, and these did not
-fit it:
+Earlier unit runs were limited to 2.5 GB per process, which the largest netlists did not fit.
+The runs of this release have no limit of their own. Because layouts share the machine, each
+is stopped when the machine's available memory falls under 3 GB, and a stopped run counts as
+not passed. These passed, with the peak of the largest process:
 
-* The reset checks of the ``synth-unit`` netlists of ``cct_csr_spy`` and ``cct_pileup``, whose
-  RAMs are flops, and of the small-build netlists of ``cct_queue`` (with its 27,648-flop frame)
-  and ``cct_props`` (408,024 cells). Icarus ran out of memory while compiling each of them, so
-  they count as failed. The kept units inside ``cct_queue`` passed on their own.
-* ``gate-top-unit`` for ``cct_calib`` (118,275 cells), whose Verilator build passed 2.5 GB and was
-  stopped, and for the larger ``cct_sort_out``, ``cct_queue`` and ``cct_props`` netlists, which
-  were not started.
+* the reset check of the ``synth-unit`` netlist of ``cct_sort_out`` (3.0 GB in Icarus),
+* the reset check of the small-build ``cct_queue`` with its 27,648-flop frame (2.8 GB in
+  Icarus), and of the engines and readout inside it,
+* the reset check of the small-build ``cct_sort_out`` (2.1 GB),
+* the reset check of the small-build ``cct_jet`` with the peak key (1.3 GB),
+* the reset check of the small-build ``cct_props`` with the far-tower slots (449,384 cells,
+  4.6 GB and 13 minutes for Icarus to compile it),
+* ``cct_jet`` and ``cct_calib`` inside the RTL top (2.7 GB and 2.5 GB in Verilator's front
+  end).
+
+``cct_sort_out``, ``cct_queue`` and ``cct_props`` (209,277 to 449,384 cells) have no result
+inside the RTL top. The build for ``cct_sort_out`` was stopped for memory twice in Verilator's
+front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, beside layouts in detailed routing
+that held about 17 GB, and the other two were not started. The first build for ``cct_calib``
+was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
