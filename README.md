@@ -122,7 +122,7 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
-| `cct_ingest` | +1,291 ps | `make synth-unit UNIT=cct_ingest` |
+| `cct_ingest` | +1,364 ps | `make synth-unit UNIT=cct_ingest` |
 | `cct_calib` | +646 ps | `make synth-unit UNIT=cct_calib` |
 | `cct_pileup` | +861 ps | `make synth-unit UNIT=cct_pileup` |
 | `cct_csr_spy` | +632 ps | `make synth-unit UNIT=cct_csr_spy` |
@@ -230,42 +230,43 @@ and the kept units of the small build, each synthesized alone with its macros by
 `make synth` (`build/synth/small_parts`). The reset check starts every flop and macro word at X,
 holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
 200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
-jets, 41 register writes), checked against the model as on the RTL. Earlier runs were limited to
-2.5 GB per process, and the runs on the whole netlist to 5 GB. The runs marked as rerun below had
-no limit of their own and were to be stopped if the machine's available memory fell under 6 GB
-beside the layouts. The verification notes describe the checks. Of the units whose RTL or macro
-wiring changed in this release, `cct_csr_spy` and `cct_split_delay` were checked again in the
-small build (`make gate-small-units GATE_PARTS='csr_spy split_delay'` and `make gate-top-unit` for
-each) and pass, and `cct_sums` was checked again after its trig table changed. The new default
-row types of `cct_split_delay` do not reach the small build, where the cluster unit sets them.
-`cct_props` and `cct_sort_out` have only the results in the table. The results of `cct_jet` and
-`cct_props` below come from their RTL before the peak key and the far-tower slots, and neither
-has been checked at gate level since.
+jets, 41 register writes), checked against the model as on the RTL. The runs of this release had
+no memory limit of their own and were stopped when the machine's available memory fell under 3 GB
+beside the layouts. Runs of earlier releases were limited to 2.5 GB per process, and the runs on
+the whole netlist to 5 GB. The verification notes describe the checks.
+
+Every netlist is checked as the flow writes it. The fan-in cone cut of `cct_sort_out` is gone
+now that its whole large-parameter netlist passes the reset check. The whole-netlist runs still
+write every combinational cell as an assignment, and that rewrite stays until they run plainly.
+
+Rows without a note ran on the RTL of an earlier release whose unit RTL is unchanged. The ingest
+(resync search from the write cycle) and the spy capture (spy event at T0 beside a command)
+changed in this release and their netlists have not been checked since, so the `cct_ingest` and
+`cct_csr_spy` rows below are from the RTL before those fixes. The `cct_jet` rows are from the RTL
+with the peak key, and `cct_props` (small build) from the RTL with the far-tower slots, before
+its parts gained their layout parameters and default types.
 
 | unit | check | result | make target |
 | --- | --- | --- | --- |
 | flop models | shift chains, platform models in Icarus and ours in Verilator | pass in both | `make gate-flops` |
 | `cct_ingest` (large parameters) | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
-| `cct_ingest`, `cct_seed`, `cct_sweep` (pass 2), `cct_jet`, `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | `make gate-units` |
-| `cct_csr_spy` (large parameters, 264,182 cells), rerun | reset from X | pass, 17 outputs known for 200 cycles (Icarus 44 s and 2.7 GB to compile, 42 s and 0.9 GB to run) | `make gate-units GATE_UNITS=cct_csr_spy` |
-| `cct_pileup` (large parameters, 301,587 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 41 s and 3.0 GB to compile, 35 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_pileup` |
-| `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split`, `cct_jet`, `cct_sums` (small build) | reset from X | pass | `make gate-small-units` |
-| `cct_sums` (small build, 26,747 cells) with the trig table as OR-ed rows, rerun | reset from X | pass, 1 output known for 200 cycles | `make gate-small-units GATE_PARTS=sums` |
+| `cct_ingest`, `cct_seed`, `cct_sweep` (pass 2), `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | `make gate-units` |
+| `cct_csr_spy` (large parameters, 264,182 cells) | reset from X | pass, 17 outputs known for 200 cycles (Icarus 44 s and 2.7 GB to compile, 42 s and 0.9 GB to run) | `make gate-units GATE_UNITS=cct_csr_spy` |
+| `cct_pileup` (large parameters, 301,587 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 41 s and 3.0 GB to compile, 35 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_pileup` |
+| `cct_sort_out` (large parameters, 299,442 cells, whole netlist) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 111 s and 3.0 GB to compile, 68 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_sort_out` |
+| `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split` (small build) | reset from X | pass | `make gate-small-units` |
+| `cct_sums` (small build, 26,747 cells) | reset from X | pass, 1 output known for 200 cycles | `make gate-small-units GATE_PARTS=sums` |
+| `cct_jet` (small build, 127,212 cells) with the peak key | reset from X | pass, 2 outputs known for 200 cycles (Icarus 55 s and 1.3 GB to compile, 34 s and 0.5 GB to run) | `make gate-small-units GATE_PARTS=jet` |
+| `cct_sort_out` (small build, 209,277 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 77 s and 2.1 GB to compile, 33 s and 0.8 GB to run) | `make gate-small-units GATE_PARTS=sort_out` |
+| `cct_queue` with its frame (small build, 270,480 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 81 s and 2.8 GB to compile, 46 s and 1.0 GB to run), and both engines and the readout pass | `make gate-small-units GATE_PARTS=queue` |
+| `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | `make gate-small-units GATE_PARTS=props` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
-| `cct_sort_out` (large parameters), cut to the fan-in cone of its 4 checked outputs (4,586 of 299,442 cells, 728 flops) | reset from X, and reset withheld | pass, and X on 3 of 4 outputs without reset | `make gate-cone-units` |
-| `cct_sort_out` (large parameters, 299,442 cells) | reset from X | not run, Icarus needs more than 2 GB | `make gate-units GATE_UNITS=cct_sort_out` |
-| `cct_sort_out` (small build, 209,515 cells), rerun | reset from X | pass, 4 outputs known for 200 cycles (Icarus 124 s and 2.1 GB to compile, 56 s and 0.8 GB to run) | `make gate-small-units GATE_PARTS=sort_out` |
-| `cct_queue` with its frame, `cct_props` (small build) | reset from X | not run, Icarus needs more than 2.5 GB | `make gate-small-units` |
-| `cct_sums` (small build) in the RTL top, trig table as OR-ed rows, rerun | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | `make gate-top-unit GATE_UNIT=sums` |
-| `cct_jet` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=jet` |
-| `cct_seed` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=seed` |
-| `cct_split` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split` |
-| `cct_split_delay` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=split_delay` |
-| `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=pileup` |
-| `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=ingest` |
+| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | `make gate-top-unit GATE_UNIT=sums` |
+| `cct_jet` (small build) with the peak key in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 1,698 s, 2.7 GB) | `make gate-top-unit GATE_UNIT=jet` |
+| `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 370 s and 2.5 GB, C++ compile 312 s and 1.3 GB with 2 jobs) | `make gate-top-unit GATE_UNIT=calib JOBS=2` |
+| `cct_seed`, `cct_split`, `cct_split_delay`, `cct_pileup`, `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=<name>` |
 | `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
-| `cct_calib` (small build, 118,275 cells) in the RTL top, rerun | `small_registers` | no result, the Verilator build was stopped three times for the memory of the layouts beside it, twice in the C++ compile (2.5 GB front end, 3.8 GB with the compile) | `make gate-top-unit GATE_UNIT=calib` |
-| `cct_sort_out`, `cct_queue`, `cct_props` (small build, 209,444 to 408,024 cells) in the RTL top | `small_registers` | not run, larger than `cct_calib` | `make gate-top-unit GATE_UNIT=<name>` |
+| `cct_sort_out`, `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | no result yet, the `cct_sort_out` front end was stopped twice for memory beside the layouts (2.1 GB after 251 s, 2.0 GB after 19 s) | `make gate-top-unit GATE_UNIT=<name>` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
 
