@@ -298,6 +298,15 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
+- Clusters of very low energy can miss the 1/16-tower centroid target, because the shares carry
+  the four fraction bits of the specification. On the tie sets, whose random towers take a few
+  values, 4 of 18,403 clusters of `small_tie_soak` (largest error 0.234 tower), 6 of 19,095 of
+  `tie_soak` (0.119), 2 of `small_tie_soup` (0.195) and 1 of `tie_soup` (0.066) miss it, all with
+  E from 0 to 5. The RTL agrees with the model on every one of them (`dv/tb/run_top.sh` on these
+  cases), and the generated sets miss it on none (table above).
+- Two corners of the jets are reached by no case: a saturated tower exactly five towers from the
+  centre with J at most 65535 (which needs an area term that keeps the jet off that tower), and
+  eight jet candidates in one row of the large build (seven is the most built so far).
 - `make pnr` has not passed, because only `cct_queue_readout` and `cct_seed` have layout
   results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
   negative setup or hold slack at either corner). `cct_sweep` reached detailed routing and
