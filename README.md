@@ -177,53 +177,92 @@ the three ready outputs.
 one SDC (`syn/pnr`), at 2.5 ns with a maximum external delay of 500 ps and a minimum of 125 ps on
 every other port, in the small build's configuration or the reduced one given below. The figures
 are after detailed routing, timed on the extracted parasitics at the ASAP7 slow and fast corners,
-with the flow on two cores under `nice` beside other jobs, so the run times are long.
-Utilization is the cell area over the core area. Every unit in the table has every net routed.
+with the flow on two to four threads beside other jobs, so the run times are long. Utilization
+is the cell area over the core area. Every unit in the table has every net routed. The run time
+is the sum of the flow's stage times. `PNR_KEEP=1` continues a run from its last finished stage
+when the unit's RTL, parameters and config are unchanged, and the `cct_sums` run was continued
+that way from global routing.
+
+The macro halo beside the pins is 5 um since this release (2 um before), because the RAM tiles
+have their pins on one long side and the 2 um halo left no placement rows at the pins, where
+clock tree synthesis puts the macros' clock buffers (`cct_split_delay` failed on that). The halo
+is read only by macro placement, so the units without macros are laid out exactly as before.
+`cct_sweep` (two tiles) was laid out with the 2 um halo, because its run had started before the
+change. It passes, and a run with the 5 um halo is still to be made.
 
 | unit | configuration | cells | flops | macros | core area | utilization | worst setup slack, slow / fast corner | worst hold slack, slow / fast corner | DRC violations | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
 | `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
+| `cct_sums` | small build | 31,568 | 3,091 | 0 | 9,888 um<sup>2</sup> | 43 % | +335 ps / +1,420 ps | +47 ps / +20 ps | 0 | 126 min, 9.6 GB | `make pnr-unit UNIT=cct_sums` |
+| `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
 
 The units below have no layout result. The cell counts are from the flow's own synthesis stage,
 before buffering and the clock tree.
 
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
-| `cct_sweep` | small build, pass 2 | 20,207 | stopped in detailed routing (7.0 GB at 10 % of the first iteration) when the runs of this release ended | `make pnr-unit UNIT=cct_sweep` |
-| `cct_pileup` | 8 eta, 2 lanes | 24,957 | stopped in clock tree synthesis when the runs of this release ended | `make pnr-unit UNIT=cct_pileup` |
-| `cct_sums` | small build | passes the flow's synthesis with the new table | in detailed routing (4,082 violations after the first iteration, 7.1 GB) when this release was recorded | `make pnr-unit UNIT=cct_sums` |
-| `cct_ingest` | small build | 30,943 (earlier run) | queued | `make pnr-unit UNIT=cct_ingest` |
-| `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | queued | `make pnr-unit UNIT=cct_calib` |
-| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | queued | `make pnr-unit UNIT=cct_csr_spy` |
-| `cct_split_delay` | small build | 18,791 | failed in clock tree synthesis: detailed placement could not place one clock load buffer (DPL-0036) beside the macros; not rerun | `make pnr-unit UNIT=cct_split_delay` |
-| `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | queued | `make pnr-unit UNIT=cct_split` |
-| `cct_jet` | 4 eta, 1 lane | 21,880 (before the peak key) | not run since the peak key landed | `make pnr-unit UNIT=cct_jet` |
-| `cct_queue_engine` | small build | 36,084 (earlier run) | not run for lack of time | `make pnr-unit UNIT=cct_queue_engine` |
+| `cct_split_delay` | small build | 18,791 | passes clock tree synthesis and global routing (no overflow) with the 5 um halo; in detailed routing when this release was recorded | `make pnr-unit UNIT=cct_split_delay` |
+| `cct_jet` | 4 eta, 1 lane | 38,977 | global routing done with the peak key; detailed routing stopped in its first iteration to keep the machine's memory for two other runs | `make pnr-unit UNIT=cct_jet` |
+| `cct_pileup` | 8 eta, 2 lanes | 24,957 | reached global routing with the 2 um halo; to be run again with the 5 um halo | `make pnr-unit UNIT=cct_pileup` |
+| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing, because its spy capture changed in this release | `make pnr-unit UNIT=cct_csr_spy` |
+| `cct_ingest` | small build | 30,943 (earlier RTL) | not run; its lock search changed in this release | `make pnr-unit UNIT=cct_ingest` |
+| `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | not run | `make pnr-unit UNIT=cct_calib` |
+| `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | not run | `make pnr-unit UNIT=cct_split` |
+| `cct_queue_engine` | small build | 36,084 (earlier run) | not run | `make pnr-unit UNIT=cct_queue_engine` |
+| `cct_sort_out_fifo` | as in the product (80 beats of 129 bits) | 1,827 | floorplan only | `make pnr-unit UNIT=cct_sort_out_fifo` |
+| `cct_props_gather` | 4 eta, 1 lane | 23,865 | floorplan only | `make pnr-unit UNIT=cct_props_gather` |
+| `cct_props_far` | 8 eta, 2 lanes, 8 labels | 33,280 | floorplan only | `make pnr-unit UNIT=cct_props_far` |
+| `cct_props_seeds` | small build | 34,345 | floorplan only | `make pnr-unit UNIT=cct_props_seeds` |
+| `cct_props_final` | small build, 1 lane, 16 labels | 34,841 | floorplan only | `make pnr-unit UNIT=cct_props_final` |
+| `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 36,737 | floorplan only | `make pnr-unit UNIT=cct_sort_out_bitonic` |
+| `cct_sort_out` | small build, 16 clusters | 38,787 | floorplan only | `make pnr-unit UNIT=cct_sort_out` |
 
 We keep the small build wherever a unit comes to about 30,000 cells after the flow's synthesis,
-which routes in about an hour, and reduce the eta and lane counts where it is past 40,000.
+which routes in about an hour, and reduce the eta and lane counts (or a unit's own size
+parameter) where it is past 40,000.
 
 - `cct_sweep` is laid out as pass 2 of the schedule (`Forward 0 BreakRow 30 NextBreak 66`), one
   of the four instances of the small build.
 - `cct_pileup` goes at 8 eta and 2 lanes, because the small build is 49,205 cells.
 - `cct_csr_spy` goes at 8 eta and 2 lanes, because the small build is 40,686 cells. Its registers,
   counters and spy frame do not depend on the lane count, so two lanes bring it only to 38,531.
-- `cct_split` and `cct_calib` go at 4 eta and 1 lane, as chosen for the earlier runs. Their
-  small-build sizes in the flow were not measured here.
+- `cct_split`, `cct_calib` and `cct_jet` go at 4 eta and 1 lane, as chosen for the earlier runs.
+  Their small-build sizes in the flow were not measured here.
 - `cct_split_delay` is laid out in the small build. Its row types default to those of the cluster
   unit, so that it can be the flow's top level.
 - `cct_sums` is laid out in the small build. Its cosine and sine table is generated as one select
   per row with the rows OR-ed together, because the flow's synthesis turned the earlier case
   statement into a 6,144-bit ROM, over its limit of 4,096 bits for a memory.
-- `cct_sort_out` is not in `PNR_UNITS`. Its small-build netlist is 209,515 cells
-  (`syn/synth_instance.sh`), and it takes only the latency and the slot period from the
-  configuration, so no configuration makes it smaller. It is sized by the 64 clusters of the
-  package.
-- `cct_props` has no configuration that brings it near the size that routes (1,199,410 cells in
-  `make synth-unit` at the large build), and is not in `PNR_UNITS`. `cct_cluster`, the whole `cct_queue` and the top level are not in `PNR_UNITS`, and the
-  queue is laid out as its engine and readout, because its three frame copies alone are 27,648
-  flops in the small build.
+- `cct_props` is laid out as its four parts, because no configuration brings it near the size
+  that routes (1,199,410 cells in `make synth-unit` at the large build). Each part has default
+  types equal to those that `cct_props` passes, so that it can be the flow's top level, and
+  `cct_props_far` and `cct_props_final` have a label count (`NumLabels`, 64 in the product) that
+  only a layout sets lower. The reduced parts are not product configurations and are not
+  simulated.
+  - `cct_props_gather` goes at 4 eta and 1 lane. It is 112,211 cells in the small build and 53,495
+    at 8 eta and 2 lanes. Its window rows are packed arrays, because the flow's synthesis made a
+    13,064-bit memory of the unpacked shift register and rejected it.
+  - `cct_props_seeds` goes in the small build, with 43 register-file macros.
+  - `cct_props_far` goes at 8 eta, 2 lanes and 8 labels. It is 148,687 cells in the small build,
+    61,708 at 16 labels and 46,546 at 8 eta and 16 labels. Its pools take about 1,800 cells per
+    label, and 8 eta is the least that holds the 8 far labels it takes per row.
+  - `cct_props_final` goes at 1 lane and 16 labels, with its three dividers at their product
+    widths. It is 201,997 cells in the small build (4 lanes, 64 labels), 53,538 at 1 lane and 32
+    labels and 55,424 at 2 lanes and 16 labels.
+  - The event banks of `cct_props` itself (the tags and seed phi of two events, 1,146 flops) are in
+    none of the parts and are not laid out.
+- `cct_sort_out` is laid out at 16 clusters (`NumClusters`, 64 in the product), with its frame and
+  jet RAMs, its output FIFO and a 16-input network with the product's 32-bit keys. It is 224,034
+  cells after the flow's synthesis in the small build, of which the 64-input network alone is
+  203,712.
+  - `cct_sort_out_bitonic` goes alone at 32 inputs with 16-bit keys and two layers per stage. It is
+    72,065 cells at 32 inputs with 32-bit keys and 24,399 at 16 inputs, the size already inside the
+    `cct_sort_out` layout.
+  - `cct_sort_out_fifo` goes as in the product.
+- `cct_cluster`, the whole `cct_queue` and the top level are not in `PNR_UNITS`, and the queue is
+  laid out as its engine and readout, because its three frame copies alone are 27,648 flops in
+  the small build.
 
 The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops)
 and the kept units of the small build, each synthesized alone with its macros by the commands of
