@@ -1592,13 +1592,19 @@ one summary. Every unit uses the same ``syn/pnr/config.mk`` and ``syn/pnr/constr
 flow reads the RTL through slang with ``CCT_RAM_MACROS`` defined, so the RAM wrappers map onto
 the platform's ``fakeram7`` and ``fakeregfile`` macros. A unit is built in the small build's
 configuration unless ``PNR_PARAMS_<unit>`` in the ``Makefile`` overrides it. ``cct_jet``,
-``cct_split``, ``cct_pileup`` and ``cct_calib`` are built at a reduced eta and lane count, and
-``cct_sweep`` is built as pass 2 of the schedule.
+``cct_split``, ``cct_pileup``, ``cct_calib`` and ``cct_csr_spy`` are built at a reduced eta and
+lane count, and ``cct_sweep`` is built as pass 2 of the schedule. ``cct_props`` is laid out as its
+four parts and ``cct_sort_out`` at 16 clusters beside its sorting network and output FIFO.
+``cct_props_far``, ``cct_props_final``, ``cct_sort_out`` and ``cct_sort_out_bitonic`` go at a
+reduced label, lane, cluster or input count of their own parameters, whose defaults are those of
+the product.
 
 The SDC puts one 2.5 ns clock on ``clk_i``. Every other input and output has a maximum external
 delay of 500 ps (20 % of the period) and a minimum of 125 ps, a ``BUFx2`` driver and a 3.898 fF
 load. Synthesis and repair work at the slow corner (``WC``), and the fast corner (``BC``) is timed
-as well. The core is sized for 40 % utilization with a placement density of 0.60.
+as well. The core is sized for 40 % utilization with a placement density of 0.60. The macro
+halo is 5 um beside the pins and 2 um above and below, so that the macros' clock buffers find
+placement rows at the pins.
 
 After the last stage, ``report.tcl`` reads the routed design with its extracted parasitics at both
 corners and prints the cell, flop, latch and macro counts, the core area and utilization, the
