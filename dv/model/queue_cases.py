@@ -3,12 +3,12 @@ import sys
 
 import numpy as np
 
-from .build import NUM_PHI, POP_BUDGET
+from .build import NUM_PHI, POP_BUDGET, POP_PUSH_DELAY
 from .event import EventSettings, run_queue
 from .events import serpentine_event, side_fan, snake, tower_words
 from .queue_study import pass_four
 
-PATTERNS = ("two_raises", "staged_raised", "candidate_raised", "budget")
+PATTERNS = ("two_raises", "staged_raised", "candidate_raised", "raised_in_flight", "budget")
 
 
 def queue_patterns(trace):
@@ -17,6 +17,8 @@ def queue_patterns(trace):
     two_raises: two pops in a row raise the same tower before it issues.
     staged_raised: a pop raises a candidate that still waits in the staging buffer.
     candidate_raised: a pop raises a candidate that waits in the FIFO.
+    raised_in_flight: a tower's own entry issues after a pop that raised it issued and before
+    that pop's pushes land.
     budget: the event issues all 80 pops."""
     found = set()
     pop_index = {c: k for k, (c, _) in enumerate(trace.issued)}
@@ -27,7 +29,9 @@ def queue_patterns(trace):
             candidate_waiting.add(tower)
         elif what == "issue":
             candidate_waiting.discard(tower)
-            raises.pop(tower, None)
+            earlier = raises.pop(tower, None)
+            if earlier is not None and earlier < c <= earlier + POP_PUSH_DELAY:
+                found.add("raised_in_flight")
         elif what == "raise":
             _, _, staged = detail
             earlier = raises.get(tower)
@@ -96,16 +100,17 @@ def image_patterns(words):
 QUEUE_REPEAT_IMAGES = {
     40: [
         ("snakes", 0, ("two_raises",)), ("snakes", 14, ("two_raises",)),
-        ("serpentine", 25, ("staged_raised",)), ("serpentine", 306, ("staged_raised", "budget")),
+        ("serpentine", 25, ("staged_raised", "raised_in_flight")),
+        ("serpentine", 306, ("staged_raised", "raised_in_flight", "budget")),
         ("snakes", 110, ("staged_raised", "budget")),
-        ("serpentine", 129, ("candidate_raised", "budget")),
-        ("serpentine", 300, ("candidate_raised", "budget")),
+        ("serpentine", 129, ("candidate_raised", "raised_in_flight", "budget")),
+        ("serpentine", 300, ("candidate_raised", "raised_in_flight", "budget")),
     ],
     16: [
         ("snakes", 21, ("two_raises",)), ("snakes", 119, ("two_raises",)),
-        ("serpentine", 761, ("staged_raised", "budget")),
-        ("serpentine", 822, ("staged_raised", "budget")),
-        ("serpentine", 3633, ("candidate_raised", "budget")),
+        ("serpentine", 761, ("staged_raised", "raised_in_flight", "budget")),
+        ("serpentine", 822, ("staged_raised", "raised_in_flight", "budget")),
+        ("serpentine", 3633, ("candidate_raised", "raised_in_flight", "budget")),
         ("fan", 192, ("candidate_raised", "budget")),
     ],
 }
