@@ -578,6 +578,9 @@ self-test ``test_queue_situations`` holds two of the raises.
    * - a pop raises a candidate waiting in the FIFO
      - serpentines 129 and 300
      - serpentine 3633, side fan 192
+   * - a tower's own entry issues while a pop that raised it is still in flight
+     - serpentines 25, 129, 300 and 306
+     - serpentines 761, 822 and 3633
    * - all 80 pops issue
      - serpentines 306, 129 and 300, snakes 110
      - serpentines 761, 822 and 3633, side fan 192
