@@ -43,7 +43,11 @@ in the design or the specification, and the test or run that covers it.
        same crossing ID, its own lane number and a good CRC, with retry. Lock state and phase are
        readable.
      - Ingest unit test (``make test-unit-ingest``): lock with a lane disabled, spurious start
-       strobe, reset released in the middle of an event's headers, T0 checked in each.
+       strobe, reset released in the middle of an event's headers, T0 checked in each. The
+       top-level ``lock`` and ``lock_corners`` cases (``make test-top``) check L after locks with a
+       lane disabled and after a lane enabled in the cycle its window opens. In each of these
+       unit and top-level cases another enabled lane is as early as the disabled one, so no test
+       locks with the earliest lane disabled, enables it and resyncs, which is open.
    * - 3
      - A serpentine mask was reported converged with a raise still in the pop pipeline, and late
        pushes landed in the next event's FIFO.
@@ -68,7 +72,9 @@ in the design or the specification, and the test or run that covers it.
      - high
      - The old timer runs until the verdict. The new one takes over at its first T0 at least 90
        cycles after the last old T0, and the slots between give empty resync frames.
-     - Ingest unit test, resync with phase shifts of 1, 45 and 89 cycles.
+     - Ingest unit test, resync with phase shifts of 1, 45 and 89 cycles, and the top-level
+       ``resync`` case (``make test-top``), which resyncs under shower traffic with the same three
+       shifts and compares every frame before, between and after them with the model.
    * - 6
      - Single copies of the seed table and pool accumulators let event n+1 overwrite seed positions
        and pools that event n still needed.
@@ -99,7 +105,8 @@ in the design or the specification, and the test or run that covers it.
      - Superseded by three copies (rows 16 and 22). Reads of a copy run in window cycles 179 to 258
        and event n+3 writes it at 270, 11 cycles later. An elaboration check in the queue holds the
        margin.
-     - Elaboration check in the queue, and the back-to-back events of the queue unit test.
+     - Elaboration check in the queue, the back-to-back events of the queue unit test, and the
+       20,000 events at full rate of ``make test-latency`` (outside CI).
    * - 10
      - A saturated tower made 81 window sums equal at full scale, so the tie rule moved the jet four
        towers and deleted a neighbouring jet.
@@ -264,8 +271,8 @@ in the design or the specification, and the test or run that covers it.
      - The peak test compares a key of window sum, centre tower, cross sum and row bit (Jets in the
        specification). A lone tower's jet is centred on the tower at every eta and across the seam.
      - ``jets_key`` and ``small_jets_key`` (``make test-top``): a lone tower at every eta of each
-       build, away from the seam and in rows 68 to 71 and 0 to 3. The key events of ``make
-       test-unit-jet`` against the brute-force finder.
+       build away from the seam, and at both eta edges in each of rows 68 to 71 and 0 to 3. The
+       key events of ``make test-unit-jet`` against the brute-force finder.
    * - 31
      - A key of window sum then centre tower leaves 36 tied centres with empty centre towers for
        40 counts at eta 10 and 30 at eta 15 in one row, and the tie rule picked a centre four rows
@@ -273,8 +280,9 @@ in the design or the specification, and the test or run that covers it.
      - medium
      - The cross sum of the centre's row and column inside the window decides between such
        centres, so two deposits up to eight towers apart in one row or column resolve to it.
-     - The 40 and 30 pair and equal pairs 1 to 8 apart in eta, phi and diagonally in ``jets_key``
-       and ``small_jets_key``, and the same in ``make test-unit-jet``.
+     - The 40 and 30 pair in the middle and at both eta edges, and equal pairs 1 to 8 apart in
+       eta, phi and diagonally, in ``jets_key`` and ``small_jets_key``, and the same in ``make
+       test-unit-jet``.
    * - 32
      - With the cross sum ahead of the centre tower, 1000 counts at (10, 8) and one count at
        (14, 12) gave the empty centre (10, 12) the key (1001, 1001, 0) over the hot tower's
@@ -331,8 +339,11 @@ in the design or the specification, and the test or run that covers it.
      - low
      - The count saturates at nine and every slot has a valid bit. Assertions hold that a far tower
        matches at most one slot and that slot ET plus dropped ET equals far ET in each row.
-     - ``make test-unit-cluster`` (label orders with label 0 and nine or more labels, both faults
-       applied to a copy of the RTL fail it) and ``far_slots`` and ``small_far_slots``.
+     - ``make test-unit-cluster`` (label orders with label 0 and nine or more labels) and
+       ``far_slots`` and ``small_far_slots``. The test bug "slots without valid bits" in a copy of
+       the model's far stage changes frames of ``far_worst`` and ``far_slots`` in both builds. No
+       row of the mutant table applies either fault to the RTL, so it is not shown that the unit
+       test catches them there.
    * - 38
      - The cost of eight slots was scaled from the third record of the earlier design and left out
        the first-of-label triangle, the member compares and the wider pool select.
@@ -365,19 +376,27 @@ in the design or the specification, and the test or run that covers it.
        pops of the high-occupancy set, and the queued bit, a drop of entries known to be useless
        without a frame read, and serving higher labels first each leave the same 13 events
        unconverged (Queue pushes in the architecture notes).
-     - Not applicable. The study is ``python3 -m dv.model.queue_study``.
+     - The study is ``python3 -m dv.model.queue_study``. The forwarding that the case relies on
+       is run by ``queue_repeats`` and ``small_queue_repeats`` (``make test-top``): in seven of
+       their images a tower's own entry issues while the pop that raised it is in flight, and the
+       expansion fails if an image no longer does so.
    * - 42
      - With a queued bit, entries left at an event's deadline leave their bits set in the frame
        copy that the event three later reuses, so its candidates there are never pushed.
      - high
-     - No queued bit is built (row 41).
-     - Not applicable.
+     - No queued bit is built (row 41), and an engine flushes its entries when its window closes
+       (row 24).
+     - Events that leave entries at the deadline and whose third successor, on the same frame
+       copy, pushes at those towers occur in ``queue_repeats``, ``queue_overflow``,
+       ``serpentine``, ``small_queue_repeats`` and ``small_queue_overflow`` (``make test-top``).
    * - 43
      - With a queued bit, a push dropped for lack of room has already set the bit, so a later raise
        of that tower is never pushed.
      - medium
      - No queued bit is built (row 41).
-     - Not applicable.
+     - The random masks and several boundary cases of the queue unit test (``make
+       test-unit-queue``) raise towers whose earlier push was dropped by a full FIFO or side
+       buffer. The overflow cases of ``make test-top`` raise no dropped tower again.
    * - 44
      - A resync accepted in the cycle before an old T0 left that slot a normal slot with every lane
        failed instead of a resync frame, and a header in the cycle of the write did not open the
