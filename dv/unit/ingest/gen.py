@@ -552,6 +552,29 @@ def case_disabled(lanes, seed, name="disabled_lane"):
     return case
 
 
+def case_disabled_first(lanes, seed, name="disabled_first_lane"):
+    # Lane 0, the only lane at skew 0, is disabled for the lock, so T0 comes 4 cycles late from
+    # lane 1. Enabled again, lane 0 arrives before the window and fails until a resync locks on
+    # every lane and T0 returns to lane 0's header.
+    case = Case(name, lanes, 1900, seed)
+    full = (1 << lanes) - 1
+    case.set_enable(0, full & ~1)
+
+    def skew(e, k):
+        if k == 0:
+            return 0
+        return 4 if k == 1 else case.rng.randrange(4, WINDOW_LAST + 1)
+    t0s, _ = stream(case, 60, 19, 800, skew)
+    case.set_enable(t0s[4] - 30, full)
+    case.resync[t0s[8] + 20] = 1
+    for t0 in t0s[4:9]:
+        case.expect_fail[t0 + 4] = 1
+    # The slot of event 10 falls 86 cycles after the resync frame, so the takeover is event 11
+    case.expect_t0 = [t0 + 4 for t0 in t0s[1:10]] + t0s[11:]
+    case.expect_resync = [t0s[9] + 4]
+    return case
+
+
 def case_spurious(lanes, seed, name="spurious_start"):
     case = Case(name, lanes, 1200, seed)
     case.lone_header(5, 40, 77)
@@ -720,6 +743,7 @@ def build_cases(lanes, large):
             case_all_fail(lanes, seed + 6),
             case_extra_headers(lanes, seed + 7),
             case_disabled(lanes, seed + 8),
+            case_disabled_first(lanes, seed + 21),
             case_spurious(lanes, seed + 9),
             case_reset_mid(lanes, seed + 10),
             case_resync(lanes, seed + 11, 1, lambda t0s: t0s[5] + 20, "resync_shift_1",

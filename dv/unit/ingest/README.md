@@ -48,6 +48,7 @@ Traffic is random apart from what a case sets. Idle cycles carry valid words wit
 | `all_fail` | large | every lane with a wrong crossing ID, then every lane silent |
 | `extra_headers` | large | a second header in the window, a lone header after the frame, an early header |
 | `disabled_lane` | large | lock with lane 2 disabled and sending stray headers, lane 5 disabled for two events |
+| `disabled_first_lane` | large | lane 0, the only lane at skew 0, disabled for the lock and then enabled, failing until a resync moves T0 back to it |
 | `spurious_start` | large | starts without valid and a lone header before the traffic |
 | `reset_mid_header` | large | reset released inside a header burst, and again later |
 | `resync_shift_1`, `_45`, `_89` | large | resync after the traffic phase moves by 1, 45 and 89 cycles |
