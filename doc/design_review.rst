@@ -43,11 +43,13 @@ in the design or the specification, and the test or run that covers it.
        same crossing ID, its own lane number and a good CRC, with retry. Lock state and phase are
        readable.
      - Ingest unit test (``make test-unit-ingest``): lock with a lane disabled, spurious start
-       strobe, reset released in the middle of an event's headers, T0 checked in each. The
-       top-level ``lock`` and ``lock_corners`` cases (``make test-top``) check L after locks with a
-       lane disabled and after a lane enabled in the cycle its window opens. In each of these
-       unit and top-level cases another enabled lane is as early as the disabled one, so no test
-       locks with the earliest lane disabled, enables it and resyncs, which is open.
+       strobe, reset released in the middle of an event's headers, T0 checked in each. In
+       ``disabled_first_lane`` the only lane at skew 0 is disabled for the lock, so T0 comes 4
+       cycles late. Enabled again, the lane fails on every event until a resync brings T0 back to
+       its header. The top-level ``lock`` and ``lock_corners`` cases (``make test-top``) check L
+       after locks with a lane disabled and after a lane enabled in the cycle its window opens,
+       but in each of them another enabled lane is as early as the disabled one. No top-level
+       case checks L with the earliest lane disabled for the lock, which is open.
    * - 3
      - A serpentine mask was reported converged with a raise still in the pop pipeline, and late
        pushes landed in the next event's FIFO.
