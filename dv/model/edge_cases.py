@@ -619,6 +619,35 @@ def lanes_off_case(sc, count):
     sc.finish(t0s[-1])
 
 
+def late_lock_case(sc, count):
+    """Lock with the only lane at skew 0 disabled, so that T0 comes 4 cycles late from lane 1.
+    Enabled again, lane 0 arrives before the window and fails every slot until a resync locks
+    on it and T0 moves back to its header."""
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~1, at=first_h - 40)
+    mods = [LaneMod(k, 3 + k, 0, 0) for k in range(1, sc.build.num_lanes)]
+    late = 4
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 1)]
+    bcid = sc.options.get("lock_bcid", 1800)
+    for h in hcycles:
+        sc.frame(h, bcid, mods=mods)
+        bcid = sc.next_bcid(bcid)
+
+    # Old phase until the resync, then a resync frame and one slot lost before the takeover,
+    # because the first T0 of the new phase comes 86 cycles after the last old one
+    enable, command, resync = 3, 6, 7
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=hcycles[enable] + late + 40)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=hcycles[command] + late + 20)
+    for i in range(1, resync):
+        sc.intended[hcycles[i] + 1 + late] = 1
+    for h in hcycles[resync + 2:]:
+        sc.intended[h + 1] = 0
+    sc.locks = [first_h + late, hcycles[resync]]
+    sc.resync_frames = [hcycles[resync] + 1 + late]
+    sc.finish(hcycles[-1] + 1)
+
+
 # LANE ERROR COUNTERS AT T0+90
 
 def lane_counters_case(sc, count):
@@ -1153,6 +1182,7 @@ EDGE_CASES = {
     "full_scale": full_scale_case,
     "counter_edges": counter_edges_case,
     "lanes_off": lanes_off_case,
+    "late_lock": late_lock_case,
     "lane_counters": lane_counters_case,
     "resync_edges": resync_edges_case,
     "cycle_edges": cycle_edges_case,
