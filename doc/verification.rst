@@ -382,6 +382,11 @@ model.
      - 16, 16
      - no lock while ``LANE_ENABLE`` is 0, a lock on the one enabled lane while the others
        carry faults, and slots with every lane disabled
+   * - ``small_late_lock``
+     - small
+     - 12
+     - a lock with the only lane at skew 0 disabled, so T0 comes 4 cycles late, that lane
+       enabled and failing every slot, and a resync that moves T0 back to its header
    * - ``small_lane_counters``
      - small
      - 9
