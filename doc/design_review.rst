@@ -46,10 +46,10 @@ in the design or the specification, and the test or run that covers it.
        strobe, reset released in the middle of an event's headers, T0 checked in each. In
        ``disabled_first_lane`` the only lane at skew 0 is disabled for the lock, so T0 comes 4
        cycles late. Enabled again, the lane fails on every event until a resync brings T0 back to
-       its header. The top-level ``lock`` and ``lock_corners`` cases (``make test-top``) check L
-       after locks with a lane disabled and after a lane enabled in the cycle its window opens,
-       but in each of them another enabled lane is as early as the disabled one. No top-level
-       case checks L with the earliest lane disabled for the lock, which is open.
+       its header. The top-level ``small_late_lock`` case (``make test-top``) does the same in
+       the small build and checks L on every frame. The ``lock`` and ``lock_corners`` cases
+       check L after locks with a lane disabled and after a lane enabled in the cycle its window
+       opens.
    * - 3
      - A serpentine mask was reported converged with a raise still in the pop pipeline, and late
        pushes landed in the next event's FIFO.
