@@ -378,10 +378,10 @@ in the design or the specification, and the test or run that covers it.
        pops of the high-occupancy set, and the queued bit, a drop of entries known to be useless
        without a frame read, and serving higher labels first each leave the same 13 events
        unconverged (Queue pushes in the architecture notes).
-     - The study is ``python3 -m dv.model.queue_study``. The forwarding that the case relies on
-       is run by ``queue_repeats`` and ``small_queue_repeats`` (``make test-top``): in seven of
-       their images a tower's own entry issues while the pop that raised it is in flight, and the
-       expansion fails if an image no longer does so.
+     - The study is ``python3 -m dv.model.queue_study``. The pops of the failing case, without
+       the bit, run in ``queue_repeats`` and ``small_queue_repeats`` (``make test-top``): in seven
+       of their images a tower's own entry issues while the pop that raised it is in flight, and
+       the expansion fails if an image no longer does so.
    * - 42
      - With a queued bit, entries left at an event's deadline leave their bits set in the frame
        copy that the event three later reuses, so its candidates there are never pushed.
