@@ -386,6 +386,11 @@ model.
      - 16, 16
      - no lock while ``LANE_ENABLE`` is 0, a lock on the one enabled lane while the others
        carry faults, and slots with every lane disabled
+   * - ``small_late_lock``
+     - small
+     - 12
+     - a lock with the only lane at skew 0 disabled, so T0 comes 4 cycles late, that lane
+       enabled and failing every slot, and a resync that moves T0 back to its header
    * - ``small_lane_counters``
      - small
      - 9
@@ -637,6 +642,9 @@ self-test ``test_queue_situations`` holds two of the raises.
    * - a pop raises a candidate waiting in the FIFO
      - serpentines 129 and 300
      - serpentine 3633, side fan 192
+   * - a tower's own entry issues while a pop that raised it is still in flight
+     - serpentines 25, 129, 300 and 306
+     - serpentines 761, 822 and 3633
    * - all 80 pops issue
      - serpentines 306, 129 and 300, snakes 110
      - serpentines 761, 822 and 3633, side fan 192
