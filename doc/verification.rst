@@ -1227,14 +1227,14 @@ brute-force jet finder agreed with the model on every event.
      - 0, met
      - 0.585 units
      - 0, met
-     - 56,701
+     - 56,457
    * - ``occupancy_10k`` (``make test-convergence``)
      - 10,000
      - 0.501 counts
      - 0, met
      - 0.582 units
      - 0, met
-     - 103,463
+     - 103,385
 
 No event of either set fell below one count, so every angle was compared. The CI case
 ``met_edges`` holds the events where the vector is small against large row sums (saturated rows

@@ -97,10 +97,7 @@ of CI, because one unit takes from minutes to hours, and it needs OpenROAD-flow-
 ## Measured results
 
 All figures below come from the make target named beside them, run with seed 1 on the RTL of
-this release unless the row says otherwise. The three long runs (`make test-latency`, `make
-test-showers`, `make test-convergence`) ran on it before the trig table was regenerated as logic
-instead of a ROM, a change that keeps every table value (`make lint` compares the table with its
-generator, and `make test-unit-sums` and the CI cases pass on it). Targets are the requirements' figures. Timing is
+this release unless the row says otherwise. Targets are the requirements' figures. Timing is
 pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 | target | requirement | measured | make target |
