@@ -343,35 +343,33 @@ Each line is an open item of this release, with its reason.
 - Two corners of the jets are reached by no case: a saturated tower exactly five towers from the
   centre with J at most 65535 (which needs an area term that keeps the jet off that tower), and
   eight jet candidates in one row of the large build (seven is the most built so far).
-- `make pnr` has not passed, because only `cct_queue_readout` and `cct_seed` have layout
-  results. Both pass (`make pnr-unit UNIT=<module>`: every net routed, no DRC violation, no
-  negative setup or hold slack at either corner). `cct_sweep` reached detailed routing and
-  `cct_pileup` clock tree synthesis before the runs of this release ended, `cct_split_delay`
-  failed in clock tree synthesis on one clock buffer that detailed placement could not place,
-  `cct_sums` passed the flow's synthesis and was still in detailed routing, and the other units of `PNR_UNITS` were not run (layout tables above). `cct_jet` has not been laid out since its
-  peak key changed, and `cct_props` and `cct_sort_out` are left out because no configuration
-  brings them near the size that routes. Timing after routing, the reset tree and
-  hold are therefore known for two units only.
+- `make pnr` has not passed. Four units pass (`cct_queue_readout`, `cct_seed`, `cct_sums`,
+  `cct_sweep`: every net routed, no DRC violation, no negative setup or hold slack at either
+  corner), `cct_sweep` with the 2 um macro halo of the config before this release's change. The
+  others have no result (layout tables above): `cct_split_delay` passes clock tree synthesis and
+  global routing with the 5 um halo and was in detailed routing when this release was recorded,
+  `cct_jet` was stopped in detailed routing for memory, `cct_pileup` reached global routing with
+  the old halo, `cct_csr_spy` and `cct_ingest` changed in this release after their runs were
+  planned, `cct_calib`, `cct_split` and `cct_queue_engine` were not run, and the seven parts of
+  `cct_props` and `cct_sort_out` have been taken only to floorplan. Detailed routing is the long
+  stage (up to 9.6 GB and about two hours per unit here), and three at a time do not fit the
+  machine's memory. Its early iterations show mostly M2 end-of-line violations, and lower
+  placement density or cell padding may shorten it, which has not been tried because it would
+  change the units laid out so far. Most hold buffers sit on paths from input ports (4,380 of
+  5,255 in `cct_split_delay`), because the SDC's minimum input delay of 125 ps is below the
+  clock insertion delay at the fast corner (about 230 to 250 ps).
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
   `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
-  netlist of the RTL before the jet peak key and the far-tower slots, with a limit of 5 GB and stopped at that limit (table above),
-  Icarus while compiling and Verilator before it had written any code. This is with every
-  combinational cell written as an assignment, which needs less memory than the cell instances.
-  A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist, on four cores beside other
-  jobs, held 9.4 GB in Verilator's front end for 23 minutes without writing code and was stopped
-  for lack of time. No result of either check exists for this release. The unit netlists pass the reset check and
-  the top-level case where they
-  ran (table above). `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output
-  data register of its FIFO has no reset, and its four checked outputs are known after reset on
-  the fan-in cone cut from its netlist (`make gate-cone-units`). Its small-build netlist passes the
-  reset check in Icarus at 2.1 GB, and its large-parameter netlist has not been checked since.
-  The large-parameter `cct_csr_spy` and `cct_pileup` pass it at 2.7 GB and 3.0 GB. The reset
-  checks of `cct_queue` and `cct_props` need more than 2.5 GB in Icarus and were not run.
-  `cct_calib` inside the RTL top has no result. Three Verilator builds were stopped to keep the
-  machine's available memory above the floor set for the layouts beside them, two of them in the
-  C++ compile after the front end (2.5 GB for the front end, 3.8 GB with the compile) and one
-  after 3 minutes at 1.9 GB. `cct_sort_out`, `cct_queue` and `cct_props` have not been tried inside the
-  RTL top.
+  netlist of the RTL before the jet peak key and the far-tower slots, with a limit of 5 GB, and
+  stopped at that limit (table above), Icarus while compiling and Verilator before it had written
+  any code. A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist held 9.4 GB in
+  Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
+  These runs need the machine to themselves, and this release's heavy runs were layouts. Every
+  unit netlist passes the reset check, and every one but `cct_sort_out`, `cct_queue` and
+  `cct_props` passes `small_registers` inside the RTL top (table above). The `cct_ingest` and
+  `cct_csr_spy` netlists are from the RTL before this release's resync and spy fixes.
+  `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
+  FIFO has no reset.
 - CI on two cores has not been measured for this release, and the previous release took 36
   minutes there against the half-hour aim (2,189 s pinned to two cores with nothing else
   running). `.ci/run` on a clean clone of this release on eight cores, beside two layouts on two
