@@ -40,7 +40,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+# The output FIFO is nine RAM tiles and few cells. The halos beside its tiles are not counted in
+# the core area, and at 40 % they alone would fill it, so that unit gets half the utilization.
+export CORE_UTILIZATION = $(if $(filter cct_sort_out_fifo,$(PNR_UNIT)),20,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
