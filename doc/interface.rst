@@ -183,7 +183,8 @@ Skew
   A lane 17 or more cycles late fails every event. A header is accepted when it is the first
   header of the slot's period and lies in the window, whatever its contents. The offset of each
   lane's last accepted header, disabled lanes included, is readable in ``LANE_SKEW``, updated at
-  T0+90 of each normal slot. The lane-failure mask and the lane error counters are updated at the
+  T0+90 of each normal slot, so a read accepted at T0+90 already returns the new offset
+  (``small_lane_skew``). The lane-failure mask and the lane error counters are updated at the
   same cycle.
 
 Reset
@@ -382,6 +383,22 @@ The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count every frame at its rel
 T0+L, frames dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies every live counter into its snapshot in one cycle, and counter reads
 return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
 it and appears in the next one. Counters wrap at 2\ :sup:`64`.
+
+Commands
+  Several ``CTRL`` bits may be set in one write, and each acts as if written alone. A write that
+  carries COMMIT while a commit is pending answers ``SLVERR`` and none of its bits acts, so a
+  SNAPSHOT in the same write is not taken (``small_counter_edges``).
+
+Status
+  Before the verdict of the first lock after reset, LOCKED, RESYNC_ACTIVE and EVER_LOCKED read
+  zero and PHASE is undefined. From the third cycle after that verdict LOCKED and EVER_LOCKED read
+  one, and EVER_LOCKED stays set until reset. The three cycles from the verdict on are not
+  specified. While the block is locked, RESYNC_ACTIVE reads zero. A resync search reads
+  RESYNC_ACTIVE as one from the third cycle after the search starts up to the cycle before the
+  verdict of the new lock, and from the third cycle after the takeover the block reads as locked
+  again. From the resync command to two cycles after the takeover, LOCKED, PHASE and
+  RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the cycle after the
+  commit is accepted. The ``small_status`` case reads ``STATUS`` in each of these phases.
 
 AXI4-Lite rules
   ``AWVALID`` and ``WVALID`` may come in either order or together, and the write takes effect in
