@@ -100,13 +100,20 @@ All figures below come from the make target named beside them, run with seed 1 o
 this release unless the row says otherwise. Targets are the requirements' figures. Timing is
 pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
+The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` come from runs made
+before the last RTL changes of this release (the resync search from the write cycle, the spy
+event at its T0 beside a command, the own label of the properties finalize, and the default types
+and size parameters of the properties and output units). No run of these targets on the final RTL
+is recorded. The `make test-top` figures cover the 65 CI cases of that run, and the 43 CI cases
+added since (108 in all) are not in them.
+
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 65 CI cases (4,761 of 4,782 frames), variation 0 | `make test-top` |
+| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 65 CI cases of that run (4,761 of 4,782 frames), variation 0 | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every CI frame bit-exact, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every frame of those 65 cases bit-exact, both builds | `make test-top` |
 | convergence | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
 | far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy events (8,028 with the earlier three records per row), 0 of 20,000 shower events and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) against a float split of the shares, and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
