@@ -994,8 +994,9 @@ build, whose rows never hold more than eight far labels.
 Open behaviour
 ~~~~~~~~~~~~~~
 
-Where the specification leaves a detail open, the cases stay clear of it. The timing layer refuses
-a stimulus whose result would depend on such a detail and names the cycle. Examples are a snapshot
+Where the specification leaves a detail open, or the model does not follow one of its rules to
+the cycle, the cases stay clear of it. The timing layer refuses a stimulus whose result would
+depend on such a detail and names the cycle. Examples are a snapshot
 or a read that races a lane-error count, a shadow write while the pending bit may be clearing, a
 lock window that may open before a failed attempt with a bad frame is discarded, a release that
 finds 39 beats free while a beat leaves, a resync written in the cycle in which a held resync
@@ -1481,8 +1482,9 @@ jets, HT and missing ET, so "bit-exact" includes them.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 4,782 in 65 cases (4,761 exact), every one bit-exact, and the spy packets of ``spy``,
-       ``small_spy`` and ``lock_corners``
+     - 4,782 in the 65 CI cases of that run (4,761 exact), every one bit-exact, and the spy
+       packets of ``spy``, ``small_spy`` and ``lock_corners``. The run was made before the last
+       RTL changes of this release, and the 43 CI cases added since are not in it
      - 630 on every exact frame, variation 0
      - 90 cycles within each run of slots
 
@@ -1746,10 +1748,12 @@ logic.
 Results
 ~~~~~~~
 
-We ran ``make coverage`` with seed 1 on the release RTL, inside ``.ci/run`` on eight cores. All
-eight unit testbenches and all 48 CI top-level cases passed on the instrumented builds, and every
-cover point was hit. A
-point is Verilator's, so a line figure counts blocks and decision arms rather than source lines.
+We ran ``make coverage`` with seed 1 inside ``.ci/run`` on eight cores. All eight unit
+testbenches and the 48 CI top-level cases of that time passed on the instrumented builds, and
+every cover point was hit. A later ``.ci/run`` with 65 CI cases gave 98.8 % of lines (733 of
+742 points) and 98.7 % of branches (991 of 1,004), with every cover point hit. The table below
+is from the earlier run. Both runs were made before the last RTL changes of this release. A point
+is Verilator's, so a line figure counts blocks and decision arms rather than source lines.
 
 .. list-table::
    :header-rows: 1
@@ -1823,7 +1827,9 @@ draw added 30 rows for the jet finder and the sums (rows 31 to 60). A third draw
 ``corundumite-fill``) added one row on each unit file that had none, 18 rows in all (rows 61 to
 78), 9 of them on control lines. The generated trig table had no line that an operator applies
 to when these draws were made, and the top level, package, RAM wrappers and reset synchronizer belong to no unit. Each draw
-was committed before any of its rows ran. A row on a file without a testbench of its own names
+was committed before any of its rows ran. Rows 79 to 84 were drawn later on the lines of the jet
+peak key (``SINCE`` and ``PER_CLASS=4``), and rows 85 to 90 on the lines of the far-tower label
+slots and the cluster schedule. A row on a file without a testbench of its own names
 the unit testbench that instantiates it (``test-unit-front`` for calibration, pile-up and the
 register and spy files, ``test-unit-cluster`` for the splitter, the delay line and the divider).
 
@@ -1872,10 +1878,11 @@ equivalent, and row 26, whose fault leaves a combinational sum unassigned so tha
 settle the model before any check runs and ``make elab`` rejects the latch. Both reasons are in
 the table.
 
-In the last full run (``make mutants`` with ``JOBS=2`` on two cores of a shared machine) the 70
-rows gave 66 caught, 2 proved equivalent, 2 waived and no survivor. It took 15 minutes, including
-a rerun of the sort and output unit test, and the proofs of rows 69 and 74 took 207 s and 308 s
-in that run.
+In the last full run, inside ``.ci/run`` on eight cores before the last RTL changes of this
+release, the 82 rows gave 78 caught, 2 proved equivalent, 2 waived and no survivor. The run
+before it (``make mutants`` with ``JOBS=2`` on two cores of a shared machine) gave 66 caught of
+the 70 rows of that time. It took 15 minutes, including a rerun of the sort and output unit test,
+and the proofs of rows 69 and 74 took 207 s and 308 s in that run.
 
 Formal
 ------
