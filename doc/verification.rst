@@ -802,7 +802,7 @@ the other columns count every seed of an event:
      - 496, 933
      - 13,423, 6,458
 
-Every case passed on the RTL of this branch, every frame bit-exact and at L = 630. The two soak
+Every case passed on the RTL of that time, every frame bit-exact and at L = 630. The two soak
 cases gave 2,000 exact frames each. The CI cases take 4 to 5 seconds each when run alone on two
 cores (``taskset -c 2,3``, ``TB_JOBS=2``, instrumented builds with the coverage file, expansion
 included), and the six take 18 seconds together with two workers, which is how ``make test-top``
