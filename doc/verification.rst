@@ -2135,8 +2135,9 @@ and with the new assertions the unit tests ``make test-unit-ingest``, ``make tes
 ``make test-unit-sweep``, ``make test-unit-cluster``, ``make test-unit-jet`` and
 ``make test-unit-sums``, which all pass. Of the top-level cases we ran small_links on the small
 build (``dv/tb/run_top.sh test-top small_links``), which passes with all 40 frames exact, and
-all 40 CI cases inside ``make coverage`` (instrumented builds with assertions on), which pass.
-``make test-top`` as a whole was not run with the new assertions. The assertions sit inside
+the 40 CI cases of that time inside ``make coverage`` (instrumented builds with assertions on),
+which pass. ``make test-top`` as a whole was not run with the new assertions then, and the later
+runs with 48 and 65 CI cases include them. The assertions sit inside
 ```ifndef SYNTHESIS``, and every touched file, preprocessed with ``SYNTHESIS`` defined, gives
 the same text as before they were added, so the synthesized logic is unchanged.
 
