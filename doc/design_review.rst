@@ -343,9 +343,10 @@ in the design or the specification, and the test or run that covers it.
        matches at most one slot and that slot ET plus dropped ET equals far ET in each row.
      - ``make test-unit-cluster`` (label orders with label 0 and nine or more labels) and
        ``far_slots`` and ``small_far_slots``. The test bug "slots without valid bits" in a copy of
-       the model's far stage changes frames of ``far_worst`` and ``far_slots`` in both builds. No
-       row of the mutant table applies either fault to the RTL, so it is not shown that the unit
-       test catches them there.
+       the model's far stage changes frames of ``far_worst`` and ``far_slots`` in both builds.
+       Mutant rows 91 (the count saturating at eight) and 92 (no valid bit in the member
+       compare) apply both faults to the RTL, and ``make test-unit-cluster`` catches each of them
+       by the assertion that a far tower matches at most one slot (``IDS="91 92" make mutants``).
    * - 38
      - The cost of eight slots was scaled from the third record of the earlier design and left out
        the first-of-label triangle, the member compares and the wider pool select.
