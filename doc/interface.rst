@@ -396,9 +396,9 @@ Status
   specified. While the block is locked, RESYNC_ACTIVE reads zero. A resync search reads
   RESYNC_ACTIVE as one from the third cycle after the search starts up to the cycle before the
   verdict of the new lock, and from the third cycle after the takeover the block reads as locked
-  again. From the resync command to two cycles after the takeover, LOCKED, PHASE and
-  RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the cycle after the
-  commit is accepted. The ``small_status`` case reads ``STATUS`` in each of these phases.
+  again. From the cycle after the resync command to two cycles after the takeover, LOCKED, PHASE
+  and RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the cycle after
+  the commit is accepted. The ``small_status`` case reads ``STATUS`` in each of these phases.
 
 AXI4-Lite rules
   ``AWVALID`` and ``WVALID`` may come in either order or together, and the write takes effect in
@@ -407,9 +407,12 @@ AXI4-Lite rules
   and the response follows in the next cycle. One write and one read may be outstanding
   at a time, and back-to-back accesses are accepted without idle cycles beyond the response.
   When a write and a read of the same address are accepted in the same cycle, the read returns the
-  value before the write. ``WSTRB`` bytes that are low leave their bytes unchanged. A command bit of
-  ``CTRL`` acts only if its byte is strobed. A write to an address with an ``SLVERR`` answer has
-  no effect.
+  value before the write. The same holds when the write goes to another address and changes
+  what the read returns. So a counter read does not see a ``CTRL.SNAPSHOT`` accepted in its own
+  cycle, a ``STATUS`` read does not see ``CTRL.COMMIT`` or ``CTRL.RESYNC``, and a ``SPY_STATUS``
+  or ``SPY_EVENT`` read does not see a ``SPY_CTRL`` command. ``WSTRB`` bytes that are low leave
+  their bytes unchanged. A command bit of ``CTRL`` acts only if its byte is strobed. A write to an
+  address with an ``SLVERR`` answer has no effect.
 
   Once ``AWVALID`` or ``WVALID`` has been accepted alone, that channel's ready stays low and the
   other channel's ready stays high until the write takes effect, however many cycles apart the
