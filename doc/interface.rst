@@ -198,7 +198,9 @@ tables and tower mask into shadow tables. Together these are the shadow set. ``C
 requests that the shadow set becomes active.
 
 * While the ingest has never locked since reset, a commit takes effect at once. The pending bit
-  clears within four cycles.
+  clears within four cycles. A commit accepted in the verdict cycle of the first lock still takes
+  effect at once, so the first slot after the lock already uses the new set. A shadow write in
+  that cycle is an ordinary shadow write.
 * Otherwise a commit applies to the first slot whose T0 is later than the cycle in which the write
   is accepted, and to every slot after it. That slot's event, and all later ones, use the new
   settings and tables throughout the pipeline. Earlier events still in flight keep their own.
@@ -390,9 +392,9 @@ Commands
   SNAPSHOT in the same write is not taken (``small_counter_edges``).
 
 Status
-  Before the verdict of the first lock after reset, LOCKED, RESYNC_ACTIVE and EVER_LOCKED read
-  zero and PHASE is undefined. From the third cycle after that verdict LOCKED and EVER_LOCKED read
-  one, and EVER_LOCKED stays set until reset. The three cycles from the verdict on are not
+  Up to the verdict of the first lock after reset, verdict cycle included, LOCKED, RESYNC_ACTIVE
+  and EVER_LOCKED read zero and PHASE is undefined. From the third cycle after that verdict LOCKED
+  and EVER_LOCKED read one, and EVER_LOCKED stays set until reset. The two cycles between are not
   specified. While the block is locked, RESYNC_ACTIVE reads zero. A resync search reads
   RESYNC_ACTIVE as one from the third cycle after the search starts up to the cycle before the
   verdict of the new lock, and from the third cycle after the takeover the block reads as locked
