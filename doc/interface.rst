@@ -209,8 +209,11 @@ requests that the shadow set becomes active.
   set and a later partial update changes only what was written.
 * ``STATUS.COMMIT_PENDING`` stays set from the accepted commit until the copy is done, at the
   latest 30 cycles after the applying T0. During that time every write to the shadow set and
-  every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. Reads of the shadow set
-  are always allowed.
+  every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. The refusal follows the
+  bit cycle by cycle. A shadow write or a commit is refused exactly when a ``STATUS`` read
+  accepted in the same cycle returns COMMIT_PENDING set, so both are accepted from the first cycle
+  in which the bit reads clear. The copy is complete by then, and such a write changes the shadow
+  set only. Reads of the shadow set are always allowed.
 
 ``LANE_ENABLE`` is not shadowed. It is sampled at every slot's T0 (and when a lock window opens).
 A write accepted in a sampling cycle is seen from the next one. A commit also applies at the T0
