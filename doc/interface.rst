@@ -865,6 +865,9 @@ Backpressure
   A two-frame (80-beat) FIFO sits in front of the stream. A frame is released into it at T0+L. If
   fewer than 40 beats are free at that cycle, the frame is dropped whole, ``CNT_DROPPED``
   increments, and the next frame that is released gets header bit 43. A frame is never cut.
+  The beats held are those of earlier frames not transferred before cycle T0+L. A beat
+  transferred in cycle T0+L still counts as held, so a release that finds 39 beats free drops the
+  frame even when a beat leaves in the same cycle.
 
 Spy
 ---

@@ -334,6 +334,10 @@ module tb_sort_out;
     // Frame 25 finds exactly 40 beats free, frames 26 and 27 find none
     stall(release_cycle(24) - 5, release_cycle(27) + 10);
 
+    // As for frame 22, but the stall ends before frame 31 is released, so the beat of frame 29
+    // leaves in the release cycle. The frame is still dropped.
+    stall(release_cycle(29) + FrameBeats - 1, release_cycle(31) - 1);
+
     // Random readiness from event 32 to event 39
     for (cycle = release_cycle(32) - 50; cycle <= release_cycle(39) + 40; cycle++) begin
       if ($urandom_range(0, 9) >= 6) begin
@@ -362,6 +366,7 @@ module tb_sort_out;
   int                frames_accepted;
   int                frames_dropped;
   int                frames_exact;
+  int                edge_drops;
   int                reports_seen;
   bit                report_due;
   cct_frame_report_t report_expected;
@@ -459,6 +464,10 @@ module tb_sort_out;
     accept = FifoBeats - held >= FrameBeats;
     model_frame(index, dropped_since);
     exact = accept && held == 0 && stall_free(cycle, cycle + FrameBeats - 1);
+    // 39 beats free while one leaves
+    if (held == FifoBeats - FrameBeats + 1 && !stall_at.exists(cycle)) begin
+      edge_drops++;
+    end
 
     if (accept) begin
       for (int beat = 0; beat < FrameBeats; beat++) begin
@@ -647,6 +656,7 @@ module tb_sort_out;
     frames_accepted  = 0;
     frames_dropped   = 0;
     frames_exact     = 0;
+    edge_drops       = 0;
     reports_seen     = 0;
     build_schedule();
     drive(0);
@@ -668,16 +678,19 @@ module tb_sort_out;
     if (reports_seen != NumEvents) begin
       fail($sformatf("%0d frame reports for %0d events", reports_seen, NumEvents));
     end
-    if (frames_dropped < 3 || frames_exact < 15 || tie_events == 0 || collision_cycles == 0) begin
+    if (frames_dropped < 3 || frames_exact < 15 || tie_events == 0 || collision_cycles == 0 ||
+        edge_drops == 0) begin
       fail($sformatf(
-           "scenario too weak: %0d dropped, %0d exact, %0d tie events",
+           "scenario too weak: %0d dropped, %0d exact, %0d tie events, %0d edge drops",
            frames_dropped,
            frames_exact,
-           tie_events
+           tie_events,
+           edge_drops
            ));
     end
-    $display("frames accepted %0d, dropped %0d, exact timing %0d, events with ties %0d",
-             frames_accepted, frames_dropped, frames_exact, tie_events);
+    $display(
+        "frames accepted %0d, dropped %0d, exact timing %0d, events with ties %0d, edge drops %0d",
+        frames_accepted, frames_dropped, frames_exact, tie_events, edge_drops);
     $display("TEST PASSED");
     $finish;
   end
