@@ -437,6 +437,13 @@ Reset
   any frame is produced. The spy comes out of reset disarmed, with no buffer captured and no
   readout running (Spy section).
 
+  Reset does not wait for a transfer to finish. The output FIFO is emptied, so a frame that is
+  being sent ends without ``TLAST`` after the last beat transferred before ``rst_n`` fell, and the
+  frames behind it are lost. The receiver must discard a frame cut in this way. The first frame
+  after reset starts with its header beat. A write or read response that has not been taken is
+  withdrawn (``bvalid`` and ``rvalid`` low from the cycle in which ``rst_n`` is low), and the
+  access gets no response. Its effect, if it had one, is undone by the reset.
+
 Calibration
 -----------
 
@@ -864,10 +871,10 @@ position. Slots after the last cluster are zero.
 Backpressure
   A two-frame (80-beat) FIFO sits in front of the stream. A frame is released into it at T0+L. If
   fewer than 40 beats are free at that cycle, the frame is dropped whole, ``CNT_DROPPED``
-  increments, and the next frame that is released gets header bit 43. A frame is never cut.
-  The beats held are those of earlier frames not transferred before cycle T0+L. A beat
-  transferred in cycle T0+L still counts as held, so a release that finds 39 beats free drops the
-  frame even when a beat leaves in the same cycle.
+  increments, and the next frame that is released gets header bit 43. The beats held are those
+  of earlier frames not transferred before cycle T0+L. A beat transferred in cycle T0+L still
+  counts as held, so a release that finds 39 beats free drops the frame even when a beat leaves
+  in the same cycle. A frame is never cut, except by a reset (Registers section).
 
 Spy
 ---
@@ -972,6 +979,7 @@ Meeting requests
 
 Reset
   Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout.
+  A packet under way is cut like an output frame, with no further word and no ``spy_tlast_o``.
   ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command in the
   first cycle after reset answers ``SLVERR``. ``spy_tvalid_o`` is low while the internal reset is
   asserted and in the first cycle after it.
