@@ -716,6 +716,27 @@ def case_resync_hold(lanes, seed, name="resync_hold"):
     return case
 
 
+def case_discard_edge(lanes, seed, same_cycle, name):
+    # Lane 1 fails the first attempt with a bad CRC, and the next event follows the trailers at
+    # once. Its first header comes one cycle after lane 1's trailer and opens the next window, or
+    # with lane 1 one cycle late in the failing event, in the trailer cycle itself and opens none.
+    case = Case(name, lanes, 1200, seed)
+    first = 60
+    late = 1 if same_cycle else 0
+    for k in range(lanes):
+        offset = late if k == 1 else 0
+        case.frame(k, first - 1 + offset, 2100, crc_bad=k == 1)
+    skews = random_skews(case)
+
+    def skew(e, k):
+        if e == 0 and k == 1 and same_cycle:
+            return 1 + case.rng.randrange(WINDOW_LAST)
+        return skews(e, k)
+    t0s, _ = stream(case, first + TRAILER + 1, 11, 2400, skew)
+    case.expect_t0 = t0s[2:] if same_cycle else t0s[1:]
+    return case
+
+
 def case_commit(lanes, seed, name="commit"):
     case = Case(name, lanes, 1300, seed)
     case.active = dict(SETTINGS_RESET, orbit_len=50, bcid_step=9)
@@ -758,6 +779,8 @@ def build_cases(lanes, large):
             case_resync_early(lanes, seed + 18),
             case_commit_takeover(lanes, seed + 19),
             case_resync_at_t0(lanes, seed + 20),
+            case_discard_edge(lanes, seed + 22, False, "lock_discard_next"),
+            case_discard_edge(lanes, seed + 23, True, "lock_discard_same"),
         ]
     else:
         cases = [
@@ -768,6 +791,7 @@ def build_cases(lanes, large):
             case_resync(lanes, seed + 4, 45, lambda t0s: t0s[5] + 70, "small_resync_shift_45",
                         failed=[(5, (1 << lanes) - 1)]),
             case_resync_at_t0(lanes, seed + 6, "small_resync_shift_0"),
+            case_discard_edge(lanes, seed + 7, False, "small_lock_discard_next"),
         ]
     for case in cases:
         case.filler()

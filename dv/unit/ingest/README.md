@@ -60,6 +60,7 @@ Traffic is random apart from what a case sets. Idle cycles carry valid words wit
 | `commit_takeover` | large | commit applied at a takeover two periods after the lock event |
 | `lock_retry` | both | lock attempts failing on CRC, lane number, duplicate header, crossing ID, a late lane and a drop |
 | `quiet_edge` | large | lone headers leaving exactly 31 and exactly 32 quiet cycles before a burst |
+| `lock_discard_next`, `lock_discard_same` | large (`_next` also small) | a bad CRC on lane 1 fails the first attempt and the next event follows the trailers at once. Its first header comes one cycle after lane 1's trailer and opens the next window, or (`_same`) in the trailer cycle and opens none |
 
 ## Model choices
 
