@@ -970,8 +970,9 @@ Refused commands
 
   Command bits act only if byte 0 is strobed. A write with no command bit set answers ``OKAY``.
   ``SPY_CTRL.DISARM`` is always accepted. It clears ARMED and TRIGGERED and stops any capture
-  under way, and a buffer whose capture had already ended keeps its captured bit. A readout in
-  progress is not affected by DISARM.
+  under way, and a buffer whose capture had already ended keeps its captured bit. OUT_DROPPED is
+  kept in the same way and is cleared only by ARM and reset, while a drop of the spy event's frame
+  after the DISARM leaves it clear. A readout in progress is not affected by DISARM.
 
 Meeting requests
   The spy acts on the state before the cycle in which a command is accepted. A capture that would
