@@ -154,7 +154,10 @@ Crossing ID
   The crossing ID of the lock event is captured. Each later slot predicts
   ``next = prev + step``, minus ``orbit`` if that sum is at least ``orbit``, with ``step`` and
   ``orbit`` from the settings in force at the slot's T0 (``BCID_STEP``, ``ORBIT_LEN``). The first
-  slot of a new timer that starts n periods after the lock event applies the step n times.
+  slot of a new timer that starts n periods after the lock event applies the step n times. Each
+  prediction keeps the low 12 bits of its result. This matters only when ``ORBIT_LEN`` is set
+  below the crossing IDs in use, so that ``prev + step - orbit`` is 4096 or more (with
+  ``ORBIT_LEN`` 0 the ID counts modulo 4096).
 
 Resync
   Writing ``CTRL.RESYNC`` while locked starts a new search and keeps the old timer running. Every

@@ -737,6 +737,19 @@ def case_discard_edge(lanes, seed, same_cycle, name):
     return case
 
 
+def case_bcid_wrap(lanes, seed, orbit, step, first_bcid, name):
+    # An orbit length below the crossing IDs in use, so that the prediction minus the orbit is
+    # still 4096 or more and only its low 12 bits are kept.
+    case = Case(name, lanes, 1200, seed)
+    case.active = dict(SETTINGS_RESET, orbit_len=orbit, bcid_step=step)
+    case.shadow_writes = [(0, case.active)]
+    t0s, bcids = stream(case, 60, 12, first_bcid, random_skews(case))
+    if not any(b + step - orbit >= 4096 for b in bcids[:-1]):
+        raise SystemExit(f"{name}: no prediction leaves the 12-bit range")
+    case.expect_t0 = t0s[1:]
+    return case
+
+
 def case_commit(lanes, seed, name="commit"):
     case = Case(name, lanes, 1300, seed)
     case.active = dict(SETTINGS_RESET, orbit_len=50, bcid_step=9)
@@ -781,6 +794,7 @@ def build_cases(lanes, large):
             case_resync_at_t0(lanes, seed + 20),
             case_discard_edge(lanes, seed + 22, False, "lock_discard_next"),
             case_discard_edge(lanes, seed + 23, True, "lock_discard_same"),
+            case_bcid_wrap(lanes, seed + 24, 100, 250, 3990, "bcid_wrap"),
         ]
     else:
         cases = [
@@ -792,6 +806,7 @@ def build_cases(lanes, large):
                         failed=[(5, (1 << lanes) - 1)]),
             case_resync_at_t0(lanes, seed + 6, "small_resync_shift_0"),
             case_discard_edge(lanes, seed + 7, False, "small_lock_discard_next"),
+            case_bcid_wrap(lanes, seed + 8, 0, 9, 4060, "small_bcid_wrap"),
         ]
     for case in cases:
         case.filler()

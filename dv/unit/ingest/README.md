@@ -61,6 +61,7 @@ Traffic is random apart from what a case sets. Idle cycles carry valid words wit
 | `lock_retry` | both | lock attempts failing on CRC, lane number, duplicate header, crossing ID, a late lane and a drop |
 | `quiet_edge` | large | lone headers leaving exactly 31 and exactly 32 quiet cycles before a burst |
 | `lock_discard_next`, `lock_discard_same` | large (`_next` also small) | a bad CRC on lane 1 fails the first attempt and the next event follows the trailers at once. Its first header comes one cycle after lane 1's trailer and opens the next window, or (`_same`) in the trailer cycle and opens none |
+| `bcid_wrap` | both | an orbit length below the crossing IDs in use, so that a prediction minus the orbit is 4096 or more (orbit 100 and step 250, orbit 0 and step 9 in the small build) |
 
 ## Model choices
 
@@ -71,6 +72,7 @@ The specification leaves a few points open. The model and the RTL follow these c
 * The crossing ID that all lock headers must carry is that of the lowest enabled lane with a header in the opening cycle.
 * An old-timer T0 in the verdict cycle is still produced, and it counts for the 90-cycle takeover rule.
 * A takeover two periods after the lock event applies the step twice with the settings of the takeover T0.
+* A predicted crossing ID keeps the low 12 bits of `prev + step - orbit` when that is 4096 or more.
 * `CTRL.RESYNC` between a verdict and the takeover is held. It acts in the cycle before the takeover, so the takeover slot is a resync frame and the search starts again there.
 * `locked_o` rises in the cycle after a good verdict and falls when a resync command acts. `resync_active_o` runs from the command to the takeover. `phase_o` follows the frame timer while it runs, otherwise the newest lock.
 * A lane's header is accepted when it is the first header of the slot's period and lies in the window, whatever its crossing ID or lane number. Only accepted headers of normal frames update `lane_skew_o`, disabled lanes included.
