@@ -20,6 +20,7 @@ module tb_front_bench
   localparam int CntLane0 = NumFrameCnt;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
+  localparam logic [1:0] AnyResp = 2'b01;  // EXOKAY, never sent by AXI4-Lite, marks no check
 
   // Register offsets, written from the register table of the specification
   localparam logic [15:0] RegId = 16'h0000;
@@ -320,6 +321,7 @@ module tb_front_bench
   resp_exp_t exp_r[$];
   int accepted[int];
   logic [33:0] read_result[int];
+  logic [1:0] write_result[int];
   int resync_seen[$];
   int next_id = 0;
   bit engines_hold = 0;  // hand-driven cases own the bus
@@ -926,6 +928,73 @@ module tb_front_bench
       if (cleared == first) fail($sformatf("COMMIT_PENDING already clear at cycle %0d", first));
     endtask
 
+    // A SEED_THR write beside a STATUS read in every cycle from first to last. Each write must
+    // be refused exactly when its read returns COMMIT_PENDING set. Returns the first cycle with
+    // the bit clear and leaves the model with the last value written.
+    task poll_pending_writes(int first, int last, output int cleared);
+      int          write_ids [$];
+      int          read_ids  [$];
+      logic [12:0] values    [$];
+      logic [12:0] value;
+      logic [33:0] status;
+      logic [ 1:0] resp;
+      int          last_okay;
+      sync();
+      if (first <= cyc) fail($sformatf("STATUS and write poll from %0d scheduled late", first));
+      engines_hold  = 1;
+      check_outputs = 0;
+      at_cycle(first);
+      for (int c = first; c <= last; c++) begin
+        value   = 13'($urandom);
+        awaddr  = RegSeedThr;
+        wdata   = 32'(value);
+        wstrb   = 4'hF;
+        awvalid = 1'b1;
+        wvalid  = 1'b1;
+        araddr  = RegStatus;
+        arvalid = 1'b1;
+        exp_b.push_back('{cycle: c + 1, addr: RegSeedThr, resp: AnyResp, data: '0, check: 0,
+                        id: next_id});
+        write_ids.push_back(next_id++);
+        exp_r.push_back('{cycle: c + 1, addr: RegStatus, resp: Okay, data: '0, check: 0,
+                        id: next_id});
+        read_ids.push_back(next_id++);
+        values.push_back(value);
+        @(posedge clk);
+        if (!(awready && wready && arready))
+          fail($sformatf("write and STATUS read not accepted together at cycle %0d", c));
+        @(negedge clk);
+      end
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      arvalid = 1'b0;
+      awaddr  = 16'($urandom);
+      araddr  = 16'($urandom);
+      wdata   = $urandom;
+      sync();
+
+      cleared   = -1;
+      last_okay = -1;
+      foreach (read_ids[i]) begin
+        status = read_result[read_ids[i]];
+        resp   = write_result[write_ids[i]];
+        if (resp !== (status[1] ? Slverr : Okay)) begin
+          fail(
+              $sformatf(
+              "write at cycle %0d answered %0d beside COMMIT_PENDING %b", first + i, resp, status[1]
+              ));
+        end
+        if (status[1] === 1'b0 && cleared < 0) cleared = first + i;
+        if (status[1] === 1'b1 && cleared >= 0) fail("COMMIT_PENDING set again without a commit");
+        if (resp === Okay) last_okay = i;
+      end
+      if (cleared < 0) fail($sformatf("COMMIT_PENDING still set at cycle %0d", last));
+      if (cleared == first) fail($sformatf("COMMIT_PENDING already clear at cycle %0d", first));
+      model_write(RegSeedThr, 32'(values[last_okay]), 4'hF);
+      engines_hold  = 0;
+      check_outputs = 1;
+    endtask
+
     // SCENARIO PHASES
     task phase_reset_and_map();
       logic [15:0] unmapped[$];
@@ -1387,7 +1456,8 @@ module tb_front_bench
       wr(reg_mask(0, 0), 32'h0000_0001, 4'h1);
       wr(RegPuCut, 32'd100, 4'hF);
       wr(RegCtrl, 32'h1, 4'h1, t0[5] + 45);
-      poll_pending(t0[6] + 15, t0[6] + 30, cleared);
+      poll_pending_writes(t0[6] + 15, t0[6] + 30, cleared);
+      if (cleared - t0[6] != applied_clear) fail("commit pending time changed");
       m_pending = 0;
 
       // shadow changes that stay in the shadow for two events, then commit D
@@ -1523,8 +1593,9 @@ module tb_front_bench
       e = exp_b.pop_front();
       if (e.cycle >= 0 && e.cycle != cyc)
         bench.fail($sformatf("write %h answered at %0d, expected %0d", e.addr, cyc, e.cycle));
-      if (bresp !== e.resp)
+      if (e.resp != AnyResp && bresp !== e.resp)
         bench.fail($sformatf("write %h answered %0d, expected %0d", e.addr, bresp, e.resp));
+      write_result[e.id] = bresp;
     end
     if (rst_n && rvalid && rready) begin
       if (exp_r.size() == 0) bench.fail("read response without a request");
