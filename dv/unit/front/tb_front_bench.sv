@@ -1333,6 +1333,8 @@ module tb_front_bench
 
     task phase_counters();
       int c0;
+      int at;
+      logic [63:0] snap_before;
       c0 = cyc + 4;
       for (int n = 0; n < 30; n++) schedule_report(c0 + 3 * n, n % 5 != 4);
 
@@ -1367,6 +1369,15 @@ module tb_front_bench
       schedule_report(cyc + 1, 1);
       schedule_report(cyc + 2, 1);
       idle(4);
+
+      // a counter read in the cycle of a snapshot returns the snapshot before it
+      snap_before = m_snap[0];
+      at = cyc + 2;
+      wr(RegCtrl, 32'h4, 4'h1, at);
+      rd(reg_counter(0, 0), at);
+      rd(reg_counter(0, 0));
+      sync();
+      if (m_snap[0] == snap_before) fail("scenario error, the snapshot did not change");
     endtask
 
     task phase_immediate_commit();
@@ -1446,6 +1457,7 @@ module tb_front_bench
       sync();
       wr(RegCtrl, 32'h1, 4'h1, t0[3]);
       wr(reg_cal(4, 4), 32'h0, 4'hF);
+      rd(RegStatus, t0[3]);
       rd(RegStatus, t0[3] + 2);
       poll_pending(t0[4] + 15, t0[4] + 30, cleared);
       if (cleared - t0[4] != applied_clear) fail("commit pending time changed");

@@ -632,6 +632,8 @@ module tb_front_spy
         fail($sformatf("OUT_DROPPED not set at T0+L+1, T0 %0d", t));
       expect_status(32'h14, "dropped frame");
       command(ReadOut, Slverr);
+      command(Disarm, Okay);
+      expect_status(32'h14, "dropped frame after DISARM");
       drops++;
     end else begin
       read_buffer(0, i, mode);
@@ -681,19 +683,21 @@ module tb_front_spy
     wstrb   = 4'h1;
     awvalid = 1'b1;
     wvalid  = 1'b1;
+    araddr  = SpyStatus;
+    arvalid = 1'b1;
     @(negedge clk);
     if (bvalid !== 1'b1 || bresp !== Okay) fail("READ_OUT not accepted at once");
     awvalid = 1'b0;
     wvalid  = 1'b0;
     polled.delete();
-    araddr  = SpyStatus;
-    arvalid = 1'b1;
+    polled[c0] = rdata;
     while (packets_done == packets_before || cyc <= last_transfer + 2) begin
       @(negedge clk);
       polled[cyc-1] = rdata;
     end
     arvalid = 1'b0;
     @(negedge clk);
+    if (polled[c0][StReading] !== 1'b0) fail("READING set in the cycle of its command");
     for (int c = c0 + 1; c <= last_transfer + 2; c++) begin
       if (polled[c][StReading] !== (c <= last_transfer)) begin
         fail($sformatf(
@@ -820,6 +824,7 @@ module tb_front_spy
     repeat (10) @(negedge clk);
     if (spy_tvalid !== 1'b0) fail("spy word after reset");
 
+    if (drops == 0) fail("no spy frame was dropped");
     $display("[%s spy] %0d captures, %0d dropped frames, %0d words checked, lane kinds %p", Name,
              captures, drops, words_checked, lane_kinds_seen);
     done = 1'b1;
