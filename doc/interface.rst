@@ -135,9 +135,9 @@ Lock
   for a wrong or further header, the first cycle with ``lane_valid_i`` low for a gap, the trailer
   for a bad CRC, and ``h0+16`` for a missing header. A header in the next cycle can already open
   the next window, and one in the failing cycle cannot. A failed attempt increments no counter
-  and sets no status bit. The quiet count runs over all headers on enabled lanes since reset and is not
-  restarted by a discarded attempt or a resync, so a header right after a discard may open the
-  next window if the 32 quiet cycles have already passed. The lane-enable register is read when
+  and sets no status bit. The quiet count runs over all headers on enabled lanes since reset and
+  is not restarted by a discarded attempt or a resync, so a header right after a discard may open
+  the next window if the 32 quiet cycles have already passed. The lane-enable register is read when
   the window opens. At least one lane must be enabled, or no
   lock is ever made.
 
