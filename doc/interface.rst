@@ -131,9 +131,13 @@ Lock
   enabled lane shows exactly one header in that window, all headers carry the same crossing ID,
   each carries its own lane number, and each lane then delivers a complete frame with a good CRC.
   Otherwise the attempt is discarded in the cycle in which its first failure shows, and the
-  search goes on. The quiet count runs over all headers on enabled lanes since reset and is not
-  restarted by a discarded attempt or a resync, so a header right after a discard may open the
-  next window if the 32 quiet cycles have already passed. The lane-enable register is read when
+  search goes on. A failure shows in the cycle of the word that breaks a rule. This is the header
+  for a wrong or further header, the first cycle with ``lane_valid_i`` low for a gap, the trailer
+  for a bad CRC, and ``h0+16`` for a missing header. A header in the next cycle can already open
+  the next window, and one in the failing cycle cannot. A failed attempt increments no counter
+  and sets no status bit. The quiet count runs over all headers on enabled lanes since reset and
+  is not restarted by a discarded attempt or a resync, so a header right after a discard may open
+  the next window if the 32 quiet cycles have already passed. The lane-enable register is read when
   the window opens. At least one lane must be enabled, or no
   lock is ever made.
 
@@ -150,7 +154,10 @@ Crossing ID
   The crossing ID of the lock event is captured. Each later slot predicts
   ``next = prev + step``, minus ``orbit`` if that sum is at least ``orbit``, with ``step`` and
   ``orbit`` from the settings in force at the slot's T0 (``BCID_STEP``, ``ORBIT_LEN``). The first
-  slot of a new timer that starts n periods after the lock event applies the step n times.
+  slot of a new timer that starts n periods after the lock event applies the step n times. Each
+  prediction keeps the low 12 bits of its result. This matters only when ``ORBIT_LEN`` is set
+  below the crossing IDs in use, so that ``prev + step - orbit`` is 4096 or more (with
+  ``ORBIT_LEN`` 0 the ID counts modulo 4096).
 
 Resync
   Writing ``CTRL.RESYNC`` while locked starts a new search and keeps the old timer running. Every
@@ -198,7 +205,9 @@ tables and tower mask into shadow tables. Together these are the shadow set. ``C
 requests that the shadow set becomes active.
 
 * While the ingest has never locked since reset, a commit takes effect at once. The pending bit
-  clears within four cycles.
+  clears within four cycles. A commit accepted in the verdict cycle of the first lock still takes
+  effect at once, so the first slot after the lock already uses the new set. A shadow write in
+  that cycle is an ordinary shadow write.
 * Otherwise a commit applies to the first slot whose T0 is later than the cycle in which the write
   is accepted, and to every slot after it. That slot's event, and all later ones, use the new
   settings and tables throughout the pipeline. Earlier events still in flight keep their own.
@@ -207,8 +216,11 @@ requests that the shadow set becomes active.
   set and a later partial update changes only what was written.
 * ``STATUS.COMMIT_PENDING`` stays set from the accepted commit until the copy is done, at the
   latest 30 cycles after the applying T0. During that time every write to the shadow set and
-  every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. Reads of the shadow set
-  are always allowed.
+  every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. The refusal follows the
+  bit cycle by cycle. A shadow write or a commit is refused exactly when a ``STATUS`` read
+  accepted in the same cycle returns COMMIT_PENDING set, so both are accepted from the first cycle
+  in which the bit reads clear. The copy is complete by then, and such a write changes the shadow
+  set only. Reads of the shadow set are always allowed.
 
 ``LANE_ENABLE`` is not shadowed. It is sampled at every slot's T0 (and when a lock window opens).
 A write accepted in a sampling cycle is seen from the next one. A commit also applies at the T0
@@ -390,15 +402,15 @@ Commands
   SNAPSHOT in the same write is not taken (``small_counter_edges``).
 
 Status
-  Before the verdict of the first lock after reset, LOCKED, RESYNC_ACTIVE and EVER_LOCKED read
-  zero and PHASE is undefined. From the third cycle after that verdict LOCKED and EVER_LOCKED read
-  one, and EVER_LOCKED stays set until reset. The three cycles from the verdict on are not
+  Up to the verdict of the first lock after reset, verdict cycle included, LOCKED, RESYNC_ACTIVE
+  and EVER_LOCKED read zero and PHASE is undefined. From the third cycle after that verdict LOCKED
+  and EVER_LOCKED read one, and EVER_LOCKED stays set until reset. The two cycles between are not
   specified. While the block is locked, RESYNC_ACTIVE reads zero. A resync search reads
   RESYNC_ACTIVE as one from the third cycle after the search starts up to the cycle before the
   verdict of the new lock, and from the third cycle after the takeover the block reads as locked
-  again. From the resync command to two cycles after the takeover, LOCKED, PHASE and
-  RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the cycle after the
-  commit is accepted. The ``small_status`` case reads ``STATUS`` in each of these phases.
+  again. From the cycle after the resync command to two cycles after the takeover, LOCKED, PHASE
+  and RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the cycle after
+  the commit is accepted. The ``small_status`` case reads ``STATUS`` in each of these phases.
 
 AXI4-Lite rules
   ``AWVALID`` and ``WVALID`` may come in either order or together, and the write takes effect in
@@ -407,9 +419,12 @@ AXI4-Lite rules
   and the response follows in the next cycle. One write and one read may be outstanding
   at a time, and back-to-back accesses are accepted without idle cycles beyond the response.
   When a write and a read of the same address are accepted in the same cycle, the read returns the
-  value before the write. ``WSTRB`` bytes that are low leave their bytes unchanged. A command bit of
-  ``CTRL`` acts only if its byte is strobed. A write to an address with an ``SLVERR`` answer has
-  no effect.
+  value before the write. The same holds when the write goes to another address and changes
+  what the read returns. So a counter read does not see a ``CTRL.SNAPSHOT`` accepted in its own
+  cycle, a ``STATUS`` read does not see ``CTRL.COMMIT`` or ``CTRL.RESYNC``, and a ``SPY_STATUS``
+  or ``SPY_EVENT`` read does not see a ``SPY_CTRL`` command. ``WSTRB`` bytes that are low leave
+  their bytes unchanged. A command bit of ``CTRL`` acts only if its byte is strobed. A write to an
+  address with an ``SLVERR`` answer has no effect.
 
   Once ``AWVALID`` or ``WVALID`` has been accepted alone, that channel's ready stays low and the
   other channel's ready stays high until the write takes effect, however many cycles apart the
@@ -428,6 +443,13 @@ Reset
   after the internal reset ends completes normally. After reset the ingest must lock again before
   any frame is produced. The spy comes out of reset disarmed, with no buffer captured and no
   readout running (Spy section).
+
+  Reset does not wait for a transfer to finish. The output FIFO is emptied, so a frame that is
+  being sent ends without ``TLAST`` after the last beat transferred before ``rst_n`` fell, and the
+  frames behind it are lost. The receiver must discard a frame cut in this way. The first frame
+  after reset starts with its header beat. A write or read response that has not been taken is
+  withdrawn (``bvalid`` and ``rvalid`` low from the cycle in which ``rst_n`` is low), and the
+  access gets no response. Its effect, if it had one, is undone by the reset.
 
 Calibration
 -----------
@@ -856,7 +878,10 @@ position. Slots after the last cluster are zero.
 Backpressure
   A two-frame (80-beat) FIFO sits in front of the stream. A frame is released into it at T0+L. If
   fewer than 40 beats are free at that cycle, the frame is dropped whole, ``CNT_DROPPED``
-  increments, and the next frame that is released gets header bit 43. A frame is never cut.
+  increments, and the next frame that is released gets header bit 43. The beats held are those
+  of earlier frames not transferred before cycle T0+L. A beat transferred in cycle T0+L still
+  counts as held, so a release that finds 39 beats free drops the frame even when a beat leaves
+  in the same cycle. A frame is never cut, except by a reset (Registers section).
 
 Spy
 ---
@@ -948,8 +973,9 @@ Refused commands
 
   Command bits act only if byte 0 is strobed. A write with no command bit set answers ``OKAY``.
   ``SPY_CTRL.DISARM`` is always accepted. It clears ARMED and TRIGGERED and stops any capture
-  under way, and a buffer whose capture had already ended keeps its captured bit. A readout in
-  progress is not affected by DISARM.
+  under way, and a buffer whose capture had already ended keeps its captured bit. OUT_DROPPED is
+  kept in the same way and is cleared only by ARM and reset, while a drop of the spy event's frame
+  after the DISARM leaves it clear. A readout in progress is not affected by DISARM.
 
 Meeting requests
   The spy acts on the state before the cycle in which a command is accepted. A capture that would
@@ -961,6 +987,7 @@ Meeting requests
 
 Reset
   Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout.
+  A packet under way is cut like an output frame, with no further word and no ``spy_tlast_o``.
   ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command in the
   first cycle after reset answers ``SLVERR``. ``spy_tvalid_o`` is low while the internal reset is
   asserted and in the first cycle after it.
