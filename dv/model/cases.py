@@ -9,6 +9,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
+from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
@@ -1237,6 +1238,7 @@ CASES = {
     **JET_CASES,
     **FAR_CASES,
     **EDGE_CASES,
+    **MEETING_CASES,
     **PATH_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
