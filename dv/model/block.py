@@ -286,11 +286,8 @@ class BlockModel:
         return False
 
     def ever_locked(self, n):
-        if self.ever_locked_at is None or n < self.ever_locked_at:
-            return False
-        if n == self.ever_locked_at:
-            raise AmbiguousStimulus(f"access at the lock verdict cycle {n}")
-        return True
+        # The verdict cycle of the first lock still counts as before it
+        return self.ever_locked_at is not None and n > self.ever_locked_at
 
     # SLOTS
 

@@ -6,6 +6,16 @@ from .spy import ADDR_SPY_CTRL, ADDR_SPY_STATUS, ARM, DISARM, READ_IN
 from .stimulus import Backpressure, LaneMod, Reset
 
 
+def run_slots(sc, hcycles, bcids, first_h, slots, bcid):
+    h = first_h
+    for _ in range(slots):
+        hcycles.append(h)
+        bcids[h] = bcid
+        h += SLOT_CYCLES
+        bcid = sc.next_bcid(bcid)
+    return h, bcid
+
+
 # READS BESIDE WRITES TO OTHER ADDRESSES
 
 def read_before_write_case(sc, count):
@@ -56,6 +66,49 @@ def read_before_write_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# ACCESSES IN THE VERDICT CYCLE OF THE FIRST LOCK
+
+def verdict_access_case(sc, count):
+    """COMMIT and a STATUS read in the verdict cycle of the first lock, which still counts as
+    before the lock, so the commit acts at once and its pending bit clears within four cycles.
+    After a reset, a shadow write and a STATUS read in the verdict cycle of the new lock."""
+    first_h = sc.setup(sc.options)
+    status = reg.ADDR_STATUS
+    hcycles = []
+    bcids = {}
+
+    verdict = first_h + FRAME_WORDS
+    sc.setting("seed_thr", 90, at=verdict - 10)
+    sc.commit(at=verdict)
+    sc.read(status, at=verdict)
+    sc.read(status, at=verdict + 6)
+    sc.setting("nbr_thr", 10, at=verdict + 7)
+    sc.read(reg.SETTING_ADDR["nbr_thr"], at=verdict + 9)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 11)
+    # Three frames of the first lock are released before the reset
+    first_run = max(10, count - 6)
+    h, bcid = run_slots(sc, hcycles, bcids, first_h, first_run + 1, 2400)
+
+    # Reset with the output idle, and a lock on the next frame set
+    t0k = hcycles[-2] + 1
+    sc.records.append(Reset(t0k + 42, 4))
+    relock = hcycles[-1]
+    verdict = relock + FRAME_WORDS
+    sc.setting("seed_thr", 120, at=verdict)
+    sc.read(status, at=verdict)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 1)
+    sc.commit(at=verdict + 10)
+    sc.read(status, at=verdict + 12)
+    run_slots(sc, hcycles, bcids, h, max(4, count - first_run), bcid)
+
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, relock]
+    sc.finish(hcycles[-1] + 1)
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
+    "verdict_access": verdict_access_case,
 }

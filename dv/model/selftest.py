@@ -3,7 +3,7 @@ import traceback
 
 import numpy as np
 
-from . import far_selftest
+from . import far_selftest, meeting_selftest
 from . import registers as reg
 from .block import BlockModel
 from .build import BUILDS, ID_VALUE, NUM_PHI
@@ -736,8 +736,8 @@ def test_write_held_by_response():
 
 
 TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]
-TESTS += [value for name, value in sorted(vars(far_selftest).items())
-          if name.startswith("test_")]
+for module in (far_selftest, meeting_selftest):
+    TESTS += [value for name, value in sorted(vars(module).items()) if name.startswith("test_")]
 
 
 def main():

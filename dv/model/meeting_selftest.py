@@ -1,0 +1,38 @@
+import numpy as np
+
+from . import registers as reg
+from .block import BlockModel, predict_bcid
+from .build import BUILDS, NUM_PHI
+from .link import MODE_CRC, MODE_DROP
+from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
+
+SMALL = BUILDS["small"]
+LATENCY = SMALL.latency
+
+
+def upstream(hcycles, bcid, mods=None, step=9):
+    slots = []
+    for i, h in enumerate(hcycles):
+        rows = np.zeros((NUM_PHI, SMALL.num_eta), dtype=np.uint16)
+        rows[10 + i, 7] = 200 + i
+        slots.append(Slot(h, (bcid + step * i) % 3564, rows, (mods or {}).get(h, [])))
+    return slots
+
+
+def run(records, end):
+    model = BlockModel(SMALL, records + [End(end)], workers=1)
+    return model, model.run()
+
+
+def test_verdict_cycle_counts_before_lock():
+    records = [Reset(0, 10)] + upstream([100 + 90 * i for i in range(4)], 0x100)
+    records += [Write(164, reg.SETTING_ADDR["seed_thr"], 300), Write(174, reg.ADDR_CTRL, 1),
+                Read(174, reg.ADDR_STATUS), Read(180, reg.ADDR_STATUS),
+                Write(181, reg.SETTING_ADDR["nbr_thr"], 12)]
+    model, _ = run(records, 400)
+    reads = [r for r in records if isinstance(r, Read)]
+    assert model.commit.immediate and model.commit.accept == 174
+    assert reads[0].data == (0, 0xFFFF80FF)
+    assert reads[1].data & 0x0B == 0x09
+    assert records[-1].resp == reg.OKAY
+    assert model.slots[0].settings.seed_thr == 300
