@@ -618,9 +618,8 @@ class BlockModel:
                 self.count("clusters", n, amount=len(summary.clusters))
             if summary.jets:
                 self.count("jets", n, amount=len(summary.jets))
+        # The beat that leaves in the release cycle still counts as held
         occupied = self.occupancy
-        if FIFO_BEATS - occupied == FRAME_BEATS - 1 and self.tready[n]:
-            raise AmbiguousStimulus(f"release at {n} finds 39 beats free while one leaves")
         if FIFO_BEATS - occupied < FRAME_BEATS:
             slot.dropped = True
             self.count("dropped", n)

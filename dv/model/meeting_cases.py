@@ -108,7 +108,26 @@ def verdict_access_case(sc, count):
     sc.finish(hcycles[-1] + 1)
 
 
+# RELEASE WITH 39 BEATS FREE WHILE ONE LEAVES
+
+def release_held_case(sc, count):
+    """TREADY comes back 39 cycles before a release, so 41 beats are held and the frame is
+    dropped although a beat leaves in the release cycle. One cycle earlier leaves 40 beats
+    free, and the frame is sent."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1500))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    if count < 12:
+        raise ValueError("the release case needs at least 12 slots")
+    for slot, length in ((1, 2 * SLOT_CYCLES - 39), (7, 2 * SLOT_CYCLES - 40)):
+        sc.records.append(Backpressure(t0s[slot] + latency, length))
+    sc.finish(t0s[-1])
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
+    "release_held": release_held_case,
 }

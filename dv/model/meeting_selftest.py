@@ -36,3 +36,12 @@ def test_verdict_cycle_counts_before_lock():
     assert reads[1].data & 0x0B == 0x09
     assert records[-1].resp == reg.OKAY
     assert model.slots[0].settings.seed_thr == 300
+
+
+def test_release_with_39_free_drops():
+    hcycles = [100 + 90 * i for i in range(6)]
+    for length, dropped in ((141, [371]), (140, [])):
+        records = [Reset(0, 10)] + upstream(hcycles, 0x200)
+        records.append(Backpressure(191 + LATENCY, length))
+        model, _ = run(records, hcycles[-1] + 1 + LATENCY + 60)
+        assert [s.t0 for s in model.slots if s.dropped] == dropped, length
