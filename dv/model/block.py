@@ -4,9 +4,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import registers as reg
-from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, NUM_PHI, PRELOCK_COMMIT_CYCLES,
-                    QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES, TOWERS_PER_LANE,
-                    WINDOW_CYCLES)
+from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, FRAME_WORDS, NUM_PHI,
+                    PRELOCK_COMMIT_CYCLES, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES,
+                    TOWERS_PER_LANE, WINDOW_CYCLES)
 from .check import CheckReport, check_event
 from .jet_check import check_jets_and_sums, jet_statistics
 from .event import QUEUE_BUFFERS, frame_beats, process_event
@@ -20,7 +20,6 @@ SEARCH = "search"
 ATTEMPT = "attempt"
 LOCKED = "locked"
 LAST_SLOT_CYCLE = SLOT_CYCLES - 2  # T0+88 closes the header period
-LATE_DISCARD = WINDOW_CYCLES + 74  # latest cycle after h0 at which a failed attempt is known
 
 
 STATUS_LOCKED = 1 << 0
@@ -125,7 +124,6 @@ class Attempt:
     when: int
     bcid: int = 0
     headers: dict = field(default_factory=dict)
-    settled: int = 0
 
 
 class BlockModel:
@@ -376,33 +374,38 @@ class BlockModel:
     # INGEST
 
     def open_attempt(self, h0, enable):
-        bcids = set()
+        last = h0 + WINDOW_CYCLES - 1
+        failures = []
         headers = {}
-        header_fail = False
-        frame_fail = False
+        bcids = {}
         for k, timeline in enumerate(self.timelines):
             if not enable >> k & 1:
                 continue
-            found = timeline.headers_between(h0, h0 + WINDOW_CYCLES - 1)
-            if len(found) != 1:
-                header_fail = True
+            found = timeline.headers_between(h0, last)
+            if not found:
+                failures.append(last)
                 continue
             h, _, segment = found[0]
             bcid, number = header_fields(segment.word(h))
-            bcids.add(bcid)
-            header_fail |= number != k
-            words = timeline.frame_after(h, segment)
-            if words is None or crc32_words(words[:-1]) != int(words[-1]) & 0xFFFFFFFF:
-                frame_fail = True
+            bcids.setdefault(h, set()).add(bcid)
+            if number != k:
+                failures.append(h)
             headers[k] = h
-        header_fail |= len(bcids) != 1
-        if header_fail or frame_fail:
-            # A frame failure shows somewhere up to the last trailer, a header failure by the
-            # end of the window.
-            settled = h0 + WINDOW_CYCLES if header_fail else h0 + LATE_DISCARD
-            attempt = Attempt(h0, False, h0 + WINDOW_CYCLES, settled=settled)
+            failures.append(frame_failure(timeline, h, segment))
+
+        # The first header whose crossing ID differs from an earlier or simultaneous one
+        seen = set()
+        for h in sorted(bcids):
+            seen |= bcids[h]
+            if len(seen) > 1:
+                failures.append(h)
+                break
+        failures = [f for f in failures if f is not None]
+        if failures:
+            attempt = Attempt(h0, False, min(failures))
         else:
-            attempt = Attempt(h0, True, max(headers.values()) + 74, bcids.pop(), headers)
+            attempt = Attempt(h0, True, max(headers.values()) + FRAME_WORDS,
+                              next(iter(seen)), headers)
         self.attempts.append(attempt)
         self.attempt = attempt
         self.state = ATTEMPT
@@ -414,7 +417,7 @@ class BlockModel:
         self.attempt = None
         if not attempt.success:
             self.state = SEARCH
-            self.search_from = attempt.settled
+            self.search_from = n + 1
             return
         t0 = attempt.h0 + 1
         if self.ever_locked_at is None:
@@ -433,11 +436,8 @@ class BlockModel:
     def search(self, n, headers, enable):
         if self.state != SEARCH or not headers:
             return
-        if n - self.last_header - 1 < QUIET_CYCLES:
+        if n - self.last_header - 1 < QUIET_CYCLES or n < self.search_from:
             return
-        if n < self.search_from:
-            raise AmbiguousStimulus(f"lock window at cycle {n} depends on when the attempt"
-                                    " before it is discarded")
         self.open_attempt(n, enable)
 
     # REGISTER ACCESSES
@@ -693,6 +693,18 @@ class BlockModel:
                 self.last_header = n
             if self.occupancy:
                 self.drain(n)
+
+
+def frame_failure(timeline, h, segment):
+    """Cycle of the first word after a header that breaks its frame, or None for a good one."""
+    for cycle in range(h + 1, h + FRAME_WORDS):
+        seg = timeline.segment_at(cycle)
+        if seg is None or seg.is_start(cycle):
+            return cycle
+    words = timeline.frame_after(h, segment)
+    if crc32_words(words[:-1]) != int(words[-1]) & 0xFFFFFFFF:
+        return h + FRAME_WORDS - 1
+    return None
 
 
 def predict_bcid(prev, settings):

@@ -42,6 +42,7 @@ class Scenario:
         self.event_options = options.get("event_options", {})
         self.masks = {}
         self.locks = None  # header cycles of the lock attempts that must succeed
+        self.attempts = None  # (header cycle, success) of every lock attempt
         self.resync_frames = None  # T0 of every released resync frame
         self.mix = None
 

@@ -169,6 +169,10 @@ def summarise(name, spec, build, model, scenario, frames):
         locks = [a.h0 for a in model.attempts if a.success]
         if locks != scenario.locks:
             problems.append(f"locks at {locks}, case built for {scenario.locks}")
+    if scenario.attempts is not None:
+        attempts = [(a.h0, a.success) for a in model.attempts]
+        if attempts != scenario.attempts:
+            problems.append(f"lock attempts {attempts}, case built for {scenario.attempts}")
     if scenario.resync_frames is not None:
         resync = [s.t0 for s in released if s.resync]
         if resync != scenario.resync_frames:

@@ -126,8 +126,56 @@ def release_held_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# LOCK ATTEMPTS DISCARDED IN THE CYCLE OF THEIR FAILURE
+
+def lock_discard_case(sc, count):
+    """Failed lock attempts, each discarded in the cycle of the word that breaks it: a frame cut
+    short, a gap and, in a resync search, a bad CRC. A good frame set whose header comes in the
+    failing cycle opens no window, and one whose header comes in the next cycle locks. A design
+    that discards later locks one frame set later."""
+    nl = sc.build.num_lanes
+    first_h = sc.setup(sc.options)
+    bcid = sc.options.get("lock_bcid", 700)
+    late = [LaneMod(0, 14, 0, 0)]
+
+    # Every lane stops after 40 words, and a good set starts in that cycle
+    h1 = first_h
+    sc.frame(h1, bcid, mods=[LaneMod(k, 0, MODE_DROP, 40) for k in range(nl)])
+    h2 = h1 + 40
+    sc.frame(h2, bcid + 1)
+
+    # A gap on lane 0 after 60 words, the others cut one word later. The set that locks starts
+    # in the next cycle, lane 0 behind its resumed words.
+    h3 = h2 + FRAME_WORDS
+    sc.frame(h3, bcid + 2, mods=[LaneMod(0, 0, MODE_GAP, 60)]
+             + [LaneMod(k, 0, MODE_DROP, 61) for k in range(1, nl)])
+    h4 = h3 + 61
+    bcid += 3
+    old = [h4 + SLOT_CYCLES * i for i in range(5)]
+    for i, h in enumerate(old):
+        sc.frame(h, sc.next_bcid(bcid, i), mods=late)
+        if i:
+            sc.intended[h + 1] = 0
+
+    # Resync, a bad CRC on lane 2 in the next set, and the set that locks right after its trailer
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=old[-1] + 40)
+    h5 = old[-1] + SLOT_CYCLES
+    sc.frame(h5, sc.next_bcid(bcid, len(old)), mods=late + [LaneMod(2 % nl, 0, MODE_CRC, 0x10)])
+    h6 = h5 + FRAME_WORDS
+    bcid = 3000
+    h = h6
+    for _ in range(count):
+        sc.frame(h, bcid, mods=late)
+        h += SLOT_CYCLES
+        bcid = sc.next_bcid(bcid)
+    sc.locks = [h4, h6]
+    sc.attempts = [(h1, False), (h3, False), (h4, True), (h5, False), (h6, True)]
+    sc.finish(h - SLOT_CYCLES + 1)
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
     "release_held": release_held_case,
+    "lock_discard": lock_discard_case,
 }

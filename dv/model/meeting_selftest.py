@@ -45,3 +45,21 @@ def test_release_with_39_free_drops():
         records.append(Backpressure(191 + LATENCY, length))
         model, _ = run(records, hcycles[-1] + 1 + LATENCY + 60)
         assert [s.t0 for s in model.slots if s.dropped] == dropped, length
+
+
+def test_failed_attempt_opens_next_cycle():
+    cut = [LaneMod(k, 0, MODE_DROP, 40) for k in range(SMALL.num_lanes)]
+    records = [Reset(0, 10)] + upstream([100], 0x100, {100: cut})
+    records += upstream([140 + 90 * i for i in range(3)], 0x300)
+    model, _ = run(records, 500)
+    assert [(a.h0, a.success, a.when) for a in model.attempts][:1] == [(100, False, 140)]
+    records = [Reset(0, 10)] + upstream([100], 0x100, {100: cut})
+    records += upstream([141 + 90 * i for i in range(3)], 0x300)
+    model, _ = run(records, 500)
+    assert [(a.h0, a.success) for a in model.attempts] == [(100, False), (141, True)]
+    bad = {100: [LaneMod(1, 0, MODE_CRC, 0x4)]}
+    records = [Reset(0, 10)] + upstream([100], 0x100, bad)
+    records += upstream([174 + 90 * i for i in range(3)], 0x300)
+    model, _ = run(records, 600)
+    assert [(a.h0, a.success, a.when) for a in model.attempts] == \
+        [(100, False, 173), (174, True, 248)]
