@@ -173,9 +173,51 @@ def lock_discard_case(sc, count):
     sc.finish(h - SLOT_CYCLES + 1)
 
 
+# DISARM KEEPS OUT_DROPPED
+
+def disarm_dropped_case(sc, count):
+    """The spy event's frame is dropped at the output FIFO, and DISARM after the drop keeps
+    OUT_DROPPED until the next ARM. A frame dropped after DISARM leaves it clear."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 900))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    if count < 21:
+        raise ValueError("the disarm case needs at least 21 slots")
+
+    def status(at):
+        sc.read(ADDR_SPY_STATUS, at=at)
+
+    def command(bits, at):
+        sc.write(ADDR_SPY_CTRL, bits, at=at)
+
+    # TREADY low over two releases, so the third frame finds the FIFO full
+    for spy_slot in (3, 12):
+        sc.records.append(Backpressure(t0s[spy_slot - 2] + latency, 2 * SLOT_CYCLES + 20))
+
+    release = t0s[3] + latency
+    command(ARM, t0s[3] - 5)
+    status(release + 6)
+    command(DISARM, release + 10)
+    status(release + 12)
+    command(ARM, release + 20)
+    status(release + 22)
+    command(DISARM, release + 30)
+    status(release + 32)
+
+    release = t0s[12] + latency
+    command(ARM, t0s[12] - 5)
+    command(DISARM, t0s[12] + SLOT_CYCLES + 10)
+    status(t0s[12] + SLOT_CYCLES + 12)
+    status(release + 6)
+    sc.finish(t0s[-1])
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
     "release_held": release_held_case,
     "lock_discard": lock_discard_case,
+    "disarm_dropped": disarm_dropped_case,
 }
