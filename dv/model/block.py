@@ -711,6 +711,4 @@ def predict_bcid(prev, settings):
     value = prev + settings["bcid_step"]
     if value >= settings["orbit_len"]:
         value -= settings["orbit_len"]
-    if not 0 <= value < 4096:
-        raise AmbiguousStimulus(f"crossing ID {value} leaves the 12-bit range")
-    return value
+    return value & 0xFFF

@@ -101,6 +101,7 @@ class Scenario:
             bcid += self.step
             if bcid >= self.orbit:
                 bcid -= self.orbit
+            bcid &= 0xFFF
         return bcid
 
     def end(self, cycle):

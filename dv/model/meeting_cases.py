@@ -214,10 +214,41 @@ def disarm_dropped_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# CROSSING IDS PAST 12 BITS
+
+def crossing_wrap_case(sc, count):
+    """Crossing-ID predictions whose sum less the orbit is 4096 or more, and ORBIT_LEN 0, where
+    the ID counts modulo 4096. Each phase is committed in the slot before its first event."""
+    phases = [(4000, 100), (1000, 0), (4095, 0), (3000, 200)]
+    sc.options.setdefault("settings", {}).update(
+        {"bcid_step": phases[0][0], "orbit_len": phases[0][1]})
+    first_h = sc.setup(sc.options)
+    per_phase = count // len(phases)
+    bcid = sc.options.get("lock_bcid", 3000)
+    sc.frame(first_h, bcid, showers_event(sc.rng, sc.build.num_eta))
+    t0s = []
+    h = first_h
+    for number, (step, orbit) in enumerate(phases):
+        sc.step, sc.orbit = step, orbit
+        for _ in range(per_phase if number < len(phases) - 1 else count - len(t0s)):
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+            sc.frame(h, bcid, showers_event(sc.rng, sc.build.num_eta))
+            t0s.append(h + 1)
+            sc.intended[h + 1] = 0
+        if number + 1 < len(phases):
+            following = phases[number + 1]
+            sc.setting("bcid_step", following[0], at=t0s[-1] + 20)
+            sc.setting("orbit_len", following[1], at=t0s[-1] + 22)
+            sc.commit(at=t0s[-1] + 24)
+    sc.finish(t0s[-1])
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
     "release_held": release_held_case,
     "lock_discard": lock_discard_case,
     "disarm_dropped": disarm_dropped_case,
+    "crossing_wrap": crossing_wrap_case,
 }

@@ -63,3 +63,9 @@ def test_failed_attempt_opens_next_cycle():
     model, _ = run(records, 600)
     assert [(a.h0, a.success, a.when) for a in model.attempts] == \
         [(100, False, 173), (174, True, 248)]
+
+
+def test_crossing_id_keeps_12_bits():
+    assert predict_bcid(4000, {"bcid_step": 4000, "orbit_len": 100}) == 7900 & 0xFFF
+    assert predict_bcid(4095, {"bcid_step": 1, "orbit_len": 0}) == 0
+    assert predict_bcid(10, {"bcid_step": 4095, "orbit_len": 0}) == 9
