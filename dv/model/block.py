@@ -13,8 +13,8 @@ from .event import QUEUE_BUFFERS, frame_beats, process_event
 from .link import build_timelines, crc32_words, header_fields, towers_from_words
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, SpyAmbiguity, \
     SpyModel
-from .stimulus import (UNCHECKED, Backpressure, Deposit, End, ExpectedFrame, Read, Reset, Slot,
-                       SpyBackpressure, Write)
+from .stimulus import (PAIRED, UNCHECKED, Backpressure, Deposit, End, ExpectedFrame, Read, Reset,
+                       Slot, SpyBackpressure, Write)
 
 SEARCH = "search"
 ATTEMPT = "attempt"
@@ -115,6 +115,8 @@ class Commit:
     captured: object
     immediate: bool
     apply_t0: int = None
+    accept_last: int = None  # a paired chain accepts it somewhere from accept to here
+    before: object = None  # the commit whose pending bit the chain waited on
 
 
 @dataclass
@@ -201,6 +203,8 @@ class BlockModel:
     def reset_state(self):
         self.regs = reg.RegisterFile(self.build)
         self.commit = None
+        self.paired_writes = []  # (cycle, addr, data, strb, commit) of paired shadow writes
+        self.unknown_shadow = set()
         self.increments = {}
         self.counter_base = {}
         self.snapshot = {}
@@ -271,9 +275,13 @@ class BlockModel:
 
     # COMMIT
 
-    def pending(self, n):
-        c = self.commit
-        if c is None or n <= c.accept:
+    def pending(self, n, c=None):
+        c = self.commit if c is None else c
+        if c is None:
+            return False
+        if c.accept_last is not None and n <= c.accept_last:
+            return self.pending(n, c.before) if n <= c.accept else None
+        if n <= c.accept:
             return False
         if c.immediate:
             return None if n <= c.accept + PRELOCK_COMMIT_CYCLES else False
@@ -292,6 +300,8 @@ class BlockModel:
     def start_slot(self, n):
         timer = self.timer
         c = self.commit
+        if c and c.accept_last is not None and c.accept < n <= c.accept_last:
+            raise AmbiguousStimulus(f"T0 at {n} inside a paired commit chain")
         if c and not c.immediate and c.apply_t0 is None and c.accept < n:
             self.regs.active = c.captured
             c.apply_t0 = n
@@ -499,7 +509,7 @@ class BlockModel:
         if kind == "spy":
             return self.read_spy(n, addr), reg.OKAY
         if kind == "shadow":
-            return regs.read_shadow(addr), reg.OKAY
+            return self.shadow_value(n, addr), reg.OKAY
         if reg.ADDR_LANE_SKEW <= addr < 0x0100:
             return self.lane_skew(n, (addr - reg.ADDR_LANE_SKEW) // 4), reg.OKAY
         if addr >= reg.ADDR_CNT_LANE_ERR:
@@ -546,10 +556,15 @@ class BlockModel:
         if kind == "shadow":
             pending = self.pending(n)
             if pending is None:
-                raise AmbiguousStimulus(f"shadow write at {n} while the commit may be clearing")
+                self.check_paired(n, w, "shadow write")
+                self.paired_writes.append((n, w.addr, w.data, w.strb, self.commit))
+                return PAIRED
             if pending:
                 return reg.SLVERR
+            self.settle_paired()
             regs.write_shadow(w.addr, w.data, w.strb)
+            if w.strb == 0xF:
+                self.unknown_shadow.discard(w.addr)
             return reg.OKAY
         if not w.strb & 1:
             return reg.OKAY
@@ -557,14 +572,14 @@ class BlockModel:
         if command & reg.CTRL_COMMIT:
             pending = self.pending(n)
             if pending is None:
-                raise AmbiguousStimulus(f"commit at {n} while the last one may be clearing")
+                return self.paired_commit(n, w)
             if pending:
                 return reg.SLVERR
         if command & reg.CTRL_SNAPSHOT:
             self.take_snapshot(n)
         if command & reg.CTRL_COMMIT:
             immediate = not self.ever_locked(n)
-            self.commit = Commit(n, regs.capture(), immediate)
+            self.commit = Commit(n, self.capture(n), immediate)
             if immediate:
                 regs.active = self.commit.captured
         if command & reg.CTRL_RESYNC and self.state == LOCKED:
@@ -575,6 +590,82 @@ class BlockModel:
             else:
                 self.start_resync(n)
         return reg.OKAY
+
+    # PAIRED WRITES
+    # A shadow write or COMMIT in a cycle where the pending bit may be clearing is checked by
+    # the testbench against the STATUS read of the same cycle. The bit clears once, so the
+    # paired writes from the clearing cycle on are accepted and those before it refused.
+
+    def check_paired(self, n, w, what):
+        r = self.reads.get(n)
+        if r is None or r.addr != reg.ADDR_STATUS or r.stall or w.stall or w.lead or w.early:
+            raise AmbiguousStimulus(f"{what} at {n} while the commit may be clearing, with no"
+                                    " STATUS read in the same cycle")
+
+    def clear_cycles(self, c):
+        """Cycles in which a STATUS read may first show the pending bit of c clear."""
+        if c.immediate:
+            return range(c.accept + 1, c.accept + PRELOCK_COMMIT_CYCLES + 2)
+        return range(c.apply_t0 + 1, c.apply_t0 + COMMIT_LATEST + 2)
+
+    def paired_values(self, addr):
+        """Every value that addr can hold after the paired writes so far."""
+        values = set()
+        writes = [p for p in self.paired_writes if p[1] == addr]
+        cycles = self.clear_cycles(writes[0][4]) if writes else [0]
+        for clear in cycles:
+            shadow = reg.RegisterFile(self.build)
+            shadow.write_shadow(addr, self.regs.read_shadow(addr), 0xF)
+            for cycle, _, data, strb, _ in writes:
+                if cycle >= clear:
+                    shadow.write_shadow(addr, data, strb)
+            values.add(shadow.read_shadow(addr))
+        return values
+
+    def shadow_value(self, n, addr):
+        values = self.paired_values(addr)
+        if addr in self.unknown_shadow or len(values) != 1:
+            raise AmbiguousStimulus(f"read of 0x{addr:04x} at {n} depends on when the pending"
+                                    " bit cleared")
+        return values.pop()
+
+    def settle_paired(self):
+        for addr in {p[1] for p in self.paired_writes}:
+            values = self.paired_values(addr)
+            if len(values) == 1:
+                self.regs.write_shadow(addr, values.pop(), 0xF)
+            else:
+                self.unknown_shadow.add(addr)
+        self.paired_writes = []
+
+    def capture(self, n):
+        self.settle_paired()
+        if self.unknown_shadow:
+            raise AmbiguousStimulus(f"commit at {n} captures a shadow set that depends on when"
+                                    " the pending bit cleared")
+        return self.regs.capture()
+
+    def paired_commit(self, n, w):
+        """A COMMIT chain paired with STATUS reads, one a cycle, from a cycle where the last
+        commit may still be pending up to the first where it is surely clear. Exactly one of the
+        chain is accepted, the first that finds the bit clear."""
+        self.check_paired(n, w, "COMMIT")
+        c = self.commit
+        if c.accept_last is not None and c.accept < n <= c.accept_last:
+            return PAIRED
+        if c.immediate or not self.ever_locked(n) or w.data & 7 != reg.CTRL_COMMIT:
+            raise AmbiguousStimulus(f"COMMIT chain at {n} before the lock or with other commands")
+        last = n
+        while self.pending(last) is not False:
+            last += 1
+            chained = self.writes.get(last)
+            if chained is None or chained.addr != reg.ADDR_CTRL or chained.data & 7 != \
+                    reg.CTRL_COMMIT or not chained.strb & 1:
+                raise AmbiguousStimulus(f"COMMIT chain from {n} ends at {last} before the"
+                                        " pending bit is surely clear")
+            self.check_paired(last, chained, "COMMIT")
+        self.commit = Commit(n, self.capture(n), False, accept_last=last, before=c)
+        return PAIRED
 
     def start_resync(self, n):
         self.state = SEARCH

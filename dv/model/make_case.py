@@ -12,8 +12,8 @@ from .event import QUEUE_BUFFERS, frame_beats
 from .cases import build_case
 from .check import CheckReport
 from .jet_check import ANGLE_TOLERANCE, DEFINED_MAGNITUDE, MET_TOLERANCE, SEAM_ROWS
-from .stimulus import (Read, Slot, Write, read_expect, read_stim, write_expect, write_spy,
-                       write_stim)
+from .stimulus import (PAIRED, Read, Slot, Write, read_expect, read_stim, write_expect,
+                       write_spy, write_stim)
 
 CONVERGENCE_TARGET = 0.999
 
@@ -132,7 +132,8 @@ def summarise(name, spec, build, model, scenario, frames):
                  f"{sum(p.cut for p in packets)})")
     writes = [r for r in scenario.records if isinstance(r, Write)]
     reads = [r for r in scenario.records if isinstance(r, Read)]
-    lines.append(f"register writes {len(writes)} ({sum(w.resp == 2 for w in writes)} SLVERR), "
+    lines.append(f"register writes {len(writes)} ({sum(w.resp == 2 for w in writes)} SLVERR, "
+                 f"{sum(w.resp == PAIRED for w in writes)} paired with a STATUS read), "
                  f"reads {len(reads)} ({sum(r.data == 'x' for r in reads)} unchecked)")
 
     problems = []

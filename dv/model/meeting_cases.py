@@ -244,6 +244,44 @@ def crossing_wrap_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# SHADOW WRITES AND COMMITS PAIRED WITH STATUS READS
+
+def pending_pairs_case(sc, count):
+    """A shadow write and a STATUS read in every cycle from before a commit's T0 to past the
+    latest cycle of its copy, then a COMMIT with a STATUS read in every cycle over the same span
+    of the next commit. In the cycles where the pending bit may be clearing, each write must be
+    refused exactly when its read shows the bit set."""
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1100))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    if count < 9:
+        raise ValueError("the pending pairs case needs at least 9 slots")
+    status = reg.ADDR_STATUS
+    seed = reg.SETTING_ADDR["seed_thr"]
+    span = range(-2, COMMIT_LATEST + 3)
+
+    # Refused writes carry a seed threshold that would leave the events without clusters
+    sc.setting("seed_thr", 45, at=t0s[1] + 30)
+    sc.commit(at=t0s[1] + 40)
+    for offset in span:
+        at = t0s[2] + offset
+        data = 45 if offset == span[-1] else 4000 + offset
+        sc.write(seed, data, at=at)
+        sc.read(status, at=at)
+    sc.read(seed, at=t0s[2] + span[-1] + 2)
+
+    sc.setting("nbr_thr", 10, at=t0s[3] + 30)
+    sc.commit(at=t0s[3] + 40)
+    for offset in span:
+        at = t0s[4] + offset
+        sc.commit(at=at)
+        sc.read(status, at=at)
+    sc.read(status, at=t0s[5] - 5)
+    sc.read(status, at=t0s[5] + COMMIT_LATEST + 1)
+    sc.finish(t0s[-1])
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
@@ -251,4 +289,5 @@ MEETING_CASES = {
     "lock_discard": lock_discard_case,
     "disarm_dropped": disarm_dropped_case,
     "crossing_wrap": crossing_wrap_case,
+    "pending_pairs": pending_pairs_case,
 }

@@ -4,7 +4,7 @@ from . import registers as reg
 from .block import BlockModel, predict_bcid
 from .build import BUILDS, NUM_PHI
 from .link import MODE_CRC, MODE_DROP
-from .stimulus import Backpressure, End, LaneMod, Read, Reset, Slot, Write
+from .stimulus import PAIRED, Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
 SMALL = BUILDS["small"]
 LATENCY = SMALL.latency
@@ -69,3 +69,32 @@ def test_crossing_id_keeps_12_bits():
     assert predict_bcid(4000, {"bcid_step": 4000, "orbit_len": 100}) == 7900 & 0xFFF
     assert predict_bcid(4095, {"bcid_step": 1, "orbit_len": 0}) == 0
     assert predict_bcid(10, {"bcid_step": 4095, "orbit_len": 0}) == 9
+
+
+def test_paired_shadow_writes():
+    hcycles = [100 + 90 * i for i in range(5)]
+    records = [Reset(0, 10)] + upstream(hcycles, 0x200)
+    seed = reg.SETTING_ADDR["seed_thr"]
+    records.append(Write(230, reg.ADDR_CTRL, 1))
+    for n in range(280, 314):
+        records += [Write(n, seed, 1000 + n), Read(n, reg.ADDR_STATUS)]
+    records.append(Read(320, seed))
+    model, _ = run(records, 700)
+    writes = {w.cycle: w.resp for w in records if isinstance(w, Write) and w.addr == seed}
+    assert writes[281] == reg.SLVERR and writes[282] == PAIRED and writes[311] == PAIRED
+    assert writes[312] == reg.OKAY
+    assert records[-1].data == 1313
+    assert model.slots[1].settings.seed_thr == 40
+
+
+def test_paired_commit_chain():
+    hcycles = [100 + 90 * i for i in range(5)]
+    records = [Reset(0, 10)] + upstream(hcycles, 0x200)
+    records.append(Write(230, reg.ADDR_CTRL, 1))
+    for n in range(282, 314):
+        records += [Write(n, reg.ADDR_CTRL, 1), Read(n, reg.ADDR_STATUS)]
+    records.append(Read(330, reg.ADDR_STATUS))
+    model, _ = run(records, 700)
+    assert (model.commit.accept, model.commit.accept_last, model.commit.apply_t0) == \
+        (282, 312, 371)
+    assert records[-1].data & 0x2

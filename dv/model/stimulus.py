@@ -5,6 +5,7 @@ import numpy as np
 from .build import BUILDS, FRAME_BEATS, NUM_PHI
 
 UNCHECKED = "x"
+PAIRED = "p"  # SLVERR exactly when the STATUS read of the same cycle shows COMMIT_PENDING
 
 
 @dataclass
@@ -45,7 +46,7 @@ class Write:
     addr: int
     data: int
     strb: int = 0xF
-    resp: int = None
+    resp: object = None  # int or PAIRED
     lead: int = 0  # AW this many cycles before W, or W before AW when negative
     stall: int = 0  # cycles BREADY stays low after BVALID
     early: int = 0  # cycles presented before acceptance while the last response waits
@@ -228,8 +229,9 @@ def _stim_line(fields, records, slot, build):
         records.append(slot)
     elif kind == "W":
         timing = [int(v) for v in fields[6:9]] or [0, 0]
+        resp = PAIRED if fields[5] == PAIRED else int(fields[5])
         records.append(Write(int(fields[1]), int(fields[2], 16), int(fields[3], 16),
-                             int(fields[4], 16), int(fields[5]), *timing))
+                             int(fields[4], 16), resp, *timing))
     elif kind == "R":
         data = _data_value(fields[3])
         timing = [int(v) for v in fields[5:7]]

@@ -36,6 +36,7 @@ module tb_axil_master
     logic [3:0]  strb;
     logic [31:0] check_mask;  // RDATA bits that are compared
     logic [1:0]  resp;
+    bit          paired;      // SLVERR exactly when the STATUS read of its cycle shows pending
     int          line;
   } access_t;
 
@@ -53,13 +54,16 @@ module tb_axil_master
   longint reads_done = 0;
   longint split_writes = 0;
   longint stalled_responses = 0;
+  longint paired_refused = 0;
+  longint paired_accepted = 0;
+  bit status_pending[longint];  // COMMIT_PENDING returned by the STATUS read of each cycle
 
   // LOADING
   // A positive lead presents AW that many cycles before W, a negative one W before AW.
   function automatic void add_write(input longint at, input logic [15:0] addr,
                                     input logic [31:0] data, input logic [3:0] strb,
-                                    input logic [1:0] resp, input longint lead, input longint stall,
-                                    input longint early, input int line);
+                                    input logic [1:0] resp, input bit paired, input longint lead,
+                                    input longint stall, input longint early, input int line);
     longint aw_at, w_at, first, done;
     aw_at = (lead > 0) ? at - lead : at;
     w_at  = (lead < 0) ? at + lead : at;
@@ -73,7 +77,7 @@ module tb_axil_master
     end
     writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, stall: stall, early: early,
                      is_write: 1'b1, addr: addr, data: data, strb: strb, check_mask: 32'h0,
-                     resp: resp, line: line});
+                     resp: resp, paired: paired, line: line});
   endfunction
 
   function automatic void add_read(input longint at, input logic [15:0] addr,
@@ -90,7 +94,7 @@ module tb_axil_master
     end
     reads.push_back('{at: at, aw_at: at, w_at: at, stall: stall, early: early, is_write: 1'b0,
                     addr: addr, data: data, strb: 4'h0, check_mask: check_mask, resp: resp,
-                    line: line});
+                    paired: 1'b0, line: line});
   endfunction
 
   // REPORTING
@@ -207,7 +211,18 @@ module tb_axil_master
     end
     held_bresp = bresp;
     if (bready) begin
-      check_response(write_waiting.pop_front(), bresp, 32'h0);
+      if (access.paired) begin
+        if (!status_pending.exists(access.at)) begin
+          fail({describe(access), " has no STATUS read in its cycle to pair with"});
+        end
+        access.resp = status_pending[access.at] ? 2'd2 : 2'd0;
+        if (status_pending[access.at]) paired_refused++;
+        else paired_accepted++;
+        void'(write_waiting.pop_front());
+        check_response(access, bresp, 32'h0);
+      end else begin
+        check_response(write_waiting.pop_front(), bresp, 32'h0);
+      end
       writes_done++;
       if (access.stall > 0) stalled_responses++;
     end
@@ -230,6 +245,7 @@ module tb_axil_master
     held_rresp = rresp;
     held_rdata = rdata;
     if (rready) begin
+      if (access.addr == 16'h000C) status_pending[access.at] = rdata[1];
       check_response(read_waiting.pop_front(), rresp, rdata);
       reads_done++;
       if (access.stall > 0) stalled_responses++;
@@ -238,8 +254,8 @@ module tb_axil_master
 
   task automatic check();
     if (check_enable) begin
-      check_write_response();
       check_read_response();
+      check_write_response();
     end
 
     // A channel presented while a response waits is held off until the response is taken
@@ -297,6 +313,10 @@ module tb_axil_master
     $display("AXI4-Lite: %0d writes (%0d with AW and W apart) and %0d reads checked, %0d %s",
              writes_done, split_writes, reads_done, stalled_responses,
              "responses held by READY low");
+    if (paired_refused + paired_accepted > 0) begin
+      $display("AXI4-Lite: %0d writes paired with a STATUS read, %0d refused and %0d accepted",
+               paired_refused + paired_accepted, paired_refused, paired_accepted);
+    end
   endfunction
 
 endmodule
