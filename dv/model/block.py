@@ -226,8 +226,13 @@ class BlockModel:
         self.drop_pending = False
 
     def enter_reset(self, n):
-        if self.occupancy:
-            raise AmbiguousStimulus(f"reset at cycle {n} while the output FIFO holds beats")
+        # The frame being sent ends where it is, and the frames behind it are lost
+        for left, slot, beats, exact in self.fifo:
+            frame = next(f for f in self.frames if f.beats is beats)
+            if left < FRAME_BEATS:
+                frame.cut = FRAME_BEATS - left
+            else:
+                self.frames.remove(frame)
         self.reset_state()
         self.spy.reset(n)
 

@@ -132,6 +132,7 @@ def summarise(name, spec, build, model, scenario, frames):
                  f"{sum(p.cut for p in packets)})")
     writes = [r for r in scenario.records if isinstance(r, Write)]
     reads = [r for r in scenario.records if isinstance(r, Read)]
+    lines.append(f"frames cut by reset {sum(f.cut > 0 for f in frames)}")
     lines.append(f"register writes {len(writes)} ({sum(w.resp == 2 for w in writes)} SLVERR, "
                  f"{sum(w.resp == PAIRED for w in writes)} paired with a STATUS read), "
                  f"reads {len(reads)} ({sum(r.data == 'x' for r in reads)} unchecked)")
@@ -278,8 +279,8 @@ def main(argv=None):
     if read_build != build or difference:
         problems.append(f"stim.txt round trip: {difference or 'build differs'}")
     latency, read_frames = read_expect(out / "expect.txt")
-    if latency != build.latency or [(f.t0, f.exact, f.beats) for f in read_frames] != \
-            [(f.t0, f.exact, f.beats) for f in frames]:
+    if latency != build.latency or [(f.t0, f.exact, f.cut, f.beats) for f in read_frames] != \
+            [(f.t0, f.exact, f.cut, f.beats) for f in frames]:
         problems.append("expect.txt round trip differs")
 
     lines, more, (evaluated, unconverged, inaccurate, missed_met) = summarise(

@@ -282,6 +282,44 @@ def pending_pairs_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# RESET DURING A TRANSFER
+
+def reset_transfer_case(sc, count):
+    """Reset while a frame is half sent with the next one behind it in the FIFO, while a write
+    and a read response wait for their READY and while a spy readout runs. The frame ends
+    without TLAST, the one behind it is lost, the responses are withdrawn and the packet is
+    cut. The write is undone by the reset."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1200))
+    release = t0s[2] + latency
+    sent = 15
+    hold = 85
+
+    # Ten beats leave, TREADY is low until the next frame is in the FIFO, five more leave
+    sc.records.append(Backpressure(release + 10, hold))
+    reset = release + 10 + hold + sent - 10
+    length = 8
+    sc.records.append(Reset(reset, length))
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[5] - 5)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=reset - 100)
+    sc.write(reg.SETTING_ADDR["seed_thr"], 77, at=reset - 5, stall=length)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=reset - 3, stall=length)
+
+    # The upstream runs on, and the first header 32 cycles after the reset locks again
+    ready = reset + length + RESET_SYNC_CYCLES
+    hcycles = [t0 - 1 for t0 in t0s]
+    relock = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 2)
+    sc.read(reg.ADDR_STATUS, at=ready + 4)
+    if len([h for h in hcycles if h > relock]) < 8:
+        raise ValueError("the reset transfer case needs more slots after the reset")
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    sc.locks = [first_h, relock]
+    sc.finish(t0s[-1])
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
@@ -290,4 +328,5 @@ MEETING_CASES = {
     "disarm_dropped": disarm_dropped_case,
     "crossing_wrap": crossing_wrap_case,
     "pending_pairs": pending_pairs_case,
+    "reset_transfer": reset_transfer_case,
 }

@@ -71,6 +71,15 @@ def test_crossing_id_keeps_12_bits():
     assert predict_bcid(10, {"bcid_step": 4095, "orbit_len": 0}) == 9
 
 
+def test_reset_cuts_frame():
+    hcycles = [100 + 90 * i for i in range(5)]
+    records = [Reset(0, 10)] + upstream(hcycles, 0x200)
+    release = 191 + LATENCY
+    records += [Backpressure(release + 10, 85), Reset(release + 100, 4)]
+    model, frames = run(records, release + 400)
+    assert [(f.t0, f.cut) for f in frames] == [(191, 15)]
+
+
 def test_paired_shadow_writes():
     hcycles = [100 + 90 * i for i in range(5)]
     records = [Reset(0, 10)] + upstream(hcycles, 0x200)

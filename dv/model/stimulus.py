@@ -91,6 +91,7 @@ class ExpectedFrame:
     t0: int
     exact: bool
     beats: list
+    cut: int = 0  # beats sent before a reset cut the frame, 0 for a whole frame
 
 
 ORDER = {Reset: 0, Deposit: 1, Write: 2, Read: 3, Backpressure: 4, SpyBackpressure: 5, Slot: 6,
@@ -167,7 +168,8 @@ def write_spy(path, packets):
 def write_expect(path, build, frames):
     lines = [f"L {build.latency}"]
     for frame in frames:
-        lines.append(f"F {frame.t0} {int(frame.exact)}")
+        cut = f" {frame.cut}" if frame.cut else ""
+        lines.append(f"F {frame.t0} {int(frame.exact)}{cut}")
         lines.extend(f"{beat:032x}" for beat in frame.beats)
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")
@@ -263,7 +265,8 @@ def read_expect(path):
             elif fields[0] == "L":
                 latency = int(fields[1])
             elif fields[0] == "F":
-                frame = ExpectedFrame(int(fields[1]), fields[2] == "1", [])
+                cut = int(fields[3]) if len(fields) > 3 else 0
+                frame = ExpectedFrame(int(fields[1]), fields[2] == "1", [], cut)
                 frames.append(frame)
             else:
                 raise ValueError(f"unexpected expectation line {line.strip()}")

@@ -4,6 +4,7 @@ module tb_axil_master
     input  logic          clk,
     input  longint        cycle,
     input  logic          check_enable,
+    input  logic          in_reset,
     input  logic          stim_ready,
     output logic   [15:0] awaddr,
     output logic          awvalid,
@@ -54,6 +55,7 @@ module tb_axil_master
   longint reads_done = 0;
   longint split_writes = 0;
   longint stalled_responses = 0;
+  longint withdrawn = 0;
   longint paired_refused = 0;
   longint paired_accepted = 0;
   bit status_pending[longint];  // COMMIT_PENDING returned by the STATUS read of each cycle
@@ -253,7 +255,12 @@ module tb_axil_master
   endtask
 
   task automatic check();
-    if (check_enable) begin
+    // Reset withdraws a response that has not been taken, and the access gets none
+    if (in_reset) begin
+      withdrawn += longint'(write_waiting.size() + read_waiting.size());
+      write_waiting.delete();
+      read_waiting.delete();
+    end else if (check_enable) begin
       check_read_response();
       check_write_response();
     end
@@ -313,6 +320,7 @@ module tb_axil_master
     $display("AXI4-Lite: %0d writes (%0d with AW and W apart) and %0d reads checked, %0d %s",
              writes_done, split_writes, reads_done, stalled_responses,
              "responses held by READY low");
+    if (withdrawn > 0) $display("AXI4-Lite: %0d responses withdrawn by reset", withdrawn);
     if (paired_refused + paired_accepted > 0) begin
       $display("AXI4-Lite: %0d writes paired with a STATUS read, %0d refused and %0d accepted",
                paired_refused + paired_accepted, paired_refused, paired_accepted);

@@ -19,6 +19,7 @@ module tb_scoreboard
   // EXPECTED FRAMES
   longint expect_t0[$];
   bit expect_exact[$];
+  int expect_cut[$];  // beats sent before a reset cuts the frame, 0 for a whole frame
   int expect_line[$];
   logic [127:0] expect_beat[$];
   string expect_path;
@@ -33,6 +34,7 @@ module tb_scoreboard
   logic [11:0] previous_bcid;
   longint repeated_frames = 0;
   longint sequence_breaks = 0;
+  longint frames_cut = 0;
 
   // MEASUREMENTS
   longint exact_frames = 0;
@@ -60,6 +62,7 @@ module tb_scoreboard
     string tokens[$];
     longint value;
     longint exact;
+    longint cut_beats;
     logic [127:0] beat_value;
 
     if (!$value$plusargs("expect=%s", expect_path)) fail("no +expect=<file> given");
@@ -77,9 +80,14 @@ module tb_scoreboard
 
       latency_line = tokens[0] == "L" && tokens.size() == 2 && !have_latency;
       latency_line = latency_line && parse_dec(tokens[1], value);
-      frame_line = tokens[0] == "F" && tokens.size() == 3 && have_latency;
+      cut_beats = 0;
+      frame_line = tokens[0] == "F" && tokens.size() inside {3, 4} && have_latency;
       frame_line = frame_line && parse_dec(tokens[1], value) && parse_dec(tokens[2], exact);
       frame_line = frame_line && exact inside {0, 1};
+      if (frame_line && tokens.size() == 4) begin
+        frame_line = parse_dec(tokens[3], cut_beats) && cut_beats > 0;
+        frame_line = frame_line && cut_beats < longint'(FrameBeats);
+      end
       beat_line = tokens.size() == 1 && tokens[0].len() == 32;
       beat_line = beat_line && expect_beat.size() < expect_t0.size() * FrameBeats;
       beat_line = beat_line && parse_hex(tokens[0], 128, beat_value);
@@ -102,6 +110,7 @@ module tb_scoreboard
         end
         expect_t0.push_back(value);
         expect_exact.push_back(exact == 1);
+        expect_cut.push_back(int'(cut_beats));
         expect_line.push_back(line_number);
       end else if (beat_line) begin
         expect_beat.push_back(beat_value);
@@ -260,6 +269,10 @@ module tb_scoreboard
       first_beat_cycle = cycle;
       check_sequence(tdata);
     end
+    if (expect_cut[frame] != 0 && beat == expect_cut[frame]) begin
+      fail($sformatf("MISMATCH %s: beat %0d at cycle %0d, the frame should be cut after %0d beats",
+                     frame_name(frame), beat, cycle, expect_cut[frame]));
+    end
     if (beat == LastBeat) begin
       measure(frame);
       frame++;
@@ -295,8 +308,17 @@ module tb_scoreboard
     bit taken;
     taken = tvalid && tready;
     if (in_reset) begin
-      if (beat != 0) begin
-        fail({$sformatf("reset at cycle %0d cuts ", cycle), frame_name(frame)});
+      if (beat != 0 && frame < expect_t0.size() && beat == expect_cut[frame]) begin
+        frames_cut++;
+        frame++;
+        beat = 0;
+      end else if (beat != 0) begin
+        fail({$sformatf("reset at cycle %0d cuts ", cycle), frame_name(frame),
+              $sformatf(" after %0d beats", beat)});
+      end else if (frame < expect_t0.size() && expect_cut[frame] != 0 &&
+                   cycle > expect_t0[frame] + Latency) begin
+        fail({$sformatf("reset at cycle %0d finds no beat of ", cycle), frame_name(frame),
+              $sformatf(", which should be cut after %0d beats", expect_cut[frame])});
       end
       have_previous = 1'b0;
       stall_cycles  = 0;
@@ -332,6 +354,7 @@ module tb_scoreboard
              exact_frames, other_frames, slots);
     $display("%s expected_frames=%0d frames_missing=%0d frames_repeated=%0d sequence_breaks=%0d",
              tag, expect_t0.size(), expect_t0.size() - frame, repeated_frames, sequence_breaks);
+    if (frames_cut > 0) $display("%s frames_cut_by_reset=%0d", tag, frames_cut);
     if (exact_frames > 0) begin
       $display("%s latency_min=%0d latency_max=%0d latency_variation=%0d latency_spec=%0d", tag,
                exact_latency_min, exact_latency_max, exact_latency_max - exact_latency_min,

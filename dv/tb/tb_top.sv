@@ -117,6 +117,7 @@ module tb_top
       .clk         (clk),
       .cycle       (cycle),
       .check_enable(check_enable),
+      .in_reset    (in_reset),
       .stim_ready  (stim_ready),
       .awaddr      (awaddr),
       .awvalid     (awvalid),
@@ -499,14 +500,17 @@ module tb_top
 
   // RESET CHECKS
   always @(posedge clk) begin
-    if (check_enable && in_reset && (awready || wready || arready || out_tvalid || spy_tvalid)) begin
+    if (check_enable && in_reset &&
+        (awready || wready || arready || bvalid || rvalid || out_tvalid || spy_tvalid)) begin
       fail($sformatf(
-           "%s at cycle %0d (awready %0d wready %0d arready %0d out %0d spy %0d)",
+           "%s at cycle %0d (awready %0d wready %0d arready %0d bvalid %0d rvalid %0d out %0d spy %0d)",
            "handshake active during reset",
            cycle,
            awready,
            wready,
            arready,
+           bvalid,
+           rvalid,
            out_tvalid,
            spy_tvalid
            ));
