@@ -424,6 +424,8 @@ class BlockModel:
         self.attempts.append(attempt)
         self.attempt = attempt
         self.state = ATTEMPT
+        # A wrong first header fails the attempt in the cycle that opens it
+        self.verdict(h0)
 
     def verdict(self, n):
         attempt = self.attempt

@@ -3,7 +3,7 @@ import numpy as np
 from . import registers as reg
 from .block import BlockModel, predict_bcid
 from .build import BUILDS, NUM_PHI
-from .link import MODE_CRC, MODE_DROP
+from .link import MODE_CRC, MODE_DROP, MODE_LANE_NUMBER
 from .stimulus import PAIRED, Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
 SMALL = BUILDS["small"]
@@ -63,6 +63,13 @@ def test_failed_attempt_opens_next_cycle():
     model, _ = run(records, 600)
     assert [(a.h0, a.success, a.when) for a in model.attempts] == \
         [(100, False, 173), (174, True, 248)]
+
+    # A wrong lane number on the opening header fails the attempt in its own cycle
+    wrong = {100: [LaneMod(0, 0, MODE_LANE_NUMBER, 3)]}
+    records = [Reset(0, 10)] + upstream([100 + 74 * i for i in range(3)], 0x100, wrong)
+    model, _ = run(records, 600)
+    assert [(a.h0, a.success, a.when) for a in model.attempts][:2] == \
+        [(100, False, 100), (174, True, 248)]
 
 
 def test_crossing_id_keeps_12_bits():
