@@ -45,7 +45,7 @@ frames are released and whether they are dropped, and what every register access
    * - ``stimulus.py``
      - records, and the writers and readers of ``stim.txt`` and ``expect.txt``
    * - ``events.py``, ``jet_events.py``, ``jet_layouts.py``, ``cases.py``, ``jet_cases.py``,
-       ``far_cases.py``
+       ``far_cases.py``, ``meeting_cases.py``
      - event images, the patterns of the jet key cases and the case builders
    * - ``check.py``
      - independent clustering check, invariants and float centroids
@@ -82,7 +82,10 @@ cycles and take 20 seconds together on two cores (Seed rows, below). The two jet
 4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331). The thirteen
 physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,100 cycles
 and 149 frames, and took 44 seconds together one after the other on one core, expansion
-included, on the builds without coverage counters.
+included, on the builds without coverage counters. The eight cases of the meeting points, from
+``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 18,500 cycles and took
+33 CPU seconds together on two cores, expansion included, on the small build without coverage
+counters.
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -454,6 +457,46 @@ model.
      - 10, 10, 12
      - ``DISARM`` or a second ``ARM`` two cycles after the spy event's T0, then one cycle
        after it or in it
+   * - ``small_read_before_write``
+     - small
+     - 12
+     - a counter read beside ``SNAPSHOT``, ``STATUS`` beside ``COMMIT`` and ``RESYNC``, and
+       ``SPY_STATUS`` beside ``ARM`` and ``READ_IN``, each with a read one cycle later
+   * - ``small_verdict_access``
+     - small
+     - 16
+     - ``COMMIT`` and ``STATUS`` in the verdict cycle of the first lock, ``STATUS`` and a shadow
+       write six and seven cycles later, then after a reset a shadow write and ``STATUS`` in the
+       verdict cycle of the new lock
+   * - ``small_pending_pairs``
+     - small
+     - 10
+     - a shadow write and a ``STATUS`` read in every cycle from two cycles before a commit's T0
+       to 32 cycles after it, then a ``COMMIT`` chain over the same span of the next commit
+   * - ``small_release_held``
+     - small
+     - 14
+     - ``TREADY`` back 39 cycles before a release with 80 beats held, and 40 cycles before one
+   * - ``small_reset_transfer``
+     - small
+     - 22
+     - a reset after 15 beats of a frame with the next frame in the FIFO, a write and a read
+       response held by ``READY`` and an input readout, then a lock after the reset
+   * - ``small_lock_discard``
+     - small
+     - 12
+     - lock attempts that fail on a frame cut after 40 words, on a gap after 60 words and, in a
+       resync search, on a bad CRC. A good frame set starts in the failing cycle of the first,
+       where it must open no window, and in the cycle after the others, where it locks
+   * - ``small_disarm_dropped``
+     - small
+     - 22
+     - ``DISARM`` after the spy event's frame is dropped, ``ARM`` and ``DISARM`` after it, and
+       ``DISARM`` before a drop
+   * - ``small_crossing_wrap``
+     - small
+     - 12
+     - ``BCID_STEP`` 4000 at ``ORBIT_LEN`` 100, and steps of 1000 and 4095 at ``ORBIT_LEN`` 0
    * - ``sort_keys``, ``small_sort_keys``
      - large, small
      - 7, 7
@@ -997,11 +1040,18 @@ Open behaviour
 Where the specification leaves a detail open, or the model does not follow one of its rules to
 the cycle, the cases stay clear of it. The timing layer refuses a stimulus whose result would
 depend on such a detail and names the cycle. Examples are a snapshot
-or a read that races a lane-error count, a shadow write while the pending bit may be clearing, a
-lock window that may open before a failed attempt with a bad frame is discarded, a release that
-finds 39 beats free while a beat leaves, a resync written in the cycle in which a held resync
+or a read that races a lane-error count, a resync written in the cycle in which a held resync
 search would start, and a spy command or a reset that may meet the end of a readout. ``STATUS``
-is read unchecked (``x``) in the first three cycles of the first lock.
+is read unchecked (``x``) in the two cycles after the verdict of the first lock.
+
+A shadow write or ``CTRL.COMMIT`` in a cycle where the pending bit may be clearing is accepted
+only with a ``STATUS`` read in the same cycle. Its response in ``stim.txt`` is then ``p``, and
+the testbench expects ``SLVERR`` exactly when that read returns COMMIT_PENDING set. The bit
+clears once, so the model takes every paired shadow write from the clearing cycle on as accepted
+and every earlier one as refused. It refuses a later read or commit of the shadow set that
+depends on the clearing cycle. A paired ``COMMIT`` must be repeated in every cycle up to the
+first one in which the last commit is surely clear. Exactly one of the chain is then accepted,
+and the model knows its applying T0 but not its cycle, so ``STATUS`` is masked over the chain.
 
 A register bit that is defined only after a window is read with that bit masked. The stimulus
 then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
@@ -1026,7 +1076,19 @@ The model follows the specification at these corners, and the cases drive them:
   whatever its contents and for disabled lanes too, and changes at T0+90 (a read at T0+89 is
   refused). The headers of a lock event leave it unchanged;
 * the lane error counters step at T0+90, so a snapshot up to T0+88 leaves the slot's failures
-  out and one from T0+91 takes them in (the two cycles between are refused).
+  out and one from T0+91 takes them in (the two cycles between are refused);
+* a read accepted beside a write to another address returns the state before the write
+  (``small_read_before_write``);
+* the verdict cycle of the first lock counts as before the lock, so ``STATUS`` reads zero there
+  and a commit acts at once (``small_verdict_access``);
+* a release that finds 39 beats free drops its frame even when a beat leaves in that cycle
+  (``small_release_held``);
+* a reset cuts the frame being sent after its last transferred beat, loses the frames behind it,
+  withdraws the waiting responses and cuts a spy packet (``small_reset_transfer``);
+* a failed lock attempt is discarded in the cycle of the word that breaks it, so a header in the
+  next cycle opens the next window and one in that cycle does not (``small_lock_discard``);
+* ``DISARM`` keeps ``OUT_DROPPED`` (``small_disarm_dropped``);
+* every crossing-ID prediction keeps its low 12 bits (``small_crossing_wrap``).
 
 Independent check
 ~~~~~~~~~~~~~~~~~
@@ -1319,7 +1381,12 @@ Stimulus
   both are high otherwise. The spy cases draw the ``Y`` ranges at random, low about a fifth of the
   time.
 * ``rst_n`` is low over the ``X`` ranges. It falls at time 0, so the asynchronous reset acts
-  before the first edge as it does in silicon.
+  before the first edge as it does in silicon. A response still waiting for its ``READY`` at an
+  edge in reset is dropped, and the access expects none.
+* A ``W`` line whose response is ``p`` is paired with the ``STATUS`` read of its cycle, and
+  expects ``SLVERR`` exactly when that read returns COMMIT_PENDING set.
+* An ``F`` line in ``expect.txt`` may carry a third number, the beats of a frame sent before a
+  reset cuts it.
 
 Checks
 ~~~~~~
@@ -1340,13 +1407,15 @@ Any failed check prints one message, then ``TEST FAILED``, and ends the simulati
        falls before its ``READY``, the response changes while ``READY`` is low, ``BRESP``,
        ``RRESP`` or the compared ``RDATA`` bits differ, or a response comes without an access
    * - reset
-     - ``awready``, ``wready``, ``arready``, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
-       that samples ``rst_n`` low, or at one of the two edges after it
+     - ``awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid``, ``out_tvalid_o`` or
+       ``spy_tvalid_o`` is high at an edge that samples ``rst_n`` low, or at one of the two edges
+       after it
    * - stream protocol
      - a beat offered without ``TREADY`` changes or disappears, or ``TLAST`` is not on beat 39
        only
    * - frame content
-     - a beat differs from its expectation, or a beat arrives after the last expected frame
+     - a beat differs from its expectation, a beat arrives after the last expected frame, or a
+       reset cuts a frame after another number of beats than expected
    * - exact timing
      - beat k of an exact frame is not taken at T0 + L + k
    * - event sequence
@@ -1377,7 +1446,7 @@ random header and trailer bits. For an output packet, ``spy.txt`` gives the 81 w
 model's frame, which the scoreboard also compares with the frame taken from the output stream.
 
 A ``TREADY`` low during an exact frame is reported as a stimulus error. A reset while a frame is
-being sent also fails the test, so cases must keep resets clear of the output.
+being sent fails the test unless the model expects it to cut that frame.
 
 A content mismatch names the frame, its line in ``expect.txt``, its T0 and the beat, and decodes
 the objects that differ. The report has this form::
