@@ -289,7 +289,7 @@ class BlockModel:
         if n <= c.accept:
             return False
         if c.immediate:
-            return None if n <= c.accept + PRELOCK_COMMIT_CYCLES else False
+            return None if n <= last_accept(c) + PRELOCK_COMMIT_CYCLES else False
         if c.apply_t0 is None or n <= c.apply_t0:
             return True
         if n <= c.apply_t0 + COMMIT_LATEST:
@@ -612,7 +612,7 @@ class BlockModel:
     def clear_cycles(self, c):
         """Cycles in which a STATUS read may first show the pending bit of c clear."""
         if c.immediate:
-            return range(c.accept + 1, c.accept + PRELOCK_COMMIT_CYCLES + 2)
+            return range(c.accept + 1, last_accept(c) + PRELOCK_COMMIT_CYCLES + 2)
         return range(c.apply_t0 + 1, c.apply_t0 + COMMIT_LATEST + 2)
 
     def paired_values(self, addr):
@@ -660,8 +660,8 @@ class BlockModel:
         c = self.commit
         if c.accept_last is not None and c.accept < n <= c.accept_last:
             return PAIRED
-        if c.immediate or not self.ever_locked(n) or w.data & 7 != reg.CTRL_COMMIT:
-            raise AmbiguousStimulus(f"COMMIT chain at {n} before the lock or with other commands")
+        if w.data & 7 != reg.CTRL_COMMIT:
+            raise AmbiguousStimulus(f"COMMIT chain at {n} with other commands")
         last = n
         while self.pending(last) is not False:
             last += 1
@@ -671,7 +671,17 @@ class BlockModel:
                 raise AmbiguousStimulus(f"COMMIT chain from {n} ends at {last} before the"
                                         " pending bit is surely clear")
             self.check_paired(last, chained, "COMMIT")
-        self.commit = Commit(n, self.capture(n), False, accept_last=last, before=c)
+
+        # Before the first lock the commit acts at once whichever cycle takes it, so no lock
+        # verdict may fall inside the chain
+        immediate = not self.ever_locked(n)
+        attempt = self.attempt
+        if immediate and (attempt is not None and attempt.success and attempt.when <= last
+                          or self.ever_locked(last)):
+            raise AmbiguousStimulus(f"COMMIT chain from {n} to {last} meets the first lock")
+        self.commit = Commit(n, self.capture(n), immediate, accept_last=last, before=c)
+        if immediate:
+            self.regs.active = self.commit.captured
         return PAIRED
 
     def start_resync(self, n):
@@ -791,6 +801,10 @@ class BlockModel:
                 self.last_header = n
             if self.occupancy:
                 self.drain(n)
+
+
+def last_accept(commit):
+    return commit.accept if commit.accept_last is None else commit.accept_last
 
 
 def frame_failure(timeline, h, segment):

@@ -20,15 +20,15 @@ def run_slots(sc, hcycles, bcids, first_h, slots, bcid):
 
 def read_before_write_case(sc, count):
     """A read accepted with a write in the same cycle returns the state before the write: a
-    counter beside SNAPSHOT, STATUS beside COMMIT and RESYNC, SPY_STATUS beside ARM and
-    READ_IN."""
+    counter beside SNAPSHOT, STATUS beside COMMIT and RESYNC, SPY_STATUS beside ARM, READ_IN
+    and DISARM."""
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2100))
     for t0 in t0s:
         sc.intended[t0] = 0
-    if count < 10:
-        raise ValueError("the read before write case needs at least 10 slots")
+    if count < 12:
+        raise ValueError("the read before write case needs at least 12 slots")
     events = reg.COUNTER_ADDR["events"]
     status = reg.ADDR_STATUS
 
@@ -57,6 +57,13 @@ def read_before_write_case(sc, count):
     sc.write(ADDR_SPY_CTRL, READ_IN, at=read_in)
     sc.read(ADDR_SPY_STATUS, at=read_in)
     sc.read(ADDR_SPY_STATUS, at=read_in + 1)
+
+    # ARM and DISARM once the readout is over, before the next T0
+    arm = t0s[11] + 55
+    sc.write(ADDR_SPY_CTRL, ARM, at=arm)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=arm + 10)
+    sc.read(ADDR_SPY_STATUS, at=arm + 10)
+    sc.read(ADDR_SPY_STATUS, at=arm + 11)
 
     # RESYNC after the last driven T0, so no resync frame is released before the end
     resync = t0s[-1] + 20
@@ -259,7 +266,24 @@ def pending_pairs_case(sc, count):
         raise ValueError("the pending pairs case needs at least 9 slots")
     status = reg.ADDR_STATUS
     seed = reg.SETTING_ADDR["seed_thr"]
+    nbr = reg.SETTING_ADDR["nbr_thr"]
     span = range(-2, COMMIT_LATEST + 3)
+
+    # Before the first lock, where a commit acts at once and its pending bit clears within
+    # four cycles
+    early = sc.write_free + 10
+    if early + 40 > first_h:
+        raise ValueError("the setup leaves no room before the lock")
+    sc.commit(at=early)
+    for offset in range(1, 7):
+        sc.write(nbr, 8 if offset == 6 else 0x1FFF - offset, at=early + offset)
+        sc.read(status, at=early + offset)
+    sc.read(nbr, at=early + 8)
+    sc.commit(at=early + 20)
+    for offset in range(21, 26):
+        sc.commit(at=early + offset)
+        sc.read(status, at=early + offset)
+    sc.read(status, at=early + 33)
 
     # Refused writes carry a seed threshold that would leave the events without clusters
     sc.setting("seed_thr", 45, at=t0s[1] + 30)
@@ -288,7 +312,8 @@ def reset_transfer_case(sc, count):
     """Reset while a frame is half sent with the next one behind it in the FIFO, while a write
     and a read response wait for their READY and while a spy readout runs. The frame ends
     without TLAST, the one behind it is lost, the responses are withdrawn and the packet is
-    cut. The write is undone by the reset."""
+    cut. The write is undone by the reset. A second reset comes while a frame waits in the FIFO
+    with no beat sent, and the frame is lost."""
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1200))
@@ -312,11 +337,18 @@ def reset_transfer_case(sc, count):
     relock = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
     sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 2)
     sc.read(reg.ADDR_STATUS, at=ready + 4)
-    if len([h for h in hcycles if h > relock]) < 8:
-        raise ValueError("the reset transfer case needs more slots after the reset")
+
+    # A second reset while the next frame is held in the FIFO before its first beat
+    second = relock + 1 + 2 * SLOT_CYCLES + latency
+    sc.records.append(Backpressure(second, 40))
+    sc.records.append(Reset(second + 20, 4))
+    ready = second + 24 + RESET_SYNC_CYCLES
+    again = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
+    if len([h for h in hcycles if h > again]) < 8:
+        raise ValueError("the reset transfer case needs more slots after the resets")
     for t0 in t0s:
         sc.intended[t0] = 0
-    sc.locks = [first_h, relock]
+    sc.locks = [first_h, relock, again]
     sc.finish(t0s[-1])
 
 
