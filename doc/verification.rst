@@ -83,8 +83,8 @@ cycles and take 20 seconds together on two cores (Seed rows, below). The two jet
 physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,100 cycles
 and 149 frames, and took 44 seconds together one after the other on one core, expansion
 included, on the builds without coverage counters. The eight cases of the meeting points, from
-``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 18,500 cycles and took
-33 CPU seconds together on two cores, expansion included, on the small build without coverage
+``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 19,600 cycles and took
+36 CPU seconds together on two cores, expansion included, on the small build without coverage
 counters.
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
@@ -461,7 +461,8 @@ model.
      - small
      - 12
      - a counter read beside ``SNAPSHOT``, ``STATUS`` beside ``COMMIT`` and ``RESYNC``, and
-       ``SPY_STATUS`` beside ``ARM`` and ``READ_IN``, each with a read one cycle later
+       ``SPY_STATUS`` beside ``ARM``, ``READ_IN`` and ``DISARM``, each with a read one cycle
+       later
    * - ``small_verdict_access``
      - small
      - 16
@@ -471,17 +472,20 @@ model.
    * - ``small_pending_pairs``
      - small
      - 10
-     - a shadow write and a ``STATUS`` read in every cycle from two cycles before a commit's T0
-       to 32 cycles after it, then a ``COMMIT`` chain over the same span of the next commit
+     - before the lock, a shadow write and then a ``COMMIT`` with a ``STATUS`` read in every
+       cycle for five cycles after a commit. After the lock, a shadow write and a ``STATUS`` read
+       in every cycle from two cycles before a commit's T0 to 32 cycles after it, then a
+       ``COMMIT`` chain over the same span of the next commit
    * - ``small_release_held``
      - small
      - 14
      - ``TREADY`` back 39 cycles before a release with 80 beats held, and 40 cycles before one
    * - ``small_reset_transfer``
      - small
-     - 22
+     - 34
      - a reset after 15 beats of a frame with the next frame in the FIFO, a write and a read
-       response held by ``READY`` and an input readout, then a lock after the reset
+       response held by ``READY`` and an input readout, then after the next lock a reset while
+       a frame waits in the FIFO with no beat sent
    * - ``small_lock_discard``
      - small
      - 12
