@@ -318,8 +318,10 @@ def reset_transfer_case(sc, count):
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1200))
     release = t0s[2] + latency
-    sent = 15
+    sent = sc.options.get("sent", 15)
     hold = 85
+    if not 10 <= sent < 40:
+        raise ValueError("the first reset must come after 10 to 39 beats")
 
     # Ten beats leave, TREADY is low until the next frame is in the FIFO, five more leave
     sc.records.append(Backpressure(release + 10, hold))
@@ -338,11 +340,12 @@ def reset_transfer_case(sc, count):
     sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 2)
     sc.read(reg.ADDR_STATUS, at=ready + 4)
 
-    # A second reset while the next frame is held in the FIFO before its first beat
+    # A second reset while the next frame is held in the FIFO, by default before its first beat
     second = relock + 1 + 2 * SLOT_CYCLES + latency
-    sc.records.append(Backpressure(second, 40))
-    sc.records.append(Reset(second + 20, 4))
-    ready = second + 24 + RESET_SYNC_CYCLES
+    second_sent = sc.options.get("second_sent", 0)
+    sc.records.append(Backpressure(second + second_sent, 40))
+    sc.records.append(Reset(second + second_sent + 20, 4))
+    ready = second + second_sent + 24 + RESET_SYNC_CYCLES
     again = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
     if len([h for h in hcycles if h > again]) < 8:
         raise ValueError("the reset transfer case needs more slots after the resets")
