@@ -82,9 +82,9 @@ cycles and take 20 seconds together on two cores (Seed rows, below). The two jet
 4,600 cycles (``jets_key`` ends at cycle 2,241 and ``small_jets_key`` at 2,331). The thirteen
 physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,100 cycles
 and 149 frames, and took 44 seconds together one after the other on one core, expansion
-included, on the builds without coverage counters. The eight cases of the meeting points, from
-``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 19,600 cycles and took
-36 CPU seconds together on two cores, expansion included, on the small build without coverage
+included, on the builds without coverage counters. The nine cases of the meeting points, from
+``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 23,600 cycles and took
+40 CPU seconds together on two cores, expansion included, on the small build without coverage
 counters.
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
@@ -480,12 +480,12 @@ model.
      - small
      - 14
      - ``TREADY`` back 39 cycles before a release with 80 beats held, and 40 cycles before one
-   * - ``small_reset_transfer``
+   * - ``small_reset_transfer``, ``small_reset_cut_edges``
      - small
-     - 34
-     - a reset after 15 beats of a frame with the next frame in the FIFO, a write and a read
-       response held by ``READY`` and an input readout, then after the next lock a reset while
-       a frame waits in the FIFO with no beat sent
+     - 34, 34
+     - a reset after 15 beats (39 in ``small_reset_cut_edges``) of a frame with the next frame
+       in the FIFO, a write and a read response held by ``READY`` and an input readout, then
+       after the next lock a reset while a frame waits in the FIFO with no beat sent (one)
    * - ``small_lock_discard``
      - small
      - 12
@@ -1088,7 +1088,8 @@ The model follows the specification at these corners, and the cases drive them:
 * a release that finds 39 beats free drops its frame even when a beat leaves in that cycle
   (``small_release_held``);
 * a reset cuts the frame being sent after its last transferred beat, loses the frames behind it,
-  withdraws the waiting responses and cuts a spy packet (``small_reset_transfer``);
+  withdraws the waiting responses and cuts a spy packet (``small_reset_transfer``,
+  ``small_reset_cut_edges``);
 * a failed lock attempt is discarded in the cycle of the word that breaks it, so a header in the
   next cycle opens the next window and one in that cycle does not (``small_lock_discard``);
 * ``DISARM`` keeps ``OUT_DROPPED`` (``small_disarm_dropped``);
