@@ -485,7 +485,8 @@ model.
      - 34, 34
      - a reset after 15 beats (39 in ``small_reset_cut_edges``) of a frame with the next frame
        in the FIFO, a write and a read response held by ``READY`` and an input readout, then
-       after the next lock a reset while a frame waits in the FIFO with no beat sent (one)
+       after the next lock a reset while a frame waits in the FIFO with no beat sent (one beat in
+       the second case)
    * - ``small_lock_discard``
      - small
      - 12
