@@ -270,8 +270,15 @@ module tb_scoreboard
       check_sequence(tdata);
     end
     if (expect_cut[frame] != 0 && beat == expect_cut[frame]) begin
-      fail($sformatf("MISMATCH %s: beat %0d at cycle %0d, the frame should be cut after %0d beats",
-                     frame_name(frame), beat, cycle, expect_cut[frame]));
+      fail($sformatf(
+           "MISMATCH %s: beat %0d at cycle %0d, the frame should be cut after %0d beats",
+           frame_name(
+               frame
+           ),
+           beat,
+           cycle,
+           expect_cut[frame]
+           ));
     end
     if (beat == LastBeat) begin
       measure(frame);
@@ -313,12 +320,18 @@ module tb_scoreboard
         frame++;
         beat = 0;
       end else if (beat != 0) begin
-        fail({$sformatf("reset at cycle %0d cuts ", cycle), frame_name(frame),
-              $sformatf(" after %0d beats", beat)});
+        fail({
+             $sformatf("reset at cycle %0d cuts ", cycle),
+             frame_name(frame),
+             $sformatf(" after %0d beats", beat)
+             });
       end else if (frame < expect_t0.size() && expect_cut[frame] != 0 &&
                    cycle > expect_t0[frame] + Latency) begin
-        fail({$sformatf("reset at cycle %0d finds no beat of ", cycle), frame_name(frame),
-              $sformatf(", which should be cut after %0d beats", expect_cut[frame])});
+        fail({
+             $sformatf("reset at cycle %0d finds no beat of ", cycle),
+             frame_name(frame),
+             $sformatf(", which should be cut after %0d beats", expect_cut[frame])
+             });
       end
       have_previous = 1'b0;
       stall_cycles  = 0;
