@@ -509,6 +509,49 @@ model.
      - 300, 300
      - outside CI, rings of random soft and hard towers around ``PU_CUT`` 16, so that the
        density changes from ring to ring and subtracted towers land on the thresholds and on 0
+   * - ``small_reset_tables``
+     - small
+     - 12
+     - calibration, mask, settings, ``LANE_ENABLE``, ``SPY_MATCH``, ``LANE_SKEW`` and the
+       counter snapshots away from their reset values, then a reset of one cycle that cuts a
+       spy input capture. Every table entry is read from the first cycle after the internal
+       reset, a calibration entry is written and read in that cycle, ``READ_IN`` is refused and
+       ``ARM`` taken, and the events after the new lock run on identity tables apart from the
+       two entries committed after the reset
+   * - ``small_table_reads``
+     - small
+     - 10
+     - shadow table entries read in every cycle after a commit before the lock, through the
+       copy of two commits into the active tables and through the rows of an event, an entry
+       written after a commit before the lock and left uncommitted, and a write and a read of
+       one address in one cycle on both tables, a setting, ``LANE_ENABLE`` and ``SPY_MATCH``
+   * - ``small_fifo_edges``, ``small_fifo_toggle``
+     - small
+     - 24, 24
+     - a release that finds 39 beats free with ``TREADY`` low (dropped) and one that finds 41
+       free (kept), ``TREADY`` low in every other cycle over four frames, and a spy event
+       captured in that stretch. In ``small_fifo_edges`` the first spy event's frame waits
+       behind the last beat of another frame while the next frame is dropped (known issue)
+   * - ``small_ctrl_bits``
+     - small
+     - 18
+     - ``STATUS`` in every cycle of a slot, ``COMMIT``, ``RESYNC`` and ``SNAPSHOT`` in one
+       write refused whole while a commit is pending and carried out together once it is not,
+       with the commit applying at the first resync slot, and ``RESYNC`` with ``SNAPSHOT``
+       during the search
+   * - ``small_lane_period``
+     - small
+     - 10
+     - gaps before the header, the second word, the last row and the trailer, lanes 16 and 17
+       cycles late through a gap, extra headers in the last cycle of the period before the
+       window, in the last cycle of the slot's own period, in the next window, right after the
+       trailer and ahead of a lane 16 cycles late, ``LANE_SKEW``, the lane error counters and a
+       spy capture of the gaps
+   * - ``small_spy_readout``
+     - small
+     - 8
+     - ``ARM``, ``DISARM`` and ``READ_OUT`` during an input readout held by spy ``TREADY``,
+       which runs to its end, and a second input readout after it
 
 Queue overflow
 ~~~~~~~~~~~~~~

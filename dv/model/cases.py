@@ -7,6 +7,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
+from .control_cases import CONTROL_CASES
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
@@ -1238,6 +1239,7 @@ CASES = {
     **FAR_CASES,
     **EDGE_CASES,
     **PATH_CASES,
+    **CONTROL_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,

@@ -1,0 +1,433 @@
+from . import registers as reg
+from .build import FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, RESET_SYNC_CYCLES, SLOT_CYCLES
+from .events import showers_event
+from .link import MODE_CRC, MODE_EXTRA_HEADER, MODE_GAP
+from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
+                  FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
+from .stimulus import Backpressure, LaneMod, Reset, SpyBackpressure
+
+QUIET_AFTER_RESET = 32
+
+
+def table_addresses(ne):
+    cal = [reg.cal_addr(ring, segment) for ring in range(ne) for segment in range(NUM_SEGMENTS)]
+    masks = [reg.mask_addr(phi, high) for phi in range(NUM_PHI) for high in (False, True)]
+    return cal + masks
+
+
+def mark(image, towers):
+    for (phi, eta), word in towers.items():
+        image[phi % NUM_PHI, eta] = word
+    return image
+
+
+def read_every_cycle(sc, addresses, start):
+    for i, addr in enumerate(addresses):
+        sc.read(addr, at=start + i)
+    sc.read_free = max(sc.read_free, start + len(addresses) + 1)
+    return start + len(addresses)
+
+
+# TABLES AND SETTINGS ACROSS A RESET IN TRAFFIC
+
+def reset_tables_case(sc, count):
+    """Calibration, mask, settings, LANE_ENABLE, SPY_MATCH, LANE_SKEW and the counter snapshots
+    away from their reset values, then a reset of one cycle in traffic that cuts the input
+    capture of the spy. Every table entry is read from the first cycle after the internal reset,
+    a calibration entry is written and read in that cycle, a mask row is written and both are
+    committed before the new lock. The events after the lock must see identity tables apart
+    from those two entries."""
+    ne = sc.build.num_eta
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    off_lane = nl - 1
+    sc.write(reg.ADDR_LANE_ENABLE, everything & ~(1 << off_lane), at=first_h - 40)
+
+    # Towers that show the tables: masked positions from the setup, segment 3 of ring 1, and
+    # the tower that the mask row written after the reset covers
+    masked = {}
+    for (phi, high), bits in sc.masks.items():
+        eta = (bits & -bits).bit_length() - 1 + 32 * high
+        masked[(phi, eta)] = 600
+    new_gain = (1, 3)
+    new_mask = (20, 6)
+    idle_gain = (3, 1)
+    probes = {**masked, (10, new_gain[0]): 1800, (45, new_gain[0]): 1600, new_mask: 900,
+              (60, 2): 3000, (30, ne - 1): 5000, (5, idle_gain[0]): 700}
+
+    before = 3
+    skews = [LaneMod(k, 2 * k + 1, 0, 0) for k in range(nl)]
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 12)]
+    t0 = [h + 1 for h in hcycles[1:]]
+    reset_at = t0[before - 1] + latency + 45
+    first_free = reset_at + 1 + RESET_SYNC_CYCLES
+    relock = next(h for h in hcycles if h >= first_free + QUIET_AFTER_RESET)
+    after = [t for t in t0 if t > relock + 1]
+    if len(after) < count - before:
+        raise ValueError("the reset tables case needs more slots")
+    last = after[count - before - 1]
+    hcycles = [h for h in hcycles if h < last]
+
+    mods = {}
+    mods[t0[1]] = [LaneMod(1, 3, MODE_CRC, 0x10)] + [m for m in skews if m.lane != 1]
+    for t in t0[:before]:
+        sc.intended[t] = (1 << off_lane) | (0x2 if t == t0[1] else 0)
+        mods.setdefault(t, skews)
+    for t in after[:count - before]:
+        sc.intended[t] = 0
+
+    # Snapshot and reads before the reset
+    snap = t0[1] + latency + 45
+    sc.snapshot(at=snap)
+    sc.read_counters(lanes=True, at=snap + 2)
+    for k in range(nl):
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k)
+    sc.read(ADDR_SPY_MATCH)
+    # The spy event is the slot whose input capture the reset cuts, matched by crossing ID
+    cut = max(i for i, t in enumerate(t0) if t < reset_at)
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 30)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0[cut] - 28)
+    sc.read(ADDR_SPY_EVENT, at=t0[cut] + 2)
+    sc.records.append(Reset(reset_at, 1))
+
+    # First cycles after the internal reset
+    cal = reg.cal_addr(*new_gain)
+    mask = reg.mask_addr(new_mask[0], False)
+    sc.write(cal, 0x0000_0180, at=first_free)
+    sc.read(cal, at=first_free)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=first_free + 1)
+    sc.read(cal, at=first_free + 1)
+    sc.write(mask, 1 << new_mask[1], at=first_free + 2)
+    sc.write(ADDR_SPY_CTRL, ARM, at=first_free + 3)
+    sc.commit(at=first_free + 4)
+    # Not committed, so the events after the lock keep identity there
+    sc.write(reg.cal_addr(*idle_gain), 0x0000_0300, at=first_free + 9)
+    start = read_every_cycle(sc, [mask, reg.SETTING_ADDR["seed_thr"],
+                                  reg.SETTING_ADDR["pu_cut"], reg.ADDR_LANE_ENABLE,
+                                  ADDR_SPY_MATCH, ADDR_SPY_STATUS, ADDR_SPY_EVENT,
+                                  reg.COUNTER_ADDR["events"], reg.ADDR_CNT_LANE_ERR + 8]
+                             + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)],
+                             first_free + 2)
+    read_every_cycle(sc, table_addresses(ne), start + 1)
+
+    # The spy armed after the reset takes the first slot after the new lock
+    spy_t0 = after[0]
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=spy_t0 + SLOT_CYCLES + 1)
+    words = 1 + FRAME_WORDS * nl
+    sent = spy_t0 + latency + FRAME_BEATS - 1
+    sc.write(ADDR_SPY_CTRL, READ_OUT,
+             at=max(sent + 2, spy_t0 + SLOT_CYCLES + 2 + FIRST_WORD_LATEST + words))
+
+    for i, h in enumerate(hcycles):
+        image = mark(showers_event(sc.rng, ne), probes)
+        sc.frame(h, sc.next_bcid(600, i), image, mods.get(h + 1, []))
+    sc.locks = [first_h, relock]
+    sc.finish(last)
+
+
+# SHADOW TABLES READ WHILE THEY ARE COPIED AND USED
+
+def table_reads_case(sc, count):
+    """Shadow table entries read in every cycle after a commit before the lock, through the copy
+    of two commits into the active tables and through the rows of an event, and same-address
+    writes and reads in one cycle on the tables, a setting, LANE_ENABLE and SPY_MATCH."""
+    ne = sc.build.num_eta
+    nl = sc.build.num_lanes
+    everything = sc.build.lane_mask
+    ring = 5 % ne
+    edge = ne - 1
+    probes = {(8 + 9 * s, ring): [300, 700, 1200, 1900][s] for s in range(4)}
+    probes.update({(12, edge): 6000, (50, edge): 7900, (33, 0): 2500, (66, 9 % ne): 1100})
+    mask_rows = {33: 1, 66: 1 << (9 % ne)}
+
+    # Before the lock: a commit acts at once, and the entries are read in every cycle after it
+    sc.read(reg.ADDR_ID)
+    for segment in range(4):
+        sc.write(reg.cal_addr(ring, segment), 0x0000_0200)
+    sc.write(reg.cal_addr(edge, 15), (0x10000 - 100) << 16 | 0x0100)
+    sc.write(reg.cal_addr(edge, 11), 0x0000_0140)
+    c = sc.commit()
+    watched = ([reg.cal_addr(ring, s) for s in range(4)]
+               + [reg.cal_addr(edge, 15), reg.cal_addr(edge, 11), reg.cal_addr(0, 0)])
+    read_every_cycle(sc, watched + watched, c)
+    # Written once the pending bit is clear and never committed before commit 1, so the first
+    # events keep a gain of 0x200 there
+    sc.write(reg.cal_addr(ring, 2), 0x0000_0400, at=c + 5)
+    first_h = max(200, sc.read_free + 60, sc.write_free + 60)
+
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2100),
+                       images=[mark(showers_event(sc.rng, ne), probes) for _ in range(count)])
+    for t0 in t0s:
+        sc.intended[t0] = 0
+
+    # Commit 1 copies new gains, an offset and two mask rows, read in every cycle from the
+    # commit to 40 cycles after its T0. A shadow write on that T0 is still refused.
+    base = t0s[1]
+    at = base + 20
+    for segment in range(4):
+        sc.write(reg.cal_addr(ring, segment), 0x0000_0080 + 0x40 * segment, at=at)
+        at += 2
+    sc.write(reg.cal_addr(edge, 15), 0x0000_0100, at=at)
+    for phi, bits in mask_rows.items():
+        sc.write(reg.mask_addr(phi, False), bits, at=at + 2)
+        at += 2
+    commit = sc.commit(at=at + 2)
+    apply = t0s[2]
+    copied = watched + [reg.mask_addr(phi, False) for phi in mask_rows]
+    cycle = commit
+    while cycle <= apply + 40:
+        sc.read(copied[(cycle - commit) % len(copied)], at=cycle)
+        cycle += 1
+    sc.write(reg.cal_addr(ring, 0), 0x0000_0300, at=apply)
+    sc.read_free = cycle + 1
+
+    # The whole calibration table read in every cycle through the rows of an event, with a
+    # shadow write and a same-cycle read of its entry in the middle
+    rows = t0s[3]
+    cal_table = [reg.cal_addr(r, s) for r in range(ne) for s in range(NUM_SEGMENTS)]
+    read_every_cycle(sc, cal_table[:SLOT_CYCLES], rows + 5)
+    sc.write(reg.cal_addr(edge, 11), 0x0000_0180, at=rows + 50)
+    sc.write(reg.cal_addr(0, 0), 0x0000_00C0, at=rows + 60)
+
+    # Same-address writes and reads in one cycle: the read returns the value before the write
+    same = t0s[4] + 10
+    pairs = [(reg.cal_addr(0, 0), 0x0000_0110), (reg.mask_addr(33, False), 0x3),
+             (reg.SETTING_ADDR["nbr_thr"], 10), (reg.ADDR_LANE_ENABLE, everything & ~0x4),
+             (ADDR_SPY_MATCH, 0x0001_0ABC), (reg.mask_addr(66, True), 0xFFFF_FFFF),
+             (reg.cal_addr(edge, 15), 0x8000_00FF)]
+    for i, (addr, value) in enumerate(pairs):
+        sc.write(addr, value, at=same + 3 * i)
+        sc.read(addr, at=same + 3 * i)
+        sc.read(addr, at=same + 3 * i + 1)
+    sc.intended[t0s[5]] = 0x4
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[5] + 40)
+
+    # Commit 2 copies those, with the same reads in every cycle through the copy
+    commit = sc.commit(at=t0s[5] + 60)
+    copied = [addr for addr, _ in pairs] + watched
+    cycle = commit + 1
+    while cycle <= t0s[6] + 40:
+        sc.read(copied[(cycle - commit) % len(copied)], at=cycle)
+        cycle += 1
+    sc.read_free = cycle + 1
+    if nl < 3 or t0s[6] + 60 > t0s[-1]:
+        raise ValueError("the table reads case needs more slots")
+    sc.finish(t0s[-1])
+
+
+# OUTPUT FIFO EDGES
+
+def fifo_edges_case(sc, count):
+    """A release that finds 39 beats free with TREADY low is dropped, one that finds 41 free
+    is kept, TREADY toggling every cycle over several frames, and spy events whose frames wait
+    in the FIFO behind another frame and are captured when they leave."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3200))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    release = [t + latency for t in t0s]
+
+    # Frame 2 sends 39 beats and stops, so frame 3 waits behind its last beat and frame 4 finds
+    # 39 beats free
+    sc.records.append(Backpressure(release[2] + FRAME_BEATS - 1, 200))
+    # Frame 7 sends one beat and stops, so frame 8 finds 41 beats free and is kept
+    sc.records.append(Backpressure(release[7] + 1, 150))
+
+    # The spy event is slot 3, whose frame leaves behind frame 2 after frame 4 is dropped. With
+    # the option the spy stays idle here.
+    words = 1 + FRAME_WORDS * nl
+    out_free = release[3] + 2 * FRAME_BEATS + 200 + 2 + UNSURE_OUT
+    if sc.options.get("spy_behind", True):
+        sc.write(ADDR_SPY_CTRL, ARM, at=t0s[3] - 10)
+        sc.read(ADDR_SPY_STATUS, at=t0s[3] + SLOT_CYCLES + 1)
+        sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[3] + SLOT_CYCLES + 3)
+        sc.read(ADDR_SPY_STATUS, at=release[4] + 10)
+        sc.write(ADDR_SPY_CTRL, READ_OUT, at=out_free)
+        sc.read(ADDR_SPY_STATUS, at=out_free + 1)
+
+    # A second spy event inside a stretch with TREADY low in every other cycle
+    arm = out_free + FIRST_WORD_LATEST + OUT_WORDS + 2
+    spy = next(i for i, t in enumerate(t0s) if t > arm)
+    sc.write(ADDR_SPY_CTRL, ARM, at=arm)
+    for n in range(release[spy - 1] + 3, release[spy + 2] + 60, 2):
+        sc.records.append(Backpressure(n, 1))
+    late = release[spy] + 2 * FRAME_BEATS + 2 + UNSURE_OUT
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=late)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=late + FIRST_WORD_LATEST + OUT_WORDS + 2)
+    if late + 2 * (FIRST_WORD_LATEST + 2) + OUT_WORDS + words > t0s[-1] + latency \
+            or spy + 3 > len(t0s):
+        raise ValueError("the FIFO edges case needs more slots")
+
+    snap = release[9] + 5
+    sc.snapshot(at=snap)
+    sc.read(reg.COUNTER_ADDR["dropped"], at=snap + 2)
+    sc.read(reg.COUNTER_ADDR["events"], at=snap + 4)
+    sc.finish(t0s[-1])
+
+
+# CTRL WRITES WITH SEVERAL COMMAND BITS
+
+def ctrl_bits_case(sc, count):
+    """COMMIT, RESYNC and SNAPSHOT written together: refused whole while a commit is pending,
+    all three carried out once it is not, with the commit applying at the first resync slot,
+    and RESYNC with SNAPSHOT during the search that follows."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 1100
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    run(first_h, 11)
+    t0s = [c + 1 for c in hcycles[1:]]
+    every = reg.CTRL_COMMIT | reg.CTRL_RESYNC | reg.CTRL_SNAPSHOT
+    counters = (reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["clusters"])
+
+    def counts(at):
+        for i, addr in enumerate(counters):
+            sc.read(addr, at=at + 2 * i)
+
+    # PHASE in every cycle of one slot and the cycles either side
+    read_every_cycle(sc, [reg.ADDR_STATUS] * (SLOT_CYCLES + 6), t0s[5] - 3)
+
+    # A snapshot, then a commit whose pending bit refuses the write with all three bits
+    base = t0s[8]
+    sc.snapshot(at=base + 5)
+    counts(base + 7)
+    sc.setting("seed_thr", 55, at=base + 15)
+    sc.commit(at=base + 20)
+    sc.write(reg.ADDR_CTRL, every, at=base + 30)
+    counts(base + 32)
+    sc.read(reg.ADDR_STATUS, at=base + 40)
+
+    # All three together once the pending bit is clear: the commit applies at the first resync
+    # slot, and the upstream moves 50 cycles later
+    apply = t0s[9]
+    sc.setting("seed_thr", 35, at=apply + 31)
+    sc.setting("nbr_thr", 6, at=apply + 33)
+    command = apply + 40
+    sc.write(reg.ADDR_CTRL, every, at=command)
+    counts(command + 2)
+    resync_t0 = [apply + SLOT_CYCLES, apply + 2 * SLOT_CYCLES]
+    sc.read(reg.ADDR_STATUS, at=resync_t0[0] + 31)
+    sc.setting("pu_cut", 18, at=resync_t0[0] + 33)
+
+    # RESYNC with SNAPSHOT during the search has no further effect on the search
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC | reg.CTRL_SNAPSHOT, at=resync_t0[0] + 40)
+    counts(resync_t0[0] + 42)
+    h_new = resync_t0[0] - 1 + 50
+    verdict = h_new + FRAME_WORDS
+    takeover = h_new + 1 + SLOT_CYCLES
+    while takeover <= verdict or takeover < resync_t0[-1] + SLOT_CYCLES:
+        takeover += SLOT_CYCLES
+    if not resync_t0[-1] < verdict:
+        raise ValueError("the new lock is decided before the second resync slot")
+    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
+    run(h_new, max(6, count - 10))
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, h_new]
+    sc.resync_frames = resync_t0
+    last = hcycles[-1] + 1
+    if takeover + 2 * SLOT_CYCLES > last or base + 5 < t0s[0] + latency:
+        raise ValueError("the CTRL bits case needs more slots")
+    sc.finish(last)
+
+
+# LANE HEADERS AND GAPS ON THE EDGES OF THE SLOT PERIOD
+
+def lane_period_case(sc, count):
+    """Gaps before the first row, the last row and the trailer and before the header, extra
+    headers one cycle either side of the window and of the period, and a spy capture of the slot
+    with the gaps."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    if nl != 4:
+        raise ValueError("the lane period case is laid out for four lanes")
+    first_h = sc.setup(sc.options)
+    # Offsets of extra headers from the slot's header cycle (T0-1): -1 and 89 fall in the period
+    # of the slot before and of this one, 90 opens the next window, and 15 comes one cycle ahead
+    # of a lane 16 cycles late
+    plan = {
+        1: ([LaneMod(0, 0, MODE_GAP, 1), LaneMod(1, 0, MODE_GAP, 72), LaneMod(2, 0, MODE_GAP, 73),
+             LaneMod(3, 0, MODE_GAP, 0)], 0x7),
+        2: ([LaneMod(0, 15, MODE_GAP, 0), LaneMod(1, 16, MODE_GAP, 0), LaneMod(2, 2, 0, 0)], 0x2),
+        3: ([LaneMod(0, 0, MODE_EXTRA_HEADER, 89), LaneMod(1, 16, MODE_EXTRA_HEADER, 15),
+             LaneMod(2, 3, MODE_EXTRA_HEADER, 90)], 0x3),
+        4: ([LaneMod(2, 5, 0, 0), LaneMod(3, 0, MODE_EXTRA_HEADER, -1)], 0x4),
+        5: ([LaneMod(0, 0, MODE_EXTRA_HEADER, 74), LaneMod(1, 16, MODE_EXTRA_HEADER, 0)], 0x3),
+    }
+    # Slot 4 fails lane 2 through the header of slot 3 at offset 90, and slot 3 fails lane 3
+    # through the header of slot 4 at offset -1
+    fails = {1: 0x7, 2: 0x2, 3: 0x3 | 0x8, 4: 0x4, 5: 0x3}
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2400),
+                       mods=lambda i: plan.get(i, ([], 0))[0])
+    for i, t0 in enumerate(t0s):
+        sc.intended[t0] = fails.get(i, 0)
+
+    # LANE_SKEW after each slot, and the spy on the slot with the gaps
+    for i in range(1, 6):
+        for k in range(nl):
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 30)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES + 20)
+    snap = t0s[5] + latency + 5
+    sc.snapshot(at=snap)
+    for k in range(nl):
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+    sc.finish(t0s[-1])
+
+
+# DISARM DURING A READOUT AND READS HELD BY BACKPRESSURE
+
+def spy_readout_case(sc, count):
+    """DISARM and ARM during an input readout held by spy TREADY, READ_OUT during it refused,
+    and the readout carried on to its end with ARMED clear."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1600))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    words = 1 + FRAME_WORDS * nl
+
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 20)
+    start = t0s[1] + SLOT_CYCLES + 5
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=start)
+    # Spy TREADY low for 40 cycles from the fifth word on
+    sc.records.append(SpyBackpressure(start + FIRST_WORD_LATEST + 5, 40))
+    sc.write(ADDR_SPY_CTRL, ARM, at=start + 20)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=start + 22)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start + 24)
+    sc.read(ADDR_SPY_STATUS, at=start + 25)
+    end = start + FIRST_WORD_LATEST + words + 40
+    sc.read(ADDR_SPY_STATUS, at=end + 2)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=end + 4)
+    sc.read(ADDR_SPY_STATUS, at=end + 6)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=end + 8)
+    if end + words + 20 > t0s[-1] + latency:
+        raise ValueError("the spy readout case needs more slots")
+    sc.finish(t0s[-1])
+
+
+CONTROL_CASES = {
+    "reset_tables": reset_tables_case,
+    "table_reads": table_reads_case,
+    "fifo_edges": fifo_edges_case,
+    "ctrl_bits": ctrl_bits_case,
+    "lane_period": lane_period_case,
+    "spy_readout": spy_readout_case,
+}
