@@ -552,6 +552,26 @@ model.
      - 8
      - ``ARM``, ``DISARM`` and ``READ_OUT`` during an input readout held by spy ``TREADY``,
        which runs to its end, and a second input readout after it
+   * - ``small_reset_pending``
+     - small
+     - 8
+     - a reset while a commit waits for its T0, with the slot's header in the first cycle
+       after the internal reset, and a reset while a commit is copied into the active tables.
+       After each the pending bit reads clear, a shadow write in the first cycle is taken, the
+       tables read as identity apart from it, and the events after the last lock run on
+       identity tables
+   * - ``small_resync_drops``
+     - small
+     - 27
+     - a normal frame dropped just before the first resync frame, which carries header bit 43,
+       a resync frame dropped so that the second one carries it, and snapshots of
+       ``CNT_DROPPED`` and ``CNT_RESYNC`` in the cycle of a drop and the cycle after
+   * - ``small_spy_step``
+     - small
+     - 21
+     - ``SPY_MATCH`` on the crossing ID of the slot at which a commit changes ``BCID_STEP`` and
+       ``ORBIT_LEN``, once with the orbit taken off and once landing on 0 at the orbit itself,
+       with both buffers read
 
 Queue overflow
 ~~~~~~~~~~~~~~

@@ -423,6 +423,185 @@ def spy_readout_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# RESETS WHILE A COMMIT IS PENDING AND WHILE IT IS COPIED
+
+def reset_pending_case(sc, count):
+    """A reset while a commit waits for its T0 and one while a commit is being copied into the
+    active tables. After each the pending bit reads clear, a shadow write in the first cycle
+    is taken, and the tables read as identity apart from that write. Only the events after the
+    last lock are sent, and they must run on identity tables."""
+    ne = sc.build.num_eta
+    first_h = sc.setup(sc.options)
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 8)]
+    t0 = [h + 1 for h in hcycles]
+    probes = {(6 + 8 * s, ring): [300, 700, 1200, 1900][s] for s in range(4) for ring in (2, 3)}
+    probes = {(phi + ring, ring): word for (phi, ring), word in probes.items()}
+
+    def table_reads(at, rings):
+        addresses = [reg.cal_addr(ring, segment) for ring in rings for segment in range(4)]
+        return read_every_cycle(sc, addresses, at)
+
+    # Commit of ring 2 accepted 10 cycles before its T0, reset 5 cycles before it. The header of
+    # that slot comes in the first cycle after the internal reset and restarts the quiet count.
+    for segment in range(4):
+        sc.write(reg.cal_addr(2, segment), 0x0000_0200, at=t0[1] + 30 + 2 * segment)
+    sc.commit(at=t0[2] - 10)
+    sc.read(reg.ADDR_STATUS, at=t0[2] - 8)
+    first = t0[2] - 5
+    sc.records.append(Reset(first, 2))
+    free = first + 2 + RESET_SYNC_CYCLES
+    sc.read(reg.ADDR_STATUS, at=free)
+    sc.write(reg.cal_addr(2, 1), 0x0000_0180, at=free)
+    sc.commit(at=free + 2)
+    sc.read(reg.ADDR_STATUS, at=free + 1)
+    table_reads(free + 2, (2,))
+    relock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
+
+    # Commit of ring 3 applying at the second slot after the lock, reset while it is copied
+    slot = t0[hcycles.index(relock) + 2]
+    for segment in range(4):
+        sc.write(reg.cal_addr(3, segment), 0x0000_0080, at=slot - 60 + 2 * segment)
+    sc.commit(at=slot - 40)
+    second = slot + 20
+    sc.records.append(Reset(second, 2))
+    free = second + 2 + RESET_SYNC_CYCLES
+    sc.read(reg.ADDR_STATUS, at=free)
+    sc.write(reg.cal_addr(3, 2), 0x0000_0300, at=free)
+    sc.write(reg.cal_addr(3, 3), 0x0000_0100, at=free + 1)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=free + 1)
+    table_reads(free + 2, (2, 3))
+    last_lock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
+    sent = [t for t in t0 if t > last_lock + 1][:count]
+    if len(sent) < count:
+        raise ValueError("the reset pending case needs more slots")
+    for t in sent:
+        sc.intended[t] = 0
+    for i, h in enumerate(hcycles):
+        if h < sent[-1]:
+            sc.frame(h, sc.next_bcid(2700, i), mark(showers_event(sc.rng, ne), probes))
+    sc.locks = [first_h, relock, last_lock]
+    sc.finish(sent[-1])
+
+
+# RESYNC FRAMES BEHIND A DROP AND DROPPED
+
+def resync_drops_case(sc, count):
+    """A normal frame dropped just before the first resync frame, which then carries the drop
+    bit, and a resync frame dropped, so that the second resync frame carries it. Snapshots in
+    the cycle of a drop and the cycle after it."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 3300
+    bcids = {}
+    locks = [first_h]
+    resync_frames = []
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    def resync(last_old, shift, slots):
+        """Resync after the slot at T0 last_old. Returns the resync T0s and the takeover."""
+        nonlocal bcid
+        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=last_old + 20)
+        old = [last_old + SLOT_CYCLES, last_old + 2 * SLOT_CYCLES]
+        h_new = old[0] - 1 + shift
+        verdict = h_new + FRAME_WORDS
+        takeover = h_new + 1 + SLOT_CYCLES
+        while takeover <= verdict or takeover < old[-1] + SLOT_CYCLES:
+            takeover += SLOT_CYCLES
+        if not old[-1] < verdict:
+            raise ValueError("the second resync slot is not produced")
+        locks.append(h_new)
+        resync_frames.extend(old)
+        bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
+        run(h_new, slots)
+        return old, takeover
+
+    run(first_h, 9)
+    t0s = [h + 1 for h in hcycles[1:]]
+
+    # Frames 5 and 6 wait, frame 7 is dropped and the first resync frame carries bit 43
+    sc.records.append(Backpressure(t0s[5] + latency, 200))
+    old, takeover = resync(t0s[7], 50, 8)
+    drop = t0s[7] + latency
+    for at in (drop, drop + 1):
+        sc.snapshot(at=at)
+        sc.read(reg.COUNTER_ADDR["dropped"], at=at + 2)
+        sc.read(reg.COUNTER_ADDR["resync"], at=at + 4)
+
+    # The last two normal frames before the second resync wait, the first resync frame is
+    # dropped and the second carries bit 43
+    last_old = hcycles[-1] + 1
+    if last_old < takeover + 3 * SLOT_CYCLES:
+        raise ValueError("too few normal slots between the two resyncs")
+    sc.records.append(Backpressure(last_old - SLOT_CYCLES + latency, 200))
+    old, takeover = resync(last_old, 30, 10)
+    drop = old[0] + latency
+    sc.snapshot(at=drop + 1)
+    sc.read(reg.COUNTER_ADDR["dropped"], at=drop + 3)
+    sc.read(reg.COUNTER_ADDR["resync"], at=drop + 5)
+
+    for c in hcycles:
+        sc.frame(c, bcids[c])
+        sc.intended[c + 1] = 0
+    sc.locks = locks
+    sc.resync_frames = resync_frames
+    if len(hcycles) < count:
+        raise ValueError("the resync drops case needs more slots")
+    sc.finish(hcycles[-1] + 1)
+
+
+# SPY MATCH ON A CROSSING ID OF NEW SETTINGS
+
+def spy_step_case(sc, count):
+    """SPY_MATCH on the crossing ID of the slot at which a commit changes BCID_STEP and
+    ORBIT_LEN, once with the orbit taken off and once landing on 0 at the orbit itself."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    phases = {3: (500, 3100), 12: (500, 1827)}
+    bcid = 3000
+    t0s = []
+    bcids = []
+    sc.frame(first_h, bcid)
+    for i in range(count):
+        if i in phases:
+            sc.step, sc.orbit = phases[i]
+        bcid = sc.next_bcid(bcid)
+        h = first_h + SLOT_CYCLES * (i + 1)
+        sc.frame(h, bcid)
+        t0s.append(h + 1)
+        bcids.append(bcid)
+        sc.intended[h + 1] = 0
+    if bcids[12] != 0:
+        raise ValueError("the second match does not land on crossing ID 0")
+    words = 1 + FRAME_WORDS * nl
+
+    for slot, (step, orbit) in phases.items():
+        before = t0s[slot - 1]
+        sc.setting("bcid_step", step, at=before + 20)
+        sc.setting("orbit_len", orbit, at=before + 22)
+        sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[slot], at=before + 24)
+        sc.commit(at=before + 30)
+        sc.write(ADDR_SPY_CTRL, ARM, at=before + 40)
+        sc.read(ADDR_SPY_EVENT, at=t0s[slot] + 2)
+        sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[slot] + SLOT_CYCLES + 1)
+        sent = t0s[slot] + latency + FRAME_BEATS - 1
+        if sent < t0s[slot] + SLOT_CYCLES + 6 + words:
+            raise ValueError("the input readout meets the output capture")
+        sc.write(ADDR_SPY_CTRL, READ_OUT, at=sent + 2)
+    if t0s[12] - 1 < t0s[3] + latency + FRAME_BEATS + 1 + FIRST_WORD_LATEST + OUT_WORDS + 40:
+        raise ValueError("the second spy event comes before the first readout ends")
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -430,4 +609,7 @@ CONTROL_CASES = {
     "ctrl_bits": ctrl_bits_case,
     "lane_period": lane_period_case,
     "spy_readout": spy_readout_case,
+    "reset_pending": reset_pending_case,
+    "resync_drops": resync_drops_case,
+    "spy_step": spy_step_case,
 }
