@@ -572,6 +572,12 @@ model.
      - ``SPY_MATCH`` on the crossing ID of the slot at which a commit changes ``BCID_STEP`` and
        ``ORBIT_LEN``, once with the orbit taken off and once landing on 0 at the orbit itself,
        with both buffers read
+   * - ``small_spy_queue``
+     - small
+     - 24
+     - spy events whose frames wait in the output FIFO with no frame dropped, behind the last
+       beats of the frame before and held at the head while the next frame queues behind, the
+       first of them event 0 after the event number wraps from 0xFFFF (testbench deposit)
 
 Queue overflow
 ~~~~~~~~~~~~~~

@@ -4,7 +4,7 @@ from .events import showers_event
 from .link import MODE_CRC, MODE_EXTRA_HEADER, MODE_GAP
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
-from .stimulus import Backpressure, LaneMod, Reset, SpyBackpressure
+from .stimulus import Backpressure, Deposit, LaneMod, Reset, SpyBackpressure
 
 QUIET_AFTER_RESET = 32
 
@@ -602,6 +602,47 @@ def spy_step_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# SPY FRAMES THAT WAIT IN THE OUTPUT FIFO
+
+def spy_queue_case(sc, count):
+    """Spy events whose frames wait in the output FIFO with no frame dropped: behind the last
+    beats of the frame before, and held at the head after ten beats while the next frame queues
+    behind. Each is captured when its last beat leaves. The event number starts at 0xFFFE, so
+    the first spy event is event 0 and the frame ahead of it event 0xFFFF."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    sc.records.append(Deposit(first_h - 20, "event", 0xFFFE))
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 800))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    release = [t + latency for t in t0s]
+    words = 1 + FRAME_WORDS * nl
+
+    def capture(slot, last_beat):
+        sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 10)
+        sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[slot] + SLOT_CYCLES + 1)
+        sc.read(ADDR_SPY_STATUS, at=release[slot] + 5)
+        done = last_beat + 2 + UNSURE_OUT
+        sc.read(ADDR_SPY_STATUS, at=done)
+        sc.write(ADDR_SPY_CTRL, READ_OUT, at=done + 1)
+        done += 1 + FIRST_WORD_LATEST + OUT_WORDS + 1
+        sc.write(ADDR_SPY_CTRL, READ_IN, at=done)
+        return done + FIRST_WORD_LATEST + words + 1
+
+    # Frame 1 stops after 30 beats for 100 cycles, so frame 2 waits behind its last 10 beats
+    sc.records.append(Backpressure(release[1] + 30, 100))
+    done = capture(2, release[1] + 30 + 100 + 10 + FRAME_BEATS - 1)
+
+    # The spy event's frame stops after ten beats for 120 cycles, and the next frame queues
+    slot = next(i for i, t in enumerate(t0s) if t - 10 > done)
+    sc.records.append(Backpressure(release[slot] + 10, 120))
+    done = capture(slot, release[slot] + 120 + FRAME_BEATS - 1)
+    if done > t0s[-1] + latency:
+        raise ValueError("the spy queue case needs more slots")
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -612,4 +653,5 @@ CONTROL_CASES = {
     "reset_pending": reset_pending_case,
     "resync_drops": resync_drops_case,
     "spy_step": spy_step_case,
+    "spy_queue": spy_queue_case,
 }
