@@ -578,6 +578,17 @@ model.
      - spy events whose frames wait in the output FIFO with no frame dropped, behind the last
        beats of the frame before and held at the head while the next frame queues behind, the
        first of them event 0 after the event number wraps from 0xFFFF (testbench deposit)
+   * - ``small_flag_drops``
+     - small
+     - 14
+     - frames with the seed-overflow and unconverged flags, three of them dropped at the output
+       FIFO in a row and three sent, with snapshots of the frame counters in the cycles of the
+       first and the last drop and in the cycle after the second
+   * - ``small_reset_drop``
+     - small
+     - 8
+     - a frame dropped at the output FIFO and a reset once the FIFO has drained, before any
+       later frame is sent, so the first frame after the new lock carries no header bit 43
 
 Queue overflow
 ~~~~~~~~~~~~~~

@@ -1,6 +1,10 @@
+import numpy as np
+
 from . import registers as reg
 from .build import FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, RESET_SYNC_CYCLES, SLOT_CYCLES
-from .events import showers_event
+from .event import EventSettings, process_event
+from .events import deadline_snake, showers_event
+from .far_cases import far_columns
 from .link import MODE_CRC, MODE_EXTRA_HEADER, MODE_GAP
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
@@ -643,6 +647,94 @@ def spy_queue_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# FLAGGED FRAMES DROPPED AT THE OUTPUT FIFO
+
+def many_seeds(ne, rng, count):
+    image = np.zeros((NUM_PHI, ne), dtype=np.uint16)
+    sites = [(phi, eta) for phi in range(0, NUM_PHI, 2) for eta in range(0, ne, 2)]
+    for i in rng.permutation(len(sites))[:count]:
+        image[sites[i]] = int(rng.integers(60, 400))
+    return image
+
+
+def flag_drops_case(sc, count):
+    """Frames with the seed-overflow, unconverged and (in the large build) far-drop flags, three
+    of them dropped at the output FIFO in a row and three sent, with snapshots in the cycle of
+    the first and the last drop and in the cycle after the second. The frame counters count the
+    dropped frames and their flags."""
+    ne = sc.build.num_eta
+    latency = sc.build.latency
+    rng = sc.rng
+    if ne > 32:
+        far = far_columns(ne, list(range(0, 36, 4)),
+                          [int(rng.integers(0, 3)) + 20 for _ in range(9)],
+                          [int(e) for e in rng.integers(60, 400, size=9)])
+        flagged = [("seed_overflow", many_seeds(ne, rng, 100)),
+                   ("unconverged", deadline_snake(ne, extra_rows=1)), ("far_drop", far)]
+    else:
+        flagged = [("seed_overflow", many_seeds(ne, rng, 100)),
+                   ("unconverged", deadline_snake(ne, extra_rows=1)),
+                   ("seed_overflow", many_seeds(ne, rng, 65))]
+    identity = EventSettings.identity(ne)
+    for flag, image in flagged:
+        result = process_event(image.astype(np.int64), 0, identity)
+        if not getattr(result, flag):
+            raise ValueError(f"an image built for the {flag} flag does not set it")
+    images = [showers_event(rng, ne) for _ in range(count)]
+    for i, (_, image) in enumerate(flagged):
+        images[4 + i] = image
+        images[8 + i] = image
+
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2000), images=images)
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    release = [t + latency for t in t0s]
+
+    # Frames 2 and 3 wait, frames 4 to 6 are dropped
+    sc.records.append(Backpressure(release[2], 380))
+    names = ["events", "dropped", "unconverged", "seed_overflow", "far_drop", "clusters"]
+    for at in (release[4], release[5] + 1, release[6]):
+        sc.snapshot(at=at)
+        read_every_cycle(sc, [reg.COUNTER_ADDR[name] for name in names], at + 2)
+    if count < 12:
+        raise ValueError("the flag drops case needs more slots")
+    sc.finish(t0s[-1])
+
+
+# A DROP FOLLOWED BY A RESET
+
+def reset_drop_case(sc, count):
+    """A frame dropped at the output FIFO and a reset once the FIFO has drained, before any
+    later frame is sent. The first frame after the new lock must not carry header bit 43."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 20)]
+    t0 = [h + 1 for h in hcycles[1:]]
+    release = [t + latency for t in t0]
+
+    # Frame 1 sends 39 beats and stops, frame 2 queues behind it, frame 3 finds 39 beats free
+    stop = release[3] - release[1] - FRAME_BEATS + 2
+    sc.records.append(Backpressure(release[1] + FRAME_BEATS - 1, stop))
+    drained = release[3] + 1 + FRAME_BEATS + 1
+    reset_at = drained + 5
+    if not release[3] < reset_at < release[4] - 3:
+        raise ValueError("the reset does not fall between the drop and the next release")
+    sc.records.append(Reset(reset_at, 1))
+    free = reset_at + 1 + RESET_SYNC_CYCLES
+    sc.snapshot(at=free)
+    sc.read(reg.COUNTER_ADDR["dropped"], at=free + 1)
+    relock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
+    sent = [t for t in t0 if t > relock + 1][:count - 3]
+    for t in t0[:3] + sent:
+        sc.intended[t] = 0
+    for i, h in enumerate(hcycles):
+        if h < sent[-1]:
+            sc.frame(h, sc.next_bcid(900, i))
+    sc.locks = [first_h, relock]
+    sc.finish(sent[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -654,4 +746,6 @@ CONTROL_CASES = {
     "resync_drops": resync_drops_case,
     "spy_step": spy_step_case,
     "spy_queue": spy_queue_case,
+    "flag_drops": flag_drops_case,
+    "reset_drop": reset_drop_case,
 }
