@@ -545,8 +545,9 @@ model.
      - gaps before the header, the second word, the last row and the trailer, lanes 16 and 17
        cycles late through a gap, extra headers in the last cycle of the period before the
        window, in the last cycle of the slot's own period, in the next window, right after the
-       trailer and ahead of a lane 16 cycles late, ``LANE_SKEW``, the lane error counters and a
-       spy capture of the gaps
+       trailer and ahead of a lane 16 cycles late, ``LANE_SKEW``, the lane error counters, and
+       spy captures of the gaps and of a slot whose accepted headers are extra headers or come
+       late
    * - ``small_spy_readout``
      - small
      - 8

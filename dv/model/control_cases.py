@@ -355,8 +355,8 @@ def ctrl_bits_case(sc, count):
 
 def lane_period_case(sc, count):
     """Gaps before the first row, the last row and the trailer and before the header, extra
-    headers one cycle either side of the window and of the period, and a spy capture of the slot
-    with the gaps."""
+    headers one cycle either side of the window and of the period, and spy captures of the slot
+    with the gaps and of one whose accepted headers are extra headers or come late."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
     if nl != 4:
@@ -373,10 +373,12 @@ def lane_period_case(sc, count):
              LaneMod(2, 3, MODE_EXTRA_HEADER, 90)], 0x3),
         4: ([LaneMod(2, 5, 0, 0), LaneMod(3, 0, MODE_EXTRA_HEADER, -1)], 0x4),
         5: ([LaneMod(0, 0, MODE_EXTRA_HEADER, 74), LaneMod(1, 16, MODE_EXTRA_HEADER, 0)], 0x3),
+        7: ([LaneMod(0, 0, MODE_EXTRA_HEADER, 74), LaneMod(1, 16, MODE_EXTRA_HEADER, 0),
+             LaneMod(2, 15, MODE_GAP, 0), LaneMod(3, 0, MODE_EXTRA_HEADER, -2)], 0x3),
     }
     # Slot 4 fails lane 2 through the header of slot 3 at offset 90, and slot 3 fails lane 3
     # through the header of slot 4 at offset -1
-    fails = {1: 0x7, 2: 0x2, 3: 0x3 | 0x8, 4: 0x4, 5: 0x3}
+    fails = {1: 0x7, 2: 0x2, 3: 0x3 | 0x8, 4: 0x4, 5: 0x3, 6: 0x8, 7: 0x3}
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2400),
                        mods=lambda i: plan.get(i, ([], 0))[0])
     for i, t0 in enumerate(t0s):
@@ -386,8 +388,9 @@ def lane_period_case(sc, count):
     for i in range(1, 6):
         for k in range(nl):
             sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
-    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 30)
-    sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES + 20)
+    for slot in (1, 7):
+        sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 30)
+        sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[slot] + SLOT_CYCLES + 20)
     snap = t0s[5] + latency + 5
     sc.snapshot(at=snap)
     for k in range(nl):
