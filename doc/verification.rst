@@ -550,9 +550,11 @@ model.
        late
    * - ``small_spy_readout``
      - small
-     - 8
-     - ``ARM``, ``DISARM`` and ``READ_OUT`` during an input readout held by spy ``TREADY``,
-       which runs to its end, and a second input readout after it
+     - 14
+     - ``READ_IN`` in the last cycle of the input capture (refused) and one cycle later,
+       ``ARM``, ``DISARM`` and ``READ_OUT`` during that readout held by spy ``TREADY``, which
+       runs to its end, a second input readout after it, and ``READ_OUT`` of a later spy event
+       in the cycle of its last beat (refused) and one cycle later
    * - ``small_reset_pending``
      - small
      - 8

@@ -401,8 +401,10 @@ def lane_period_case(sc, count):
 # DISARM DURING A READOUT AND READS HELD BY BACKPRESSURE
 
 def spy_readout_case(sc, count):
-    """DISARM and ARM during an input readout held by spy TREADY, READ_OUT during it refused,
-    and the readout carried on to its end with ARMED clear."""
+    """READ_IN in the last cycle of the input capture refused and taken one cycle later, DISARM
+    and ARM during that readout held by spy TREADY, READ_OUT during it refused, and the readout
+    carried on to its end with ARMED clear. READ_OUT of a later spy event in the cycle of its
+    last beat refused and taken one cycle later."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
@@ -412,7 +414,8 @@ def spy_readout_case(sc, count):
     words = 1 + FRAME_WORDS * nl
 
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 20)
-    start = t0s[1] + SLOT_CYCLES + 5
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES)
+    start = t0s[1] + SLOT_CYCLES + 1
     sc.write(ADDR_SPY_CTRL, READ_IN, at=start)
     # Spy TREADY low for 40 cycles from the fifth word on
     sc.records.append(SpyBackpressure(start + FIRST_WORD_LATEST + 5, 40))
@@ -425,7 +428,15 @@ def spy_readout_case(sc, count):
     sc.write(ADDR_SPY_CTRL, READ_IN, at=end + 4)
     sc.read(ADDR_SPY_STATUS, at=end + 6)
     sc.write(ADDR_SPY_CTRL, READ_OUT, at=end + 8)
-    if end + words + 20 > t0s[-1] + latency:
+    end += 4 + FIRST_WORD_LATEST + words
+
+    slot = next(i for i, t in enumerate(t0s) if t - 20 > end)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 20)
+    last_beat = t0s[slot] + latency + FRAME_BEATS - 1
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat + 1)
+    sc.read(ADDR_SPY_STATUS, at=last_beat + 2)
+    if last_beat + OUT_WORDS + 20 > t0s[-1] + latency:
         raise ValueError("the spy readout case needs more slots")
     sc.finish(t0s[-1])
 
