@@ -577,10 +577,11 @@ model.
        with both buffers read
    * - ``small_spy_queue``
      - small
-     - 24
-     - spy events whose frames wait in the output FIFO with no frame dropped, behind the last
-       beats of the frame before and held at the head while the next frame queues behind, the
-       first of them event 0 after the event number wraps from 0xFFFF (testbench deposit)
+     - 38
+     - spy events whose frames wait in the output FIFO, behind the last beats of the frame
+       before, held at the head while the next frame queues behind, and behind two frames
+       after the frame before the spy event was dropped (header bit 43 in the spy packet). The
+       first is event 0 after the event number wraps from 0xFFFF (testbench deposit)
    * - ``small_flag_drops``
      - small
      - 14

@@ -623,10 +623,11 @@ def spy_step_case(sc, count):
 # SPY FRAMES THAT WAIT IN THE OUTPUT FIFO
 
 def spy_queue_case(sc, count):
-    """Spy events whose frames wait in the output FIFO with no frame dropped: behind the last
-    beats of the frame before, and held at the head after ten beats while the next frame queues
-    behind. Each is captured when its last beat leaves. The event number starts at 0xFFFE, so
-    the first spy event is event 0 and the frame ahead of it event 0xFFFF."""
+    """Spy events whose frames wait in the output FIFO: behind the last beats of the frame
+    before, held at the head after ten beats while the next frame queues behind, and behind two
+    frames after the frame before it was dropped. Each is captured when its last beat leaves.
+    The event number starts at 0xFFFE, so the first spy event is event 0 and the frame ahead of
+    it event 0xFFFF."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
@@ -656,6 +657,12 @@ def spy_queue_case(sc, count):
     slot = next(i for i, t in enumerate(t0s) if t - 10 > done)
     sc.records.append(Backpressure(release[slot] + 10, 120))
     done = capture(slot, release[slot] + 120 + FRAME_BEATS - 1)
+
+    # The two frames three and two slots ahead wait, the one before the spy event is dropped,
+    # and the spy event's frame carries header bit 43
+    slot = next(i for i, t in enumerate(t0s) if t - 10 > done)
+    sc.records.append(Backpressure(release[slot - 3], 200))
+    done = capture(slot, release[slot - 3] + 200 + 2 * FRAME_BEATS + FRAME_BEATS - 1)
     if done > t0s[-1] + latency:
         raise ValueError("the spy queue case needs more slots")
     sc.finish(t0s[-1])
