@@ -593,6 +593,13 @@ model.
      - 8
      - a frame dropped at the output FIFO and a reset once the FIFO has drained, before any
        later frame is sent, so the first frame after the new lock carries no header bit 43
+   * - ``small_resync_dark``
+     - small
+     - 8
+     - a resync while every lane is disabled, so that the old timer sends nine resync frames
+       whose crossing IDs wrap at the orbit, then the lanes enabled again and a lock on the
+       next frame set, with the takeover in the following slot, ``STATUS`` during the search,
+       the counters and a spy armed during the search
 
 Queue overflow
 ~~~~~~~~~~~~~~

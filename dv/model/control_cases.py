@@ -756,6 +756,50 @@ def reset_drop_case(sc, count):
     sc.finish(sent[-1])
 
 
+# A RESYNC WITH EVERY LANE DISABLED
+
+def resync_dark_case(sc, count):
+    """A resync while every lane is disabled, so no window opens and the old timer sends resync
+    frames for eight slots, their crossing IDs wrapping at the orbit. The lanes are enabled
+    again, the next frame set locks, and the new timer takes over from the next slot. A spy
+    armed during the search takes the takeover slot."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    dark = 8
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + dark + 7)]
+    t0 = [h + 1 for h in hcycles[1:]]
+    bcid = 3500
+
+    sc.write(reg.ADDR_LANE_ENABLE, 0, at=t0[4] + 40)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0[5] + 20)
+    resync_t0 = t0[6:6 + dark + 1]
+    sc.write(reg.ADDR_LANE_ENABLE, everything, at=resync_t0[-2] + 40)
+    lock = resync_t0[-1] - 1
+    takeover = resync_t0[-1] + SLOT_CYCLES
+    for at in (resync_t0[0] + 10, resync_t0[3] + 50, lock + 30):
+        sc.read(reg.ADDR_STATUS, at=at)
+    sc.write(ADDR_SPY_CTRL, ARM, at=resync_t0[2] + 10)
+    sc.read(ADDR_SPY_EVENT, at=takeover + 2)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=takeover + SLOT_CYCLES + 1)
+
+    sent = [t for t in t0 if t >= takeover]
+    for t in t0[:5] + sent:
+        sc.intended[t] = 0
+    sc.intended[t0[5]] = everything
+    for i, h in enumerate(hcycles):
+        sc.frame(h, sc.next_bcid(bcid, i))
+    sc.locks = [first_h, lock]
+    sc.resync_frames = resync_t0
+    snap = resync_t0[-1] + latency + 5
+    sc.snapshot(at=snap)
+    sc.read_counters(lanes=True, at=snap + 2)
+    if len(sent) < 4 or snap + 40 > sent[-1] + SLOT_CYCLES:
+        raise ValueError("the dark resync case needs more slots")
+    sc.finish(sent[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -769,4 +813,5 @@ CONTROL_CASES = {
     "spy_queue": spy_queue_case,
     "flag_drops": flag_drops_case,
     "reset_drop": reset_drop_case,
+    "resync_dark": resync_dark_case,
 }
