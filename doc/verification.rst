@@ -600,6 +600,13 @@ model.
        whose crossing IDs wrap at the orbit, then the lanes enabled again and a lock on the
        next frame set, with the takeover in the following slot, ``STATUS`` during the search,
        the counters and a spy armed during the search
+   * - ``small_inner_header``
+     - small
+     - 8
+     - start strobes with valid inside the frame (lane mode 8): in the window, on its last
+       cycle and the cycle after, on the last row and the trailer, and on a lane 16 cycles late
+       whose trailer falls in the last cycle of the period, with ``LANE_SKEW``, the lane error
+       counters and a spy capture of the strobed words
 
 Queue overflow
 ~~~~~~~~~~~~~~
@@ -1393,6 +1400,8 @@ Stimulus
   the others as decimal.
 * A word dropped by mode 2 keeps its data and start strobe but not its valid, and it gives way to
   the frame of another slot. Two frame words or strobes on one lane in one cycle stop the test.
+* Mode 8 raises the start strobe on frame word ``arg`` (1 to 73) and keeps its data and valid,
+  so the lane carries a header inside its frame.
 * A ``W`` line may carry a lead and a stall. A positive lead presents ``AWVALID`` that many
   cycles before ``WVALID``, a negative one ``WVALID`` first. The line's cycle is the cycle of the
   later channel, in which the write takes effect. ``BREADY`` is low for the stall's number of

@@ -5,7 +5,7 @@ from .build import FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, RESET_SYNC_C
 from .event import EventSettings, process_event
 from .events import deadline_snake, showers_event
 from .far_cases import far_columns
-from .link import MODE_CRC, MODE_EXTRA_HEADER, MODE_GAP
+from .link import MODE_CRC, MODE_EXTRA_HEADER, MODE_GAP, MODE_INNER_HEADER
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
 from .stimulus import Backpressure, Deposit, LaneMod, Reset, SpyBackpressure
@@ -800,6 +800,42 @@ def resync_dark_case(sc, count):
     sc.finish(sent[-1])
 
 
+# START STROBES INSIDE A FRAME
+
+def inner_header_case(sc, count):
+    """Start strobes with valid on a word inside the frame: in the window, on its last cycle and
+    the cycle after, on the last row and the trailer, and on a lane 16 cycles late, where the
+    trailer falls in the last cycle of the period. Each is a further header in the slot's period
+    and fails the lane. A spy capture records the strobed words as ordinary words."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    if nl != 4:
+        raise ValueError("the inner header case is laid out for four lanes")
+    first_h = sc.setup(sc.options)
+    plan = {
+        1: ([LaneMod(0, 0, MODE_INNER_HEADER, 1), LaneMod(1, 0, MODE_INNER_HEADER, 16),
+             LaneMod(2, 0, MODE_INNER_HEADER, 17), LaneMod(3, 0, MODE_INNER_HEADER, 73)], 0xF),
+        2: ([LaneMod(0, 16, MODE_INNER_HEADER, 40), LaneMod(1, 3, 0, 0)], 0x1),
+        4: ([LaneMod(2, 0, MODE_INNER_HEADER, 72), LaneMod(3, 16, MODE_INNER_HEADER, 73)], 0xC),
+    }
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2800),
+                       mods=lambda i: plan.get(i, ([], 0))[0])
+    for i, t0 in enumerate(t0s):
+        sc.intended[t0] = plan.get(i, ([], 0))[1]
+    for i in (1, 2, 4):
+        for k in range(nl):
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 30)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES + 20)
+    snap = t0s[4] + SLOT_CYCLES + 5
+    sc.snapshot(at=snap)
+    for k in range(nl):
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+    if count < 6 or snap + 20 > t0s[-1] + latency:
+        raise ValueError("the inner header case needs more slots")
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -814,4 +850,5 @@ CONTROL_CASES = {
     "flag_drops": flag_drops_case,
     "reset_drop": reset_drop_case,
     "resync_dark": resync_dark_case,
+    "inner_header": inner_header_case,
 }

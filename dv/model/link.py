@@ -13,6 +13,7 @@ MODE_LANE_NUMBER = 4
 MODE_SILENT = 5
 MODE_EXTRA_HEADER = 6
 MODE_GAP = 7
+MODE_INNER_HEADER = 8
 
 
 def crc32_words(words):
@@ -44,14 +45,15 @@ def frame_words(rows, lane, bcid, mod):
 class Segment:
     """Words driven on consecutive cycles, valid high throughout."""
 
-    __slots__ = ("first", "last", "words", "offset", "extra")
+    __slots__ = ("first", "last", "words", "offset", "extra", "header")
 
-    def __init__(self, first, words, offset, count, extra=False):
+    def __init__(self, first, words, offset, count, extra=False, header=False):
         self.first = first
         self.last = first + count - 1
         self.words = words
         self.offset = offset
         self.extra = extra
+        self.header = header  # start strobe on the first word, whatever its offset
 
     def word(self, cycle):
         if self.extra:
@@ -59,7 +61,8 @@ class Segment:
         return int(self.words[self.offset + cycle - self.first])
 
     def is_start(self, cycle):
-        return self.extra or self.offset + cycle - self.first == 0
+        return (self.extra or self.offset + cycle - self.first == 0
+                or (self.header and cycle == self.first))
 
 
 class LaneTimeline:
@@ -129,6 +132,10 @@ def build_timelines(build, slots):
                                             FRAME_WORDS - mod.arg))
             elif mod.mode == MODE_GAP:
                 timelines[lane].add(Segment(start + 1, words, 0, FRAME_WORDS))
+            elif mod.mode == MODE_INNER_HEADER and 0 < mod.arg < FRAME_WORDS:
+                timelines[lane].add(Segment(start, words, 0, mod.arg))
+                timelines[lane].add(Segment(start + mod.arg, words, mod.arg,
+                                            FRAME_WORDS - mod.arg, header=True))
             else:
                 timelines[lane].add(Segment(start, words, 0, FRAME_WORDS))
             if mod.mode == MODE_EXTRA_HEADER:

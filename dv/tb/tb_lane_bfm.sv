@@ -22,7 +22,8 @@ module tb_lane_bfm
     ModeLaneNumber = 4,
     ModeSilent = 5,
     ModeExtraHeader = 6,
-    ModeGap = 7
+    ModeGap = 7,
+    ModeInnerHeader = 8
   } mode_e;
 
   typedef struct packed {
@@ -107,6 +108,11 @@ module tb_lane_bfm
       ModeLaneNumber: begin
         if (arg < 0 || arg > 15) fail($sformatf("%s: lane number %0d out of range", where, arg));
       end
+      ModeInnerHeader: begin
+        if (arg < 1 || arg >= longint'(FrameWords)) begin
+          fail($sformatf("%s: frame word %0d out of range for a start strobe", where, arg));
+        end
+      end
       ModeExtraHeader: begin
         if (arg < -longint'(MaxSkew) || arg > 200) begin
           fail($sformatf("%s: strobe offset %0d out of range", where, arg));
@@ -152,11 +158,14 @@ module tb_lane_bfm
 
       at = slot_hcycle + (change.present ? longint'(change.skew) : 0);
       for (int w = 0; w < FrameWords; w++) begin
+        bit start;
+        start = (w == 0) || (change.present && change.mode == ModeInnerHeader
+                             && longint'(w) == change.arg);
         if (change.present && change.mode == ModeGap && longint'(w) == change.arg) at++;
         if (change.present && change.mode == ModeDrop && longint'(w) >= change.arg) begin
-          place(lane, at, 1'b0, 1'b0, w == 0, words[w]);
+          place(lane, at, 1'b0, 1'b0, start, words[w]);
         end else begin
-          place(lane, at, 1'b1, 1'b1, w == 0, words[w]);
+          place(lane, at, 1'b1, 1'b1, start, words[w]);
         end
         at++;
       end
