@@ -509,18 +509,18 @@ model.
      - 300, 300
      - outside CI, rings of random soft and hard towers around ``PU_CUT`` 16, so that the
        density changes from ring to ring and subtracted towers land on the thresholds and on 0
-   * - ``small_reset_tables``
-     - small
-     - 12
+   * - ``small_reset_tables``, ``reset_tables``
+     - small, large
+     - 12, 12
      - calibration, mask, settings, ``LANE_ENABLE``, ``SPY_MATCH``, ``LANE_SKEW`` and the
        counter snapshots away from their reset values, then a reset of one cycle that cuts a
        spy input capture. Every table entry is read from the first cycle after the internal
        reset, a calibration entry is written and read in that cycle, ``READ_IN`` is refused and
        ``ARM`` taken, and the events after the new lock run on identity tables apart from the
        two entries committed after the reset
-   * - ``small_table_reads``
-     - small
-     - 10
+   * - ``small_table_reads``, ``table_reads``
+     - small, large
+     - 10, 10
      - shadow table entries read in every cycle after a commit before the lock, through the
        copy of two commits into the active tables and through the rows of an event, an entry
        written after a commit before the lock and left uncommitted, and a write and a read of
@@ -582,12 +582,13 @@ model.
        before, held at the head while the next frame queues behind, and behind two frames
        after the frame before the spy event was dropped (header bit 43 in the spy packet). The
        first is event 0 after the event number wraps from 0xFFFF (testbench deposit)
-   * - ``small_flag_drops``
-     - small
-     - 14
-     - frames with the seed-overflow and unconverged flags, three of them dropped at the output
-       FIFO in a row and three sent, with snapshots of the frame counters in the cycles of the
-       first and the last drop and in the cycle after the second
+   * - ``small_flag_drops``, ``flag_drops``
+     - small, large
+     - 14, 14
+     - frames with the seed-overflow and unconverged flags, and in the large build the far-drop
+       flag, three of them dropped at the output FIFO in a row and three sent, with snapshots
+       of the frame counters in the cycles of the first and the last drop and in the cycle
+       after the second
    * - ``small_reset_drop``
      - small
      - 8

@@ -62,7 +62,7 @@ def reset_tables_case(sc, count):
               (60, 2): 3000, (30, ne - 1): 5000, (5, idle_gain[0]): 700}
 
     before = 3
-    skews = [LaneMod(k, 2 * k + 1, 0, 0) for k in range(nl)]
+    skews = [LaneMod(k, min(16, 2 * k + 1), 0, 0) for k in range(nl)]
     hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 12)]
     t0 = [h + 1 for h in hcycles[1:]]
     reset_at = t0[before - 1] + latency + 45
@@ -83,12 +83,12 @@ def reset_tables_case(sc, count):
         sc.intended[t] = 0
 
     # Snapshot and reads before the reset
-    snap = t0[1] + latency + 45
+    snap = t0[1] + latency + FRAME_BEATS + 1
     sc.snapshot(at=snap)
-    sc.read_counters(lanes=True, at=snap + 2)
-    for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k)
-    sc.read(ADDR_SPY_MATCH)
+    counters = [reg.COUNTER_ADDR[name] + 4 * high for name in reg.COUNTERS for high in (0, 1)]
+    read_every_cycle(sc, counters + [reg.ADDR_CNT_LANE_ERR + 8]
+                     + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)] + [ADDR_SPY_MATCH],
+                     snap + 2)
     # The spy event is the slot whose input capture the reset cuts, matched by crossing ID
     cut = max(i for i, t in enumerate(t0) if t < reset_at)
     sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 30)
