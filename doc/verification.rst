@@ -73,8 +73,10 @@ cycles after the last frame of the last driven slot, so the slots that follow it
 lane, release no frame before the end.
 
 Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
-``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak`` and
-``small_density_soak`` carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
+``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
+``small_density_soak`` and six of the control-path cases below (``small_reset_drop``,
+``small_resync_dark``, ``small_spy_readout``, ``reset_tables``, ``table_reads`` and
+``flag_drops``) carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
 about 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
@@ -83,6 +85,16 @@ cycles and take 20 seconds together on two cores (Seed rows, below). The two jet
 physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table add 25,100 cycles
 and 149 frames, and took 44 seconds together one after the other on one core, expansion
 included, on the builds without coverage counters.
+
+The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in the table are
+kept to the small build where they can be. The twelve of them in CI took 57 CPU seconds
+together one after the other, expansion included, on the instrumented small build with its
+coverage file. The other six would have taken that past a minute, so they stay outside CI,
+although none runs longer than 11 seconds. They are run with the runner directly, on the
+builds of ``make tb-build``::
+
+    dv/tb/run_top.sh control small_reset_drop small_resync_dark small_spy_readout \
+      reset_tables table_reads flag_drops
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -535,10 +547,10 @@ model.
    * - ``small_ctrl_bits``
      - small
      - 18
-     - ``STATUS`` in every cycle of a slot, ``COMMIT``, ``RESYNC`` and ``SNAPSHOT`` in one
-       write refused whole while a commit is pending and carried out together once it is not,
-       with the commit applying at the first resync slot, and ``RESYNC`` with ``SNAPSHOT``
-       during the search
+     - ``STATUS`` in every cycle of a slot, ``CTRL`` reserved bits alone and beside
+       ``SNAPSHOT``, ``COMMIT``, ``RESYNC`` and ``SNAPSHOT`` in one write refused whole while a
+       commit is pending and carried out together once it is not, with the commit applying at
+       the first resync slot, and ``RESYNC`` with ``SNAPSHOT`` during the search
    * - ``small_lane_period``
      - small
      - 10
@@ -551,10 +563,11 @@ model.
    * - ``small_spy_readout``
      - small
      - 14
-     - ``READ_IN`` in the last cycle of the input capture (refused) and one cycle later,
-       ``ARM``, ``DISARM`` and ``READ_OUT`` during that readout held by spy ``TREADY``, which
-       runs to its end, a second input readout after it, and ``READ_OUT`` of a later spy event
-       in the cycle of its last beat (refused) and one cycle later
+     - ``SPY_CTRL`` reserved bits alone and beside ``ARM``, ``READ_IN`` in the last cycle of
+       the input capture (refused) and one cycle later, ``ARM``, ``DISARM`` and ``READ_OUT``
+       during that readout held by spy ``TREADY``, which runs to its end, a second input
+       readout after it, and ``READ_OUT`` of a later spy event in the cycle of its last beat
+       (refused) and one cycle later
    * - ``small_reset_pending``
      - small
      - 8

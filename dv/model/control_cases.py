@@ -306,6 +306,11 @@ def ctrl_bits_case(sc, count):
     # PHASE in every cycle of one slot and the cycles either side
     read_every_cycle(sc, [reg.ADDR_STATUS] * (SLOT_CYCLES + 6), t0s[5] - 3)
 
+    # Reserved bits alone do nothing, and beside SNAPSHOT they leave it to act
+    sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8, at=t0s[7] + 10)
+    sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8 | reg.CTRL_SNAPSHOT, at=t0s[7] + 12)
+    counts(t0s[7] + 14)
+
     # A snapshot, then a commit whose pending bit refuses the write with all three bits
     base = t0s[8]
     sc.snapshot(at=base + 5)
@@ -413,7 +418,11 @@ def spy_readout_case(sc, count):
         sc.intended[t0] = 0
     words = 1 + FRAME_WORDS * nl
 
-    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 20)
+    # Reserved bits of SPY_CTRL are ignored, alone and beside ARM
+    sc.write(ADDR_SPY_CTRL, 0xFFFF_FFF0, at=t0s[1] - 24)
+    sc.read(ADDR_SPY_STATUS, at=t0s[1] - 22)
+    sc.write(ADDR_SPY_CTRL, 0xFFFF_FFF0 | ARM, at=t0s[1] - 20)
+    sc.read(ADDR_SPY_STATUS, at=t0s[1] - 18)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES)
     start = t0s[1] + SLOT_CYCLES + 1
     sc.write(ADDR_SPY_CTRL, READ_IN, at=start)
