@@ -87,10 +87,11 @@ and 149 frames, and took 44 seconds together one after the other on one core, ex
 included, on the builds without coverage counters.
 
 The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in the table are
-kept to the small build where they can be. The twelve of them in CI took 57 CPU seconds
-together one after the other, expansion included, on the instrumented small build with its
-coverage file. The other six would have taken that past a minute, so they stay outside CI,
-although none runs longer than 11 seconds. They are run with the runner directly, on the
+kept to the small build where they can be. The twelve of them in CI took 55 CPU seconds
+together one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker
+on the instrumented small build of ``make test-top`` and its coverage files. The other six
+would have taken that past a minute, so they stay outside CI, although none runs longer than
+11 seconds. They are run with the runner directly, on the
 builds of ``make tb-build``::
 
     dv/tb/run_top.sh control small_reset_drop small_resync_dark small_spy_readout \
