@@ -74,9 +74,10 @@ lane, release no frame before the end.
 
 Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
 ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
-``small_density_soak`` and six of the control-path cases below (``small_reset_drop``,
-``small_resync_dark``, ``small_spy_readout``, ``reset_tables``, ``table_reads`` and
-``flag_drops``) carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
+``small_density_soak`` and eight of the control-path cases below (``small_reset_drop``,
+``small_resync_dark``, ``small_spy_readout``, ``reset_tables``, ``table_reads``,
+``flag_drops``, ``small_axi_soak`` and ``small_fifo_soak``) carries ``"ci": true`` and runs in
+CI. The eleven jet and sums cases add
 about 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
@@ -89,13 +90,13 @@ included, on the builds without coverage counters.
 The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in the table are
 kept to the small build where they can be. The twelve of them in CI took 55 CPU seconds
 together one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker
-on the instrumented small build of ``make test-top`` and its coverage files. The other six
-would have taken that past a minute, so they stay outside CI, although none runs longer than
-11 seconds. They are run with the runner directly, on the
-builds of ``make tb-build``::
+on the instrumented small build of ``make test-top`` and its coverage files. Six others
+would have taken that past a minute, so they stay outside CI with the two random soaks,
+although none of the eight runs longer than 11 seconds. They are run with the runner
+directly, on the builds of ``make tb-build``::
 
     dv/tb/run_top.sh control small_reset_drop small_resync_dark small_spy_readout \
-      reset_tables table_reads flag_drops
+      reset_tables table_reads flag_drops small_axi_soak small_fifo_soak
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -622,6 +623,20 @@ model.
        cycle and the cycle after, on the last row and the trailer, and on a lane 16 cycles late
        whose trailer falls in the last cycle of the period, with ``LANE_SKEW``, the lane error
        counters and a spy capture of the strobed words
+   * - ``small_axi_soak``
+     - small
+     - 24
+     - outside CI, random writes and reads on the shadow settings and tables,
+       ``LANE_ENABLE`` and ``SPY_MATCH`` under traffic, with AW and W apart in either order,
+       ``BREADY`` and ``RREADY`` stalls, accesses held off while a response waits, random
+       strobes and a commit about every two slots
+   * - ``small_fifo_soak``
+     - small
+     - 60
+     - outside CI, ``TREADY`` low in random bursts of 1 to 250 cycles, so that frames wait,
+       are dropped alone or in runs and leave with stalls inside them, with snapshots of the
+       frame counters. A release that would find 39 beats free while a beat leaves gets
+       ``TREADY`` low in its cycle
 
 Queue overflow
 ~~~~~~~~~~~~~~

@@ -1,7 +1,8 @@
 import numpy as np
 
 from . import registers as reg
-from .build import FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS, RESET_SYNC_CYCLES, SLOT_CYCLES
+from .build import (FIFO_BEATS, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS,
+                    RESET_SYNC_CYCLES, SLOT_CYCLES)
 from .event import EventSettings, process_event
 from .events import deadline_snake, showers_event
 from .far_cases import far_columns
@@ -845,6 +846,173 @@ def inner_header_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# RANDOM REGISTER TRAFFIC UNDER EVENTS
+
+SOAK_SETTINGS = {
+    "seed_thr": (20, 80), "nbr_thr": (4, 16), "pu_cut": (8, 30), "jet_thr": (100, 300),
+    "ht_thr": (50, 200),
+}
+
+
+def axi_soak_case(sc, count):
+    """Random writes and reads on the shadow settings and tables, LANE_ENABLE and SPY_MATCH
+    under traffic: AW and W apart in either order, BREADY and RREADY stalls, accesses held off
+    while a response waits, random strobes, and a commit about every two slots. Shadow writes
+    and commits keep clear of the cycles in which the pending bit may be clearing."""
+    ne = sc.build.num_eta
+    nl = sc.build.num_lanes
+    rng = sc.rng
+    everything = sc.build.lane_mask
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1234))
+    start = t0s[0] + 20
+    stop = t0s[-1] - 60
+
+    def shadow_target():
+        kind = rng.integers(0, 3)
+        if kind == 0:
+            name = list(SOAK_SETTINGS)[int(rng.integers(0, len(SOAK_SETTINGS)))]
+            low, high = SOAK_SETTINGS[name]
+            return reg.SETTING_ADDR[name], int(rng.integers(low, high + 1))
+        if kind == 1:
+            ring, segment = int(rng.integers(0, ne)), int(rng.integers(0, NUM_SEGMENTS))
+            gain = int(rng.integers(0x80, 0x200))
+            offset = int(rng.integers(-20, 21)) & 0xFFFF
+            return reg.cal_addr(ring, segment), gain | offset << 16
+        phi = int(rng.integers(0, NUM_PHI))
+        return reg.mask_addr(phi, bool(rng.integers(0, 2))), int(rng.integers(0, 1 << 32))
+
+    def other_target():
+        if rng.random() < 0.5:
+            return reg.ADDR_LANE_ENABLE, everything & ~(1 << int(rng.integers(0, 2 * nl)))
+        return ADDR_SPY_MATCH, int(rng.integers(0, 1 << 32))
+
+    def applies(cycle):
+        return next(t for t in t0s + [t0s[-1] + SLOT_CYCLES] if t > cycle)
+
+    # Cycles in which a shadow write or a commit leans on the clearing of the pending bit
+    blocked = set()
+    pending_until = -1
+    last_commit = start
+
+    # WRITES
+    done = start - 1
+    previous = None
+    while True:
+        lead = int(rng.choice([0, 0, 0, 1, -1, 2, -3, 4]))
+        stall = int(rng.choice([0, 0, 0, 1, 3, 7]))
+        early = 0
+        if previous is not None and previous.stall and lead == 0 and rng.random() < 0.3:
+            cycle = done
+            early = int(rng.integers(1, previous.stall + 1))
+        else:
+            cycle = done + 1 + abs(lead) + int(rng.integers(0, 4))
+        if cycle > stop:
+            break
+        strb = int(rng.choice([0xF, 0xF, 0xF, 0x1, 0x3, 0xC, 0x2, 0x0]))
+        if cycle - last_commit > 150 and cycle > pending_until and cycle not in blocked:
+            addr, data, strb = reg.ADDR_CTRL, reg.CTRL_COMMIT, 0xF
+            last_commit = cycle
+            apply = applies(cycle)
+            pending_until = apply
+            blocked.update(range(apply + 1, apply + 32))
+        elif rng.random() < 0.7 and cycle not in blocked:
+            addr, data = shadow_target()
+        else:
+            addr, data = other_target()
+        sc.write(addr, data, strb=strb, at=cycle, lead=lead, stall=stall, early=early)
+        previous = sc.records[-1]
+        done = cycle + 1 + stall
+
+    # READS
+    targets = ([reg.SETTING_ADDR[name] for name in SOAK_SETTINGS]
+               + [reg.ADDR_LANE_ENABLE, ADDR_SPY_MATCH, reg.ADDR_ID, reg.ADDR_BUILD])
+    done = start - 1
+    previous = None
+    while True:
+        stall = int(rng.choice([0, 0, 0, 0, 2, 5]))
+        early = 0
+        if previous is not None and previous.stall and rng.random() < 0.3:
+            cycle = done
+            early = int(rng.integers(1, previous.stall + 1))
+        else:
+            cycle = done + 1 + int(rng.integers(0, 3))
+        if cycle > stop:
+            break
+        if rng.random() < 0.5:
+            addr = targets[int(rng.integers(0, len(targets)))]
+        else:
+            addr = reg.cal_addr(int(rng.integers(0, ne)), int(rng.integers(0, NUM_SEGMENTS))) \
+                if rng.random() < 0.6 else reg.mask_addr(int(rng.integers(0, NUM_PHI)),
+                                                          bool(rng.integers(0, 2)))
+        sc.read(addr, at=cycle, stall=stall, early=early)
+        previous = sc.records[-1]
+        done = cycle + 1 + stall
+    sc.write_free = sc.read_free = stop + 20
+    sc.finish(t0s[-1])
+
+
+# RANDOM OUTPUT BACKPRESSURE
+
+def lean_releases(releases, low, end):
+    """Release cycles that find 39 beats free while a beat leaves, which the model refuses."""
+    occupancy = 0
+    queue = set(releases)
+    found = []
+    for n in range(min(releases), end):
+        if n in queue:
+            free = FIFO_BEATS - occupancy
+            if free == FRAME_BEATS - 1 and n not in low:
+                found.append(n)
+            if free >= FRAME_BEATS:
+                occupancy += FRAME_BEATS
+        if occupancy and n not in low:
+            occupancy -= 1
+    return found
+
+
+def fifo_soak_case(sc, count):
+    """TREADY low in random bursts of 1 to 250 cycles with random gaps, so that frames wait,
+    are dropped alone or in runs, and leave with stalls inside them, with snapshots of the
+    frame counters now and then."""
+    latency = sc.build.latency
+    rng = sc.rng
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 700))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    releases = [t + latency for t in t0s]
+    end = releases[-1] + FRAME_BEATS + 1
+    low = set()
+    n = releases[0] - 20
+    while n < releases[-1] - 300:
+        n += int(rng.integers(1, 200))
+        length = int(rng.integers(1, 250)) if rng.random() < 0.3 else int(rng.integers(1, 8))
+        low.update(range(n, n + length))
+        n += length
+    # A release with 39 beats free while a beat leaves is open, so TREADY is held low there
+    while True:
+        found = lean_releases(releases, low, end)
+        if not found:
+            break
+        low.update(found)
+    for n in sorted(low):
+        if n - 1 not in low:
+            length = 1
+            while n + length in low:
+                length += 1
+            sc.records.append(Backpressure(n, length))
+    # The FIFO must be empty by the end
+    if any(c >= releases[-1] for c in low):
+        raise ValueError("TREADY is low after the last release")
+    for i in range(8, count - 2, 6):
+        at = t0s[i] + latency + 45
+        sc.snapshot(at=at)
+        read_every_cycle(sc, [reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["dropped"],
+                              reg.COUNTER_ADDR["clusters"]], at + 2)
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -860,4 +1028,6 @@ CONTROL_CASES = {
     "reset_drop": reset_drop_case,
     "resync_dark": resync_dark_case,
     "inner_header": inner_header_case,
+    "axi_soak": axi_soak_case,
+    "fifo_soak": fifo_soak_case,
 }
