@@ -6,10 +6,11 @@ from .build import (FIFO_BEATS, FRAME_BEATS, FRAME_WORDS, NUM_PHI, NUM_SEGMENTS,
 from .event import EventSettings, process_event
 from .events import deadline_snake, showers_event
 from .far_cases import far_columns
-from .link import MODE_CRC, MODE_EXTRA_HEADER, MODE_GAP, MODE_INNER_HEADER
+from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_GAP,
+                   MODE_INNER_HEADER, MODE_LANE_NUMBER, MODE_SILENT, build_timelines)
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
-from .stimulus import Backpressure, Deposit, LaneMod, Reset, SpyBackpressure
+from .stimulus import Backpressure, Deposit, LaneMod, Reset, Slot, SpyBackpressure
 
 QUIET_AFTER_RESET = 32
 
@@ -1013,6 +1014,82 @@ def fifo_soak_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# RANDOM LANE FAULTS
+
+def random_mod(rng, lane):
+    mode = int(rng.choice([0, 1, 2, 3, 4, 5, 6, 7, 8]))
+    skew = int(rng.choice([0, 0, 0, 1, 5, 15, 16, 16, 17]))
+    if mode == MODE_CRC:
+        arg = int(rng.integers(1, 1 << 32))
+    elif mode == MODE_DROP or mode == MODE_GAP:
+        arg = int(rng.integers(0, FRAME_WORDS))
+    elif mode == MODE_BCID:
+        arg = int(rng.integers(1, 0x1000))
+    elif mode == MODE_LANE_NUMBER:
+        arg = int(rng.integers(0, 16))
+    elif mode == MODE_EXTRA_HEADER:
+        arg = int(rng.choice([-2, -1, 0, 15, 16, 17, 74, 88, 89, 90, 95]))
+    elif mode == MODE_INNER_HEADER:
+        arg = int(rng.integers(1, FRAME_WORDS))
+    else:
+        arg = 0
+    return LaneMod(lane, skew, mode, arg)
+
+
+def lane_fits(build, slots, lane):
+    """Whether the frames and strobes of one lane stay apart in these slots."""
+    others = [LaneMod(k, 0, MODE_SILENT, 0) for k in range(build.num_lanes) if k != lane]
+    alone = [Slot(s.hcycle, s.bcid, s.rows, [m for m in s.mods if m.lane == lane] + others)
+             for s in slots]
+    try:
+        build_timelines(build, alone)
+    except ValueError:
+        return False
+    return True
+
+
+def lane_soak_case(sc, count):
+    """Random lane faults of every mode with random skews on about a third of the lanes of each
+    slot, drawn again where two frames or strobes of a lane would meet, and spy captures of
+    the input of every eighth slot."""
+    nl = sc.build.num_lanes
+    rng = sc.rng
+    first_h = sc.setup(sc.options)
+    bcid = sc.options.get("lock_bcid", 3000)
+    slots = [Slot(first_h, bcid, showers_event(rng, sc.build.num_eta), [])]
+    for i in range(count):
+        bcid = sc.next_bcid(bcid)
+        h = first_h + SLOT_CYCLES * (i + 1)
+        slot = Slot(h, bcid, showers_event(rng, sc.build.num_eta), [])
+        # Lanes are drawn one by one, and a lane that meets the slot before is drawn again
+        # with a fault, which may skew it clear
+        for k in range(nl):
+            for attempt in range(50):
+                if i == 0 or (attempt == 0 and rng.random() >= 0.35):
+                    mod = None
+                else:
+                    mod = random_mod(rng, k)
+                slot.mods = [m for m in slot.mods if m.lane != k] + ([mod] if mod else [])
+                if lane_fits(sc.build, slots[-2:] + [slot], k):
+                    break
+            else:
+                raise ValueError(f"no lane faults fit lane {k} of slot {i}")
+        slots.append(slot)
+    try:
+        build_timelines(sc.build, slots)
+    except ValueError as error:
+        raise ValueError(f"lane faults meet across slots: {error}") from error
+    sc.records.extend(slots)
+    t0s = [s.hcycle + 1 for s in slots[1:]]
+    words = 1 + FRAME_WORDS * nl
+    for i in range(2, count - 2, 8):
+        sc.write(ADDR_SPY_CTRL, ARM, at=t0s[i] - 20)
+        sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[i] + SLOT_CYCLES + 1)
+        if t0s[i] + SLOT_CYCLES + 1 + FIRST_WORD_LATEST + words >= t0s[min(i + 8, count - 1)] - 20:
+            raise ValueError("a spy readout runs into the next ARM")
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -1030,4 +1107,5 @@ CONTROL_CASES = {
     "inner_header": inner_header_case,
     "axi_soak": axi_soak_case,
     "fifo_soak": fifo_soak_case,
+    "lane_soak": lane_soak_case,
 }
