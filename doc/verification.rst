@@ -45,7 +45,7 @@ frames are released and whether they are dropped, and what every register access
    * - ``stimulus.py``
      - records, and the writers and readers of ``stim.txt`` and ``expect.txt``
    * - ``events.py``, ``jet_events.py``, ``jet_layouts.py``, ``cases.py``, ``jet_cases.py``,
-       ``far_cases.py``
+       ``far_cases.py``, ``control_cases.py``
      - event images, the patterns of the jet key cases and the case builders
    * - ``check.py``
      - independent clustering check, invariants and float centroids

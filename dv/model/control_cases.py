@@ -91,6 +91,7 @@ def reset_tables_case(sc, count):
     read_every_cycle(sc, counters + [reg.ADDR_CNT_LANE_ERR + 8]
                      + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)] + [ADDR_SPY_MATCH],
                      snap + 2)
+
     # The spy event is the slot whose input capture the reset cuts, matched by crossing ID
     cut = max(i for i, t in enumerate(t0) if t < reset_at)
     sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 30)
