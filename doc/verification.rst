@@ -74,10 +74,10 @@ lane, release no frame before the end.
 
 Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
 ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
-``small_density_soak`` and nine of the control-path cases below (``small_reset_drop``,
+``small_density_soak`` and ten of the control-path cases below (``small_reset_drop``,
 ``small_resync_dark``, ``small_spy_readout``, ``reset_tables``, ``table_reads``,
-``flag_drops``, ``small_axi_soak``, ``small_fifo_soak`` and ``small_lane_soak``) carries
-``"ci": true`` and runs in CI. The eleven jet and sums cases add
+``flag_drops``, ``small_axi_soak``, ``small_fifo_soak``, ``small_lane_soak`` and
+``lane_soak``) carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
 about 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
@@ -91,12 +91,12 @@ The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in 
 kept to the small build where they can be. The twelve of them in CI took 55 CPU seconds
 together one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker
 on the instrumented small build of ``make test-top`` and its coverage files. Six others
-would have taken that past a minute, so they stay outside CI with the three random soaks,
-although none of the nine runs longer than 11 seconds. They are run with the runner
-directly, on the builds of ``make tb-build``::
+would have taken that past a minute, so they stay outside CI with the four random soaks.
+They are run with the runner directly, on the builds of ``make tb-build``::
 
     dv/tb/run_top.sh control small_reset_drop small_resync_dark small_spy_readout \
-      reset_tables table_reads flag_drops small_axi_soak small_fifo_soak small_lane_soak
+      reset_tables table_reads flag_drops small_axi_soak small_fifo_soak small_lane_soak \
+      lane_soak
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -637,12 +637,18 @@ model.
        are dropped alone or in runs and leave with stalls inside them, with snapshots of the
        frame counters. A release that would find 39 beats free while a beat leaves gets
        ``TREADY`` low in its cycle
-   * - ``small_lane_soak``
-     - small
-     - 40
+   * - ``small_lane_soak``, ``lane_soak``
+     - small, large
+     - 40, 40
      - outside CI, random lane faults of every mode (8 included) with random skews on about a
        third of the lanes of each slot, drawn again for a lane whose frames or strobes would
-       meet, and spy captures of the input of every eighth slot
+       meet, and spy captures of the input of a slot every six slots (ten in the large build)
+   * - ``small_resync_flags``
+     - small
+     - 14
+     - events with the seed-overflow, unconverged and saturation flags and lane failures eight
+       event numbers before two resync frames and just before them, so that a resync frame
+       would show any flag or mask left from an earlier event
 
 Queue overflow
 ~~~~~~~~~~~~~~

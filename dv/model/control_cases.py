@@ -13,6 +13,7 @@ from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS
 from .stimulus import Backpressure, Deposit, LaneMod, Reset, Slot, SpyBackpressure
 
 QUIET_AFTER_RESET = 32
+SAT_BIT = 1 << 13
 
 
 def table_addresses(ne):
@@ -1052,7 +1053,7 @@ def lane_fits(build, slots, lane):
 def lane_soak_case(sc, count):
     """Random lane faults of every mode with random skews on about a third of the lanes of each
     slot, drawn again where two frames or strobes of a lane would meet, and spy captures of
-    the input of every eighth slot."""
+    the input of a slot every few slots, as often as the readouts allow."""
     nl = sc.build.num_lanes
     rng = sc.rng
     first_h = sc.setup(sc.options)
@@ -1083,13 +1084,64 @@ def lane_soak_case(sc, count):
     sc.records.extend(slots)
     t0s = [s.hcycle + 1 for s in slots[1:]]
     words = 1 + FRAME_WORDS * nl
-    for i in range(2, count - 2, 8):
+    spacing = (2 * SLOT_CYCLES + FIRST_WORD_LATEST + words + 20) // SLOT_CYCLES + 1
+    for i in range(2, count - 2, spacing):
         sc.write(ADDR_SPY_CTRL, ARM, at=t0s[i] - 20)
         sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[i] + SLOT_CYCLES + 1)
-        if t0s[i] + SLOT_CYCLES + 1 + FIRST_WORD_LATEST + words >= t0s[min(i + 8, count - 1)] - 20:
-            raise ValueError("a spy readout runs into the next ARM")
     sc.finish(t0s[-1])
 
+
+# RESYNC FRAMES EIGHT EVENTS AFTER FLAGGED ONES
+
+def resync_flags_case(sc, count):
+    """Events with every header flag and lane failures eight event numbers before the resync
+    frames and just before them, so that a resync frame would show any flag or mask left over
+    from an earlier event."""
+    ne = sc.build.num_eta
+    nl = sc.build.num_lanes
+    rng = sc.rng
+    saturated = showers_event(rng, ne)
+    saturated[10, 9 % ne] = SAT_BIT | 100
+    # Event index: image, the flag it must set, failed lane
+    plan = {0: (many_seeds(ne, rng, 110), "seed_overflow", nl - 1),
+            1: (deadline_snake(ne, extra_rows=1), "unconverged", None),
+            6: (saturated, "sat_flag", 0),
+            7: (deadline_snake(ne, extra_rows=1), "unconverged", None)}
+    identity = EventSettings.identity(ne)
+    for image, flag, lane in plan.values():
+        fail = 0 if lane is None else 1 << lane
+        if not getattr(process_event(image.astype(np.int64), fail, identity), flag):
+            raise ValueError(f"an image built for the {flag} flag does not set it")
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 2222
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    run(first_h, 9)
+    t0s = [h + 1 for h in hcycles[1:]]
+    images = {t0s[i]: image for i, (image, _, _) in plan.items()}
+    mods = {t0s[i]: [LaneMod(lane, 0, MODE_CRC, 0x5)] for i, (_, _, lane) in plan.items()
+            if lane is not None}
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0s[7] + 20)
+    resync_t0 = [t0s[7] + SLOT_CYCLES, t0s[7] + 2 * SLOT_CYCLES]
+    h_new = resync_t0[0] - 1 + 60
+    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
+    run(h_new, max(8, count - 6))
+    for c in hcycles:
+        sc.frame(c, bcids[c], images.get(c + 1), mods.get(c + 1, []))
+        sc.intended[c + 1] = sum(1 << m.lane for m in mods.get(c + 1, []))
+    sc.locks = [first_h, h_new]
+    sc.resync_frames = resync_t0
+    sc.finish(hcycles[-1] + 1)
 
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
@@ -1109,4 +1161,5 @@ CONTROL_CASES = {
     "axi_soak": axi_soak_case,
     "fifo_soak": fifo_soak_case,
     "lane_soak": lane_soak_case,
+    "resync_flags": resync_flags_case,
 }
