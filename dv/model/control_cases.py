@@ -1143,6 +1143,44 @@ def resync_flags_case(sc, count):
     sc.resync_frames = resync_t0
     sc.finish(hcycles[-1] + 1)
 
+# SPY READOUTS HELD FOR LONG
+
+def spy_hold_case(sc, count):
+    """An input readout held by spy TREADY for 3,000 cycles after its hundredth word, across
+    many slots, and an output readout under spy TREADY low in every other cycle. Commands
+    during the hold are refused, and the spy is armed again once the packet is out."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 400))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    words = 1 + FRAME_WORDS * nl
+    hold = 3000
+
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 20)
+    sent = t0s[1] + latency + FRAME_BEATS - 1
+    start = sent + 2
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start)
+    for n in range(start + 1, start + 2 * OUT_WORDS + 10, 2):
+        sc.records.append(SpyBackpressure(n, 1))
+    start += 2 * OUT_WORDS + 20
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=start)
+    sc.records.append(SpyBackpressure(start + FIRST_WORD_LATEST + 100, hold))
+    for offset in (500, 1500, 2900):
+        sc.read(ADDR_SPY_STATUS, at=start + offset)
+    sc.write(ADDR_SPY_CTRL, ARM, at=start + 1000)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start + 1002)
+    end = start + FIRST_WORD_LATEST + words + hold
+    sc.read(ADDR_SPY_STATUS, at=end + 2)
+    slot = next(i for i, t in enumerate(t0s) if t - 20 > end + 4)
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 20)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[slot] + SLOT_CYCLES + 1)
+    if t0s[slot] + SLOT_CYCLES + FIRST_WORD_LATEST + words + 10 > t0s[-1] + latency:
+        raise ValueError("the spy hold case needs more slots")
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -1162,4 +1200,5 @@ CONTROL_CASES = {
     "fifo_soak": fifo_soak_case,
     "lane_soak": lane_soak_case,
     "resync_flags": resync_flags_case,
+    "spy_hold": spy_hold_case,
 }
