@@ -1181,6 +1181,40 @@ def spy_hold_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# DISARM WHILE THE SPY EVENT'S FRAME WAITS IN THE OUTPUT FIFO
+
+def spy_disarm_wait_case(sc, count):
+    """DISARM while the spy event's frame waits in the output FIFO behind the last beat of the
+    frame before. The input buffer stays readable and the frame is not captured when it
+    leaves. With the option the next frame is dropped after the DISARM, which must leave
+    OUT_DROPPED clear."""
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1900))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    release = [t + latency for t in t0s]
+    words = 1 + FRAME_WORDS * nl
+    drop = sc.options.get("drop", False)
+
+    # Frame 2 sends 39 beats and stops until after the release of frame 4 (dropped with the
+    # option) or until before it
+    stop = release[4] - release[2] - FRAME_BEATS + (2 if drop else -30)
+    sc.records.append(Backpressure(release[2] + FRAME_BEATS - 1, stop))
+    left = release[2] + FRAME_BEATS - 1 + stop + 1 + FRAME_BEATS
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[3] - 10)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=release[3] + 10)
+    sc.read(ADDR_SPY_STATUS, at=release[3] + 12)
+    sc.read(ADDR_SPY_STATUS, at=release[4] + 10)
+    sc.read(ADDR_SPY_STATUS, at=left + 5)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=left + 7)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=left + 9)
+    if left + 9 + FIRST_WORD_LATEST + words > t0s[-1] + latency:
+        raise ValueError("the spy disarm wait case needs more slots")
+    sc.finish(t0s[-1])
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -1201,4 +1235,5 @@ CONTROL_CASES = {
     "lane_soak": lane_soak_case,
     "resync_flags": resync_flags_case,
     "spy_hold": spy_hold_case,
+    "spy_disarm_wait": spy_disarm_wait_case,
 }
