@@ -74,11 +74,12 @@ lane, release no frame before the end.
 
 Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
 ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
-``small_density_soak`` and fifteen of the control-path cases below (``small_reset_drop``,
-``small_resync_dark``, ``small_resync_drops``, ``small_spy_readout``, ``small_spy_step``,
-``small_spy_hold``, ``small_spy_disarm_wait``, ``small_spy_disarm_drop``, ``reset_tables``,
-``table_reads``, ``flag_drops``, ``small_axi_soak``, ``small_fifo_soak``, ``small_lane_soak``
-and ``lane_soak``) carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
+``small_density_soak`` and seventeen of the control-path cases below (``small_fifo_toggle``,
+``small_lane_period``, ``small_reset_drop``, ``small_resync_dark``, ``small_resync_drops``,
+``small_spy_readout``, ``small_spy_step``, ``small_spy_hold``, ``small_spy_disarm_wait``,
+``small_spy_disarm_drop``, ``reset_tables``, ``table_reads``, ``flag_drops``,
+``small_axi_soak``, ``small_fifo_soak``, ``small_lane_soak`` and ``lane_soak``) carries
+``"ci": true`` and runs in CI. The eleven jet and sums cases add
 about 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
@@ -89,17 +90,18 @@ and 149 frames, and took 44 seconds together one after the other on one core, ex
 included, on the builds without coverage counters.
 
 The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in the table are
-kept to the small build where they can be. The eleven of them in CI took 58 CPU seconds
+kept to the small build where they can be. The ten of them in CI took 53 CPU seconds
 together one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker
 on the instrumented small build of ``make test-top`` and its coverage files, beside two
-layout runs that held the load average near 20. Eleven others would have taken that past a
-minute, so they stay outside CI with the four random soaks. They are run with the runner
-directly, on the builds of ``make tb-build``::
+layout runs that held the load average near 20. The expansion takes about 60 % of that. The
+thirteen others would have taken the time well past a minute, so they stay outside CI with
+the four random soaks. They are run with the runner directly, on the builds of
+``make tb-build``::
 
-    dv/tb/run_top.sh control small_reset_drop small_resync_dark small_resync_drops \
-      small_spy_readout small_spy_step small_spy_hold small_spy_disarm_wait \
-      small_spy_disarm_drop reset_tables table_reads flag_drops small_axi_soak \
-      small_fifo_soak small_lane_soak lane_soak
+    dv/tb/run_top.sh control small_fifo_toggle small_lane_period small_reset_drop \
+      small_resync_dark small_resync_drops small_spy_readout small_spy_step small_spy_hold \
+      small_spy_disarm_wait small_spy_disarm_drop reset_tables table_reads flag_drops \
+      small_axi_soak small_fifo_soak small_lane_soak lane_soak
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -665,6 +667,12 @@ model.
        the frame before, so the input buffer stays readable and the frame is not captured when
        it leaves. In ``small_spy_disarm_drop`` the next frame is then dropped, which leaves
        ``OUT_DROPPED`` clear
+   * - ``small_resync_tables``
+     - small
+     - 14
+     - calibration and mask commits that apply at the T0 of the two resync slots, which carry
+       no event, each followed by shadow writes to the same entries once the pending bit is
+       clear, so the events after the takeover run on the committed tables
 
 Queue overflow
 ~~~~~~~~~~~~~~

@@ -1215,6 +1215,66 @@ def spy_disarm_wait_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# TABLE COMMITS THAT APPLY AT RESYNC SLOTS
+
+def resync_tables_case(sc, count):
+    """Calibration and mask commits that apply at the T0 of the two resync slots, which carry no
+    event, each followed by shadow writes to the same entries once the pending bit is clear.
+    The events after the takeover must run on the committed tables, not on the later writes."""
+    ne = sc.build.num_eta
+    ring = 6 % ne
+    probes = {(4 + 9 * s, ring): [300, 700, 1200, 1900][s] for s in range(4)}
+    probes[(40, 2)] = 800
+    first_h = sc.setup(sc.options)
+    hcycles = []
+    bcid = 1750
+    bcids = {}
+
+    def run(h, slots):
+        nonlocal bcid
+        for _ in range(slots):
+            hcycles.append(h)
+            bcids[h] = bcid
+            h += SLOT_CYCLES
+            bcid = sc.next_bcid(bcid)
+        return h
+
+    run(first_h, 8)
+    last_old = hcycles[-1] + 1
+    resync_t0 = [last_old + SLOT_CYCLES, last_old + 2 * SLOT_CYCLES]
+    sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=last_old + 20)
+
+    # First commit: gains of the ring, applying at the first resync slot
+    for segment in range(4):
+        sc.write(reg.cal_addr(ring, segment), 0x0000_0200, at=last_old + 30 + 2 * segment)
+    sc.commit(at=last_old + 40)
+    sc.read(reg.ADDR_STATUS, at=resync_t0[0] + 31)
+    for segment in range(4):
+        sc.write(reg.cal_addr(ring, segment), 0x0000_0080, at=resync_t0[0] + 31 + 2 * segment)
+    # Second commit: a mask row and segment 0 back to 0x200, applying at the second resync
+    # slot, then a later write to both
+    sc.write(reg.mask_addr(40, False), 1 << 2, at=resync_t0[0] + 45)
+    sc.write(reg.cal_addr(ring, 0), 0x0000_0200, at=resync_t0[0] + 47)
+    sc.commit(at=resync_t0[0] + 50)
+    sc.read(reg.ADDR_STATUS, at=resync_t0[1] + 31)
+    sc.write(reg.mask_addr(40, False), 0, at=resync_t0[1] + 31)
+    sc.write(reg.cal_addr(ring, 0), 0x0000_0300, at=resync_t0[1] + 33)
+    sc.read(reg.cal_addr(ring, 0), at=resync_t0[1] + 35)
+
+    h_new = resync_t0[0] - 1 + 55
+    verdict = h_new + FRAME_WORDS
+    if not resync_t0[-1] < verdict:
+        raise ValueError("the second resync slot is not produced")
+    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
+    run(h_new, max(8, count - 6))
+    for c in hcycles:
+        sc.frame(c, bcids[c], mark(showers_event(sc.rng, ne), probes))
+        sc.intended[c + 1] = 0
+    sc.locks = [first_h, h_new]
+    sc.resync_frames = resync_t0
+    sc.finish(hcycles[-1] + 1)
+
+
 CONTROL_CASES = {
     "reset_tables": reset_tables_case,
     "table_reads": table_reads_case,
@@ -1236,4 +1296,5 @@ CONTROL_CASES = {
     "resync_flags": resync_flags_case,
     "spy_hold": spy_hold_case,
     "spy_disarm_wait": spy_disarm_wait_case,
+    "resync_tables": resync_tables_case,
 }
