@@ -93,8 +93,9 @@ The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in 
 kept to the small build where they can be. The ten of them in CI took 53 CPU seconds
 together one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker
 on the instrumented small build of ``make test-top`` and its coverage files, beside two
-layout runs that held the load average near 20. The expansion takes about 60 % of that. The
-thirteen others would have taken the time well past a minute, so they stay outside CI with
+layout runs that held the load average near 20. In three control-path cases that we timed
+apart (``small_spy_queue``, ``small_fifo_toggle``, ``small_reset_tables``) the expansion took
+about 60 % of the time. The thirteen others would have taken the time well past a minute, so they stay outside CI with
 the four random soaks. They are run with the runner directly, on the builds of
 ``make tb-build``::
 
