@@ -532,9 +532,10 @@ model.
    * - ``small_reset_tables``, ``reset_tables``
      - small, large
      - 12, 12
-     - calibration, mask, settings, ``LANE_ENABLE``, ``SPY_MATCH``, ``LANE_SKEW`` and the
-       counter snapshots away from their reset values, then a reset of one cycle that cuts a
-       spy input capture. Every table entry is read from the first cycle after the internal
+     - calibration, mask, settings (``BCID_STEP`` 25 among them), ``LANE_ENABLE``,
+       ``SPY_MATCH``, ``LANE_SKEW`` and the counter snapshots away from their reset values,
+       then a reset of one cycle that cuts a spy input capture, after which the upstream steps
+       the crossing ID by 9. Every table entry is read from the first cycle after the internal
        reset, a calibration entry is written and read in that cycle, ``READ_IN`` is refused and
        ``ARM`` taken, and the events after the new lock run on identity tables apart from the
        two entries committed after the reset

@@ -128,9 +128,15 @@ def reset_tables_case(sc, count):
     sc.write(ADDR_SPY_CTRL, READ_OUT,
              at=max(sent + 2, spy_t0 + SLOT_CYCLES + 2 + FIRST_WORD_LATEST + words))
 
+    # The upstream follows the crossing-ID step of the setup until the reset and the reset
+    # value of BCID_STEP after it
+    bcid = 600
     for i, h in enumerate(hcycles):
+        if h > reset_at and sc.step != 9:
+            sc.step, sc.orbit, bcid = 9, 3564, 1000
         image = mark(showers_event(sc.rng, ne), probes)
-        sc.frame(h, sc.next_bcid(600, i), image, mods.get(h + 1, []))
+        sc.frame(h, bcid, image, mods.get(h + 1, []))
+        bcid = sc.next_bcid(bcid)
     sc.locks = [first_h, relock]
     sc.finish(last)
 
