@@ -89,15 +89,15 @@ physics-path edge cases from ``sort_keys`` to ``small_tie_soup`` in the table ad
 and 149 frames, and took 44 seconds together one after the other on one core, expansion
 included, on the builds without coverage counters.
 
-The control-path cases from ``small_reset_tables`` to ``small_inner_header`` in the table are
-kept to the small build where they can be. The ten of them in CI took 53 CPU seconds
-together one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker
-on the instrumented small build of ``make test-top`` and its coverage files, beside two
-layout runs that held the load average near 20. In three control-path cases that we timed
-apart (``small_spy_queue``, ``small_fifo_toggle``, ``small_reset_tables``) the expansion took
-about 60 % of the time. The thirteen others would have taken the time well past a minute, so they stay outside CI with
-the four random soaks. They are run with the runner directly, on the builds of
-``make tb-build``::
+The control-path cases from ``small_reset_tables`` to ``small_resync_tables`` in the table are
+kept to the small build where they can be. The ten of them in CI took 54 CPU seconds together
+one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker on the
+instrumented small build of ``make test-top`` and its coverage files, beside two layout runs
+that held the load average near 20. In three control-path cases that we timed apart
+(``small_spy_queue``, ``small_fifo_toggle``, ``small_reset_tables``) the expansion took about
+60 % of the time. The thirteen others would have taken the time well past a minute, so they
+stay outside CI with the four random soaks. They are run with the runner directly, on the
+builds of ``make tb-build``::
 
     dv/tb/run_top.sh control small_fifo_toggle small_lane_period small_reset_drop \
       small_resync_dark small_resync_drops small_spy_readout small_spy_step small_spy_hold \
