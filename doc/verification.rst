@@ -649,7 +649,8 @@ model.
      - 40, 40
      - outside CI, random lane faults of every mode (8 included) with random skews on about a
        third of the lanes of each slot, drawn again for a lane whose frames or strobes would
-       meet, and spy captures of the input of a slot every six slots (ten in the large build)
+       meet, and spy captures of the input of a slot every six slots (eleven in the large
+       build)
    * - ``small_resync_flags``
      - small
      - 14
@@ -1167,6 +1168,14 @@ lock window that may open before a failed attempt with a bad frame is discarded,
 finds 39 beats free while a beat leaves, a resync written in the cycle in which a held resync
 search would start, and a spy command or a reset that may meet the end of a readout. ``STATUS``
 is read unchecked (``x``) in the first three cycles of the first lock.
+
+Two open details are not refused, so the case builders keep clear of them by hand. A read and a
+write of different addresses accepted in one cycle, where the write changes the value read
+(``CTRL.SNAPSHOT`` beside a counter read, ``SPY_CTRL`` beside ``SPY_STATUS``), get the value
+before the write from the model, while the specification defines only the same address. A
+write or read response that still waits for its ``READY`` when ``rst_n`` falls is still
+expected by the testbench after the reset, while the specification does not say whether a
+reset drops it.
 
 A register bit that is defined only after a window is read with that bit masked. The stimulus
 then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
