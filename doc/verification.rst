@@ -45,7 +45,7 @@ frames are released and whether they are dropped, and what every register access
    * - ``stimulus.py``
      - records, and the writers and readers of ``stim.txt`` and ``expect.txt``
    * - ``events.py``, ``jet_events.py``, ``jet_layouts.py``, ``cases.py``, ``jet_cases.py``,
-       ``far_cases.py``, ``meeting_cases.py``
+       ``far_cases.py``, ``meeting_cases.py``, ``control_cases.py``
      - event images, the patterns of the jet key cases and the case builders
    * - ``check.py``
      - independent clustering check, invariants and float centroids
@@ -73,8 +73,13 @@ cycles after the last frame of the last driven slot, so the slots that follow it
 lane, release no frame before the end.
 
 Every case except ``showers_20k``, ``latency_20k``, ``occupancy_10k``, ``seed_soak``,
-``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak`` and
-``small_density_soak`` carries ``"ci": true`` and runs in CI. The eleven jet and sums cases add
+``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
+``small_density_soak`` and seventeen of the control-path cases below (``small_fifo_toggle``,
+``small_lane_period``, ``small_reset_drop``, ``small_resync_dark``, ``small_resync_drops``,
+``small_spy_readout``, ``small_spy_step``, ``small_spy_hold``, ``small_spy_disarm_wait``,
+``small_spy_disarm_drop``, ``reset_tables``, ``table_reads``, ``flag_drops``,
+``small_axi_soak``, ``small_fifo_soak``, ``small_lane_soak`` and ``lane_soak``) carries
+``"ci": true`` and runs in CI. The eleven jet and sums cases add
 about 72,000 simulated cycles, and the six cases of the control path and the spy (``axi``,
 ``lock_corners``, ``resync_corners``, ``wraps``, ``spy`` and ``small_spy``) add 31,000 cycles and
 take about 20 seconds together, expansion included. The six seed-row cases in CI add 20,500
@@ -86,6 +91,21 @@ included, on the builds without coverage counters. The nine cases of the meeting
 ``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 23,600 cycles and took
 40 CPU seconds together on two cores, expansion included, on the small build without coverage
 counters.
+
+The control-path cases from ``small_reset_tables`` to ``small_resync_tables`` in the table are
+kept to the small build where they can be. The ten of them in CI took 54 CPU seconds together
+one after the other, expansion included, run by ``dv/tb/run_top.sh`` with one worker on the
+instrumented small build of ``make test-top`` and its coverage files, beside two layout runs
+that held the load average near 20. In three control-path cases that we timed apart
+(``small_spy_queue``, ``small_fifo_toggle``, ``small_reset_tables``) the expansion took about
+60 % of the time. The thirteen others would have taken the time well past a minute, so they
+stay outside CI with the four random soaks. They are run with the runner directly, on the
+builds of ``make tb-build``::
+
+    dv/tb/run_top.sh control small_fifo_toggle small_lane_period small_reset_drop \
+      small_resync_dark small_resync_drops small_spy_readout small_spy_step small_spy_hold \
+      small_spy_disarm_wait small_spy_disarm_drop reset_tables table_reads flag_drops \
+      small_axi_soak small_fifo_soak small_lane_soak lane_soak
 
 A case may carry ``"known_issue"`` with a reason. Its simulation may then fail without failing
 the target, which reports it as ``KNOWN``. A failed expansion or a missing model still fails, and
@@ -557,6 +577,153 @@ model.
      - 300, 300
      - outside CI, rings of random soft and hard towers around ``PU_CUT`` 16, so that the
        density changes from ring to ring and subtracted towers land on the thresholds and on 0
+   * - ``small_reset_tables``, ``reset_tables``
+     - small, large
+     - 12, 12
+     - calibration, mask, settings (``BCID_STEP`` 25 among them), ``LANE_ENABLE``,
+       ``SPY_MATCH``, ``LANE_SKEW`` and the counter snapshots away from their reset values,
+       then a reset of one cycle that cuts a spy input capture, after which the upstream steps
+       the crossing ID by 9. Every table entry is read from the first cycle after the internal
+       reset, a calibration entry is written and read in that cycle, ``READ_IN`` is refused and
+       ``ARM`` taken, and the events after the new lock run on identity tables apart from the
+       two entries committed after the reset
+   * - ``small_table_reads``, ``table_reads``
+     - small, large
+     - 10, 10
+     - shadow table entries read in every cycle after a commit before the lock, through the
+       copy of two commits into the active tables and through the rows of an event, an entry
+       written after a commit before the lock and left uncommitted, and a write and a read of
+       one address in one cycle on both tables, a setting, ``LANE_ENABLE`` and ``SPY_MATCH``
+   * - ``small_fifo_edges``, ``small_fifo_toggle``
+     - small
+     - 24, 24
+     - a release that finds 39 beats free with ``TREADY`` low (dropped) and one that finds 41
+       free (kept), ``TREADY`` low in every other cycle over four frames, and a spy event
+       captured in that stretch. In ``small_fifo_edges`` the first spy event's frame waits
+       behind the last beat of another frame while the next frame is dropped (known issue)
+   * - ``small_ctrl_bits``
+     - small
+     - 18
+     - ``STATUS`` in every cycle of a slot, ``CTRL`` reserved bits alone and beside
+       ``SNAPSHOT``, ``COMMIT``, ``RESYNC`` and ``SNAPSHOT`` in one write refused whole while a
+       commit is pending and carried out together once it is not, with the commit applying at
+       the first resync slot, and ``RESYNC`` with ``SNAPSHOT`` during the search
+   * - ``small_lane_period``
+     - small
+     - 10
+     - gaps before the header, the second word, the last row and the trailer, lanes 16 and 17
+       cycles late through a gap, extra headers in the last cycle of the period before the
+       window, in the last cycle of the slot's own period, in the next window, right after the
+       trailer and ahead of a lane 16 cycles late, ``LANE_SKEW``, the lane error counters, and
+       spy captures of the gaps and of a slot whose accepted headers are extra headers or come
+       late
+   * - ``small_spy_readout``
+     - small
+     - 14
+     - ``SPY_CTRL`` reserved bits alone and beside ``ARM``, ``READ_IN`` in the last cycle of
+       the input capture (refused) and one cycle later, ``ARM``, ``DISARM`` and ``READ_OUT``
+       during that readout held by spy ``TREADY``, which runs to its end, a second input
+       readout after it, and ``READ_OUT`` of a later spy event in the cycle of its last beat
+       (refused) and one cycle later
+   * - ``small_reset_pending``
+     - small
+     - 8
+     - a reset while a commit waits for its T0, with the slot's header in the first cycle
+       after the internal reset, and a reset while a commit is copied into the active tables.
+       After each the pending bit reads clear, a shadow write in the first cycle is taken, the
+       tables read as identity apart from it, and the events after the last lock run on
+       identity tables
+   * - ``small_resync_drops``
+     - small
+     - 27
+     - a normal frame dropped just before the first resync frame, which carries header bit 43,
+       a resync frame dropped so that the second one carries it, and snapshots of
+       ``CNT_DROPPED`` and ``CNT_RESYNC`` in the cycle of a drop and the cycle after
+   * - ``small_spy_step``
+     - small
+     - 21
+     - ``SPY_MATCH`` on the crossing ID of the slot at which a commit changes ``BCID_STEP`` and
+       ``ORBIT_LEN``, once with the orbit taken off and once landing on 0 at the orbit itself,
+       with both buffers read
+   * - ``small_spy_queue``
+     - small
+     - 38
+     - spy events whose frames wait in the output FIFO, behind the last beats of the frame
+       before, held at the head while the next frame queues behind, and behind two frames
+       after the frame before the spy event was dropped (header bit 43 in the spy packet). The
+       first is event 0 after the event number wraps from 0xFFFF (testbench deposit)
+   * - ``small_flag_drops``, ``flag_drops``
+     - small, large
+     - 14, 14
+     - frames with the seed-overflow and unconverged flags, and in the large build the far-drop
+       flag, three of them dropped at the output FIFO in a row and three sent, with snapshots
+       of the frame counters in the cycles of the first and the last drop and in the cycle
+       after the second
+   * - ``small_reset_drop``
+     - small
+     - 8
+     - a frame dropped at the output FIFO and a reset once the FIFO has drained, before any
+       later frame is sent, so the first frame after the new lock carries no header bit 43
+   * - ``small_resync_dark``
+     - small
+     - 8
+     - a resync while every lane is disabled, so that the old timer sends nine resync frames
+       whose crossing IDs wrap at the orbit, then the lanes enabled again and a lock on the
+       next frame set, with the takeover in the following slot, ``STATUS`` during the search,
+       the counters and a spy armed during the search
+   * - ``small_inner_header``
+     - small
+     - 8
+     - start strobes with valid inside the frame (lane mode 8): in the window, on its last
+       cycle and the cycle after, on the last row and the trailer, and on a lane 16 cycles late
+       whose trailer falls in the last cycle of the period, with ``LANE_SKEW``, the lane error
+       counters and a spy capture of the strobed words
+   * - ``small_axi_soak``
+     - small
+     - 24
+     - outside CI, random writes and reads on the shadow settings and tables,
+       ``LANE_ENABLE`` and ``SPY_MATCH`` under traffic, with AW and W apart in either order,
+       ``BREADY`` and ``RREADY`` stalls, accesses held off while a response waits, random
+       strobes and a commit about every two slots
+   * - ``small_fifo_soak``
+     - small
+     - 60
+     - outside CI, ``TREADY`` low in random bursts of 1 to 250 cycles, so that frames wait,
+       are dropped alone or in runs and leave with stalls inside them, with snapshots of the
+       frame counters. A release that would find 39 beats free while a beat leaves gets
+       ``TREADY`` low in its cycle
+   * - ``small_lane_soak``, ``lane_soak``
+     - small, large
+     - 40, 40
+     - outside CI, random lane faults of every mode (8 included) with random skews on about a
+       third of the lanes of each slot, drawn again for a lane whose frames or strobes would
+       meet, and spy captures of the input of a slot every six slots (eleven in the large
+       build)
+   * - ``small_resync_flags``
+     - small
+     - 14
+     - events with the seed-overflow, unconverged and saturation flags and lane failures eight
+       event numbers before two resync frames and just before them, so that a resync frame
+       would show any flag or mask left from an earlier event
+   * - ``small_spy_hold``
+     - small
+     - 50
+     - an output readout under spy ``TREADY`` low in every other cycle, and an input readout
+       held for 3,000 cycles after its hundredth word, with ``ARM`` and ``READ_OUT`` refused
+       during the hold and the spy armed again once the packet is out
+   * - ``small_spy_disarm_wait``, ``small_spy_disarm_drop``
+     - small
+     - 12, 12
+     - ``DISARM`` while the spy event's frame waits in the output FIFO behind the last beat of
+       the frame before, so the input buffer stays readable and the frame is not captured when
+       it leaves. In ``small_spy_disarm_drop`` the next frame is then dropped, which leaves
+       ``OUT_DROPPED`` clear
+   * - ``small_resync_tables``
+     - small
+     - 14
+     - calibration and mask commits that apply at the T0 of the two resync slots, which carry
+       no event, each followed by shadow writes to the same entries once the pending bit is
+       clear, so the events after the takeover run on the committed tables
 
 Queue overflow
 ~~~~~~~~~~~~~~
@@ -1058,6 +1225,14 @@ depends on the clearing cycle. A paired ``COMMIT`` must be repeated in every cyc
 first one in which the last commit is surely clear. Exactly one of the chain is then accepted,
 and the model knows its applying T0 but not its cycle, so ``STATUS`` is masked over the chain.
 
+Two open details are not refused, so the case builders keep clear of them by hand. A read and a
+write of different addresses accepted in one cycle, where the write changes the value read
+(``CTRL.SNAPSHOT`` beside a counter read, ``SPY_CTRL`` beside ``SPY_STATUS``), get the value
+before the write from the model, while the specification defines only the same address. A
+write or read response that still waits for its ``READY`` when ``rst_n`` falls is still
+expected by the testbench after the reset, while the specification does not say whether a
+reset drops it.
+
 A register bit that is defined only after a window is read with that bit masked. The stimulus
 then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
 This applies to ``SPY_STATUS.TRIGGERED`` and ``SPY_EVENT`` before ``T0+2``, to ``OUT_DROPPED``
@@ -1371,6 +1546,8 @@ Stimulus
   the others as decimal.
 * A word dropped by mode 2 keeps its data and start strobe but not its valid, and it gives way to
   the frame of another slot. Two frame words or strobes on one lane in one cycle stop the test.
+* Mode 8 raises the start strobe on frame word ``arg`` (1 to 73) and keeps its data and valid,
+  so the lane carries a header inside its frame.
 * A ``W`` line may carry a lead and a stall. A positive lead presents ``AWVALID`` that many
   cycles before ``WVALID``, a negative one ``WVALID`` first. The line's cycle is the cycle of the
   later channel, in which the write takes effect. ``BREADY`` is low for the stall's number of
