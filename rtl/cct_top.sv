@@ -560,8 +560,8 @@ module cct_top
 
   // Schedule
   // Every stream but the clusters starts its event a fixed number of cycles after that event's
-  // T0, as the schedule of the architecture notes gives it. Events start 90 cycles apart and the
-  // last stream starts within five slots, so eight T0 cycles are kept, by sequence number.
+  // T0. Events start 90 cycles apart and the last stream starts within five slots, so eight T0
+  // cycles are kept, by sequence number.
   localparam int unsigned ScheduleSlots = 8;
   localparam int unsigned SlotWidth = $clog2(ScheduleSlots);
   localparam int unsigned CycleWidth = 32;
@@ -624,7 +624,7 @@ module cct_top
     else $error("stream %0d starts %0d cycles after its T0", stream, schedule_since[stream]);
   end
 
-  // Test plan corner cases
+  // Corner-case covers
   function automatic bit row_saturated(cct_tower_t [NumEta-1:0] row);
     for (int e = 0; e < NumEta; e++) begin
       if (row[e].sat) begin
