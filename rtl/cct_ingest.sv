@@ -586,8 +586,8 @@ module cct_ingest
 
   // Event order
   // Each T0 carries the next event number and tags the rows it starts. The number is compared
-  // with the previous T0's, not with a count from reset, because the wrap tests deposit a start
-  // value before the first lock.
+  // with the previous T0's, not with a count from reset, so that a start value deposited before
+  // the first lock is allowed.
   localparam int unsigned OrderAgeWidth = $clog2(RowStart + 2);
   localparam logic [OrderAgeWidth-1:0] OrderIdle = '1;
 
