@@ -259,6 +259,7 @@ module tb_front_spy
   int out_slot = -1;
   int out_beat = 0;
   int out_sent = 0;
+  bit out_hold = 0;  // tready low, as for a full stream
 
   function automatic void make_frame(int i);
     frame_t f;
@@ -327,7 +328,7 @@ module tb_front_spy
       out_slot = out_queue.pop_front();
       out_beat = 0;
     end
-    out_tready = 1'($urandom_range(0, 4) != 0);
+    out_tready = 1'($urandom_range(0, 4) != 0) && !out_hold;
     out_tvalid = out_slot >= 0 && $urandom_range(0, 5) != 0;
     out_tdata  = out_slot >= 0 ? frame_of[out_slot][out_beat] : '0;
     out_tlast  = out_tvalid && out_beat == 39;
@@ -766,6 +767,26 @@ module tb_front_spy
     t = next_t0;
     plan_drop[t] = 1;
     capture_and_read(t - 50, 32'h0, 1, 0);
+
+    // The spy frame waits behind a stalled stream while the next frame is dropped. Only that
+    // frame is lost, and the spy frame is captured once the stream moves again.
+    t = next_t0 + Period;
+    plan_drop[t+Period] = 1;
+    arm_at(t - 10, 32'h0);
+    i = slot_index(t);
+    at_cycle(t + Lat - 20);
+    out_hold = 1;
+    poll_status(t + Period + Lat - 1, t + Period + Lat + 4);
+    foreach (polled[c]) begin
+      if (polled[c] !== 32'h07)
+        fail($sformatf("SPY_STATUS %h in cycle %0d after a later frame was dropped", polled[c], c));
+    end
+    out_hold = 0;
+    wait_status(StOutCaptured, 1'b1, 2000);
+    expect_status(32'h0C, "held spy frame captured");
+    read_buffer(0, i, 0);
+    read_buffer(1, i, 1);
+    captures++;
 
     // disarm during the input capture, then during the output wait
     t = next_t0 + Period;
