@@ -241,26 +241,38 @@ module cct_csr_spy_capture
 
   // RELEASE ORDER
   // Every T0 is answered by one frame report, in order. Counting the reports still owed when the
-  // spy event starts finds its report without relying on event numbers.
+  // spy event starts finds its report without relying on event numbers. Reports are watched
+  // only up to that one, because the spy frame can still wait in the output FIFO when a later
+  // frame is dropped.
   logic [InFlightWidth-1:0] in_flight_q;
   logic [InFlightWidth-1:0] ahead_q;
+  logic                     report_wait_q;  // spy event's report not yet seen
   logic                     out_wait_q;
   logic                     own_report;
   logic                     out_dropped_q;
 
-  assign own_report = out_wait_q && frame_report_valid_i && ahead_q == '0;
+  assign own_report = report_wait_q && frame_report_valid_i && ahead_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_flight_q <= '0;
-      ahead_q     <= '0;
+      in_flight_q   <= '0;
+      ahead_q       <= '0;
+      report_wait_q <= 1'b0;
     end else begin
       in_flight_q <= in_flight_q + InFlightWidth'(t0_i) - InFlightWidth'(frame_report_valid_i);
       if (trigger) begin
         // in_flight_q already counts the spy event's own T0
         ahead_q <= in_flight_q - InFlightWidth'(1) - InFlightWidth'(frame_report_valid_i);
-      end else if (out_wait_q && frame_report_valid_i && ahead_q != '0) begin
+      end else if (report_wait_q && frame_report_valid_i && ahead_q != '0) begin
         ahead_q <= ahead_q - 1'b1;
+      end
+
+      if (command) begin
+        report_wait_q <= 1'b0;
+      end else if (trigger) begin
+        report_wait_q <= 1'b1;
+      end else if (own_report) begin
+        report_wait_q <= 1'b0;
       end
     end
   end
@@ -354,9 +366,11 @@ module cct_csr_spy_capture
   else $error("spy triggered while disarmed");
   assert property (@(posedge clk_i) disable iff (!rst_ni) trigger |-> !triggered_q)
   else $error("spy triggered twice for one arm");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_run_q || out_wait_q || out_run_q) |->
-                   triggered_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (in_run_q || report_wait_q || out_wait_q || out_run_q) |-> triggered_q)
   else $error("spy capture running without a spy event");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_start |-> !report_wait_q || own_report)
+  else $error("spy frame sent before its release report");
   assert property (@(posedge clk_i) disable iff (!rst_ni) |lane_active_q |-> in_run_q)
   else $error("lane capture outside the spy slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_start & lane_active_q) == '0)
