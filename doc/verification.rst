@@ -600,7 +600,7 @@ model.
      - a release that finds 39 beats free with ``TREADY`` low (dropped) and one that finds 41
        free (kept), ``TREADY`` low in every other cycle over four frames, and a spy event
        captured in that stretch. In ``small_fifo_edges`` the first spy event's frame waits
-       behind the last beat of another frame while the next frame is dropped (known issue)
+       behind the last beat of another frame while the next frame is dropped
    * - ``small_ctrl_bits``
      - small
      - 18

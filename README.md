@@ -341,12 +341,6 @@ Each line is an open item of this release, with its reason.
   event.
 - The spy stays armed when `SPY_MATCH` names a crossing ID that never comes, until `DISARM` or a
   new `ARM`.
-- `small_fifo_edges` fails as a known issue. When the spy event's frame waits in the output FIFO
-  behind another frame and the next frame is dropped there, the spy takes that drop for its own:
-  `OUT_DROPPED` is set in the cycle after the drop, `ARMED` and `TRIGGERED` clear, and the spy
-  event's frame is not captured when it leaves. The specification drops only the frame that
-  does not fit, so `OUT_CAPTURED` should be set once the spy event's frame has been sent. The
-  RTL is unchanged.
 - Clusters of very low energy can miss the 1/16-tower centroid target, because the shares carry
   the four fraction bits of the specification. On the tie sets, whose random towers take a few
   values, 4 of 18,403 clusters of `small_tie_soak` (largest error 0.234 tower), 6 of 19,095 of
