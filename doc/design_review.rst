@@ -9,7 +9,7 @@ the architecture notes that describe it. Row 30 is the jet placement defect of t
 Three changes before the release (the jet peak key, far towers merged by label, and a queued bit
 against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
 the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
-32 to 34 and 36 to 40. Rows 44 and 45 are RTL faults found after the release by top-level cases
+32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults found after the release by top-level cases
 written from the specification. Each row below is a fault shown with a concrete case, the fix now
 in the design or the specification, and the test or run that covers it.
 
@@ -420,3 +420,18 @@ in the design or the specification, and the test or run that covers it.
        whatever command follows. A command at T0 or one cycle later still stops the capture.
      - ``small_spy_disarm``, ``small_spy_disarm_t0`` and ``small_spy_rearm``, and the same three
        commands in the spy scenarios of the front-end unit test (``make test-unit-front``).
+   * - 46
+     - In ``small_fifo_edges`` the spy event's frame waited in the output FIFO behind the last beat
+       of another frame, and the next frame was dropped there. The spy took that drop for the
+       drop of its own frame. It set OUT_DROPPED, cleared ARMED and TRIGGERED, and did not capture
+       the frame when it left. The spy watched the release reports until the first beat of its
+       frame instead of up to its event's report.
+     - medium
+     - A flag marks the spy event's release report as outstanding and clears when the report
+       comes, so a later report no longer reaches the drop check. Output capture in the Spy
+       section of the interface specification now states that only the drop of the spy event's
+       frame sets OUT_DROPPED.
+     - ``small_fifo_edges``, ``small_spy_queue``, ``small_spy_disarm_drop`` and
+       ``small_disarm_dropped``, and a spy scenario of the front-end unit test (``make
+       test-unit-front``) that stalls the stream over the release of the spy event's frame and
+       drops the next frame.

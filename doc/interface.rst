@@ -928,7 +928,8 @@ Output capture
   header event number. OUT_CAPTURED reads as set from the cycle after the transfer of beat 39.
   If the output FIFO drops the frame, nothing is recorded, OUT_CAPTURED stays clear and
   OUT_DROPPED reads as set from ``T0+L+4`` at the latest. A frame held back by ``out_tready_i``
-  is captured whenever it leaves.
+  is captured whenever it leaves. Only the drop of the spy event's frame sets OUT_DROPPED. A
+  later frame dropped while that frame still waits in the FIFO does not end the capture.
 
 Readout
   Writing ``SPY_CTRL.READ_IN`` or ``SPY_CTRL.READ_OUT`` sends the input or the output buffer as
