@@ -46,3 +46,9 @@ export CORE_UTILIZATION = $(if $(filter cct_sort_out_fifo,$(PNR_UNIT)),20,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# TIMING REPAIR
+# Hold is repaired after clock tree synthesis and global routing with 20 ps to spare, because the
+# detailed routes add a few picoseconds to some paths. At no margin, a RAM tile's write data in
+# cct_pileup ended 5.9 ps short at the fast corner.
+export HOLD_SLACK_MARGIN = 20
