@@ -10,8 +10,9 @@ Three changes before the release (the jet peak key, far towers merged by label, 
 against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
 the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
 32 to 34 and 36 to 40. Rows 44 and 45 are RTL faults found after the release by top-level cases
-written from the specification. Each row below is a fault shown with a concrete case, the fix now
-in the design or the specification, and the test or run that covers it.
+written from the specification. Row 47 comes from a review of the RTL against the coding rules.
+Each row below is a fault shown with a concrete case, the fix now in the design or the
+specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -420,3 +421,15 @@ in the design or the specification, and the test or run that covers it.
        whatever command follows. A command at T0 or one cycle later still stops the capture.
      - ``small_spy_disarm``, ``small_spy_disarm_t0`` and ``small_spy_rearm``, and the same three
        commands in the spy scenarios of the front-end unit test (``make test-unit-front``).
+   * - 47
+     - The valid bit of each deskew entry was kept in the deskew array, which has no reset, and it
+       gates the lane's word. A header accepted within 16 cycles of reset would pass a stale word
+       (after a reset in the middle of a frame) or an unknown one (after power-on). The ingest
+       accepts no header that soon because a lock takes longer, so only the rule on reset of
+       control state was broken.
+     - low
+     - The valid bits are a register of one bit per entry with asynchronous reset to zero. The data
+       array keeps no reset.
+     - The lane check of the ingest unit test (``make test-unit-ingest``) accepts a header at the
+       longest delay in the first cycle after power-on and after a reset in the middle of a frame,
+       and requires zero words until the frame's own. The old RTL fails it with seeds 1 to 4.

@@ -145,9 +145,18 @@ module cct_ingest_lane
   logic [LaneWidth-1:0] read_data;
   logic [LaneWidth-1:0] word_q;
 
+  // The valid bits are reset and the data is not, so a header accepted within a buffer depth
+  // of reset reads no stale or unknown word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_good_q <= '0;
+    end else begin
+      buffer_good_q[write_pointer_i] <= good_now;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     buffer_data_q[write_pointer_i] <= data_i;
-    buffer_good_q[write_pointer_i] <= good_now;
   end
 
   assign read_pointer = write_pointer_i - PointerWidth'(delay_q);

@@ -10,6 +10,9 @@ module tb_ingest;
   int   small_errors;
   int   large_cycles;
   int   small_cycles;
+  logic lane_done;
+  int   lane_errors;
+  int   lane_cycles;
 
   initial clk = 1'b0;
   always #1ns clk = ~clk;
@@ -35,23 +38,35 @@ module tb_ingest;
       .cycles(small_cycles)
   );
 
+  tb_ingest_lane #(
+      .Cfg(CfgSmall)
+  ) u_lane (
+      .clk   (clk),
+      .done  (lane_done),
+      .errors(lane_errors),
+      .cycles(lane_cycles)
+  );
+
   // WATCHDOG
   initial begin
     for (int cycle = 0; cycle < WatchdogCycles; cycle++) begin
       @(posedge clk);
-      if (large_done && small_done) begin
+      if (large_done && small_done && lane_done) begin
         break;
       end
     end
-    if (!(large_done && small_done)) begin
+    if (!(large_done && small_done && lane_done)) begin
       $fatal(1, "watchdog: benches still running after %0d cycles", WatchdogCycles);
     end
-    if (large_cycles == 0 || small_cycles == 0) begin
+    if (large_cycles == 0 || small_cycles == 0 || lane_cycles == 0) begin
       $fatal(1, "no vectors were checked");
     end
     if (large_errors != 0 || small_errors != 0) begin
       $fatal(1, "%0d mismatches in the large build, %0d in the small build", large_errors,
              small_errors);
+    end
+    if (lane_errors != 0) begin
+      $fatal(1, "%0d mismatches in the lane check after reset", lane_errors);
     end
     $display("checked %0d large and %0d small cycles", large_cycles, small_cycles);
     $display("TEST PASSED");

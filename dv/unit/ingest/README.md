@@ -2,7 +2,7 @@
 
 The testbench plays recorded lane traffic into `cct_ingest` and compares every output in every cycle with a behavioural model. The model lives in `gen.py`. It is written from the interface specification at the ports and shares no code or structure with the RTL. It computes frame CRCs with `zlib.crc32`.
 
-Both builds are tested at once. `tb_ingest` instantiates one `tb_ingest_bench` with `CfgLarge` (10 lanes) and one with `CfgSmall` (4 lanes), each reading its own vectors, and stops with `$fatal` on any mismatch or if the benches do not finish within the watchdog.
+Both builds are tested at once. `tb_ingest` instantiates one `tb_ingest_bench` with `CfgLarge` (10 lanes) and one with `CfgSmall` (4 lanes), each reading its own vectors. A third bench checks one lane on its own after reset (see below). The test stops with `$fatal` on any mismatch or if the benches do not finish within the watchdog.
 
 ## Running
 
@@ -62,6 +62,10 @@ Traffic is random apart from what a case sets. Idle cycles carry valid words wit
 | `quiet_edge` | large | lone headers leaving exactly 31 and exactly 32 quiet cycles before a burst |
 | `lock_discard_next`, `lock_discard_same` | large (`_next` also small) | a bad CRC on lane 1 fails the first attempt and the next event follows the trailers at once. Its first header comes one cycle after lane 1's trailer and opens the next window, or (`_same`) in the trailer cycle and opens none |
 | `bcid_wrap` | both | an orbit length below the crossing IDs in use, so that a prediction minus the orbit is 4096 or more (orbit 100 and step 250, orbit 0 and step 9 in the small build) |
+
+## Lane check after reset
+
+`tb_ingest_lane` drives one `cct_ingest_lane` (small build) directly, with its own slot timer and write pointer, because the ingest accepts no header until a lock, which takes longer than the 16-entry deskew buffer needs to fill. It accepts a header at slot cycle 0 (the longest delay) in the first cycle after reset, twice: after power-on, when the buffer holds only its initial state, and after a reset in the middle of a frame whose valid words are still in the buffer. Every cycle from the reset on must read zero except the frame's own words, 17 cycles after they were sent, and the bench counts the frame words it saw. With `--x-initial unique` and a random seed, a valid bit kept in the unreset array shows up as a stale or random word.
 
 ## Model choices
 
