@@ -10,8 +10,8 @@ Three changes before the release (the jet peak key, far towers merged by label, 
 against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
 the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
 32 to 34 and 36 to 40. Rows 44 and 45 are RTL faults found after the release by top-level cases
-written from the specification. Row 47 comes from a review of the RTL against the coding rules.
-Each row below is a fault shown with a concrete case, the fix now in the design or the
+written from the specification. Rows 47 and 48 come from a review of the RTL against the coding
+rules. Each row below is a fault shown with a concrete case, the fix now in the design or the
 specification, and the test or run that covers it.
 
 .. list-table::
@@ -433,3 +433,16 @@ specification, and the test or run that covers it.
      - The lane check of the ingest unit test (``make test-unit-ingest``) accepts a header at the
        longest delay in the first cycle after power-on and after a reset in the middle of a frame,
        and requires zero words until the frame's own. The old RTL fails it with seeds 1 to 4.
+   * - 48
+     - The bank clear of the output unit compared the bank's sequence number, which has no reset,
+       before the bank had ever been loaded. Its only effect was to clear bits that were already
+       clear, but a four-state gate-level simulation of a release before the first clusters could
+       carry an unknown value into ``bank_loaded_q`` and ``bank_ready_q``.
+     - low
+     - The clear on release also requires ``bank_loaded_q`` of the released bank, so the sequence
+       number is read only after a load.
+     - No test can show the old behaviour. Verilator is two-state, and a release of an unloaded
+       bank fails an assertion of the unit, so neither the output unit test (``make
+       test-unit-sort_out``) nor the top-level cases make one. The gate reset check holds every
+       input at zero, which makes no release. The output unit test and ``small_registers``
+       (``make test-top``) were run on the change.

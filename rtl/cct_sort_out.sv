@@ -543,11 +543,12 @@ module cct_sort_out
     end
   end
 
-  // A bank is freed when its frame is dropped or skipped, or after the builder has read it.
+  // A bank is freed when its frame is dropped or skipped, or after the builder has read it. The
+  // sequence number of a bank has no reset, so it is compared only once the bank is loaded.
   always_comb begin
     bank_clear = '0;
-    if (release_now && bank_seq_q[release_bank] == release_entry.seq &&
-        !(release_accept && release_present)) begin
+    if (release_now && bank_loaded_q[release_bank] &&
+        bank_seq_q[release_bank] == release_entry.seq && !(release_accept && release_present)) begin
       bank_clear[release_bank] = 1'b1;
     end
     if (build_active_q && build_last) begin
