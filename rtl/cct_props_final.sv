@@ -491,17 +491,6 @@ module cct_props_final
         .quo_o    (shape_quotient[lane]),
         .payload_o(side_payload[1])
     );
-
-`ifndef SYNTHESIS
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     side_valid == {2{div_valid[lane]}} &&
-                     (!div_valid[lane] || side_payload == 2'b11))
-    else $error("centroid and shape dividers out of step");
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     div_valid[lane] |-> eta_quotient[lane] < QuoWidth'(NumEta * CentroidScale) &&
-                     shape_quotient[lane] <= QuoWidth'(ShapeMax))
-    else $error("centroid or shape quotient out of range");
-`endif
   end
 
   // CLUSTER OBJECTS
@@ -642,6 +631,18 @@ module cct_props_final
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    clusters_valid_o == start_q[FinishLatency-1])
   else $error("finalize off its latency of %0d cycles", FinishLatency);
+
+  // Dividers of each lane
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     g_lane[lane].side_valid == {2{div_valid[lane]}} &&
+                     (!div_valid[lane] || g_lane[lane].side_payload == 2'b11))
+    else $error("centroid and shape dividers out of step");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     div_valid[lane] |-> eta_quotient[lane] < QuoWidth'(NumEta * CentroidScale) &&
+                     shape_quotient[lane] <= QuoWidth'(ShapeMax))
+    else $error("centroid or shape quotient out of range");
+  end
 `endif
 
 endmodule

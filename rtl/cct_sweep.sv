@@ -375,33 +375,6 @@ module cct_sweep
     if (overwrite_margin() < 1) begin : g_schedule_error
       $error("next event overwrites the frame buffer before the readback");
     end
-
-`ifndef SYNTHESIS
-    // Rows written and not yet read back, by phi
-    logic [NumPhi-1:0] unread;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        unread <= '0;
-      end else begin
-        if (rd_active) begin
-          unread[rd_phi] <= 1'b0;
-        end
-        if (loop_valid) begin
-          unread[loop_phi] <= 1'b1;
-        end
-      end
-    end
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid |-> !unread[loop_phi])
-    else $error("frame write overtakes the pending readback");
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active |-> unread[rd_phi])
-    else $error("readback of a row that was not written");
-    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid && loop_first |-> !lead_active)
-    else $error("next event starts before the readback is scheduled");
-    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid && loop_last |-> loop_phi == LastPhi)
-    else $error("pass ends on another row than its seam row");
-`endif
   end else begin : g_stream
     logic       out_valid_q;
     logic       out_first_q;
@@ -560,6 +533,36 @@ module cct_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_row_i.first |-> 32'(order_age_q) > PassOffset)
   else $error("next event before the first pass row of the previous one");
+
+  // Frame buffer order
+  if (Buffered) begin : g_buffered_check
+    // Rows written and not yet read back, by phi
+    logic [NumPhi-1:0] unread;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        unread <= '0;
+      end else begin
+        if (g_buffered.rd_active) begin
+          unread[g_buffered.rd_phi] <= 1'b0;
+        end
+        if (loop_valid) begin
+          unread[loop_phi] <= 1'b1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid |-> !unread[loop_phi])
+    else $error("frame write overtakes the pending readback");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_buffered.rd_active |-> unread[g_buffered.rd_phi])
+    else $error("readback of a row that was not written");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        loop_valid && loop_first |-> !g_buffered.lead_active)
+    else $error("next event starts before the readback is scheduled");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) loop_valid && loop_last |-> loop_phi == LastPhi)
+    else $error("pass ends on another row than its seam row");
+  end
 `endif
 
 endmodule
