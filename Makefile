@@ -19,7 +19,7 @@ SYNTH_FILES ?=
 SYNTH_PARAMS ?=
 
 SV_SOURCES := $(wildcard rtl/*.sv) $(shell find dv -name '*.sv' 2>/dev/null)
-SYNTH_BASE := rtl/cct_pkg.sv rtl/cct_ram_1r1w.sv rtl/cct_ram_1p.sv rtl/cct_rst_sync.sv
+SYNTH_BASE := rtl/cct_pkg.sv rtl/cct_ram_1r1w.sv rtl/cct_rst_sync.sv
 
 need = command -v $(1) >/dev/null || { echo "$(1) not found" >&2; exit 1; }
 

@@ -1852,7 +1852,7 @@ Layout
 extraction), and ``make pnr`` does so for every unit in ``PNR_UNITS``, one at a time, and prints
 one summary. Every unit uses the same ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. The
 flow reads the RTL through slang with ``CCT_RAM_MACROS`` defined, so the RAM wrappers map onto
-the platform's ``fakeram7`` and ``fakeregfile`` macros. A unit is built in the small build's
+the platform's ``fakeregfile`` macros. A unit is built in the small build's
 configuration unless ``PNR_PARAMS_<unit>`` in the ``Makefile`` overrides it. ``cct_jet``,
 ``cct_split``, ``cct_pileup``, ``cct_calib`` and ``cct_csr_spy`` are built at a reduced eta and
 lane count, and ``cct_sweep`` is built as pass 2 of the schedule. ``cct_props`` is laid out as its
@@ -1920,7 +1920,7 @@ The target fails if lines or branches are below 90 % in total, if a cover point 
 never hit or is missing from the data, if an instantiated file with ``always`` blocks has no
 points, or if a build, a run or a data file is missing or cannot be parsed. Files with only
 instances and assignments have no points and are listed as such, and a file that no other file
-instantiates is listed as outside both builds (``cct_ram_1p.sv``). The report lists every RTL file
+instantiates is listed as outside both builds. The report lists every RTL file
 with its line and branch figures, then the totals, the exclusions with the number of points each
 one removed, and the cover points with their hit counts. ``build/coverage/uncovered.txt`` lists
 the lines of every point that was not hit.

@@ -1,7 +1,6 @@
 rtl/cct_pkg.sv
 rtl/cct_ram_fanout.sv
 rtl/cct_ram_1r1w.sv
-rtl/cct_ram_1p.sv
 rtl/cct_rst_sync.sv
 rtl/cct_csr_spy_regs.sv
 rtl/cct_csr_spy_capture.sv

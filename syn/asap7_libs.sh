@@ -9,11 +9,7 @@ lib_names=(
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 )
-macro_names=(
-  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-  fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64
-  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
-)
+macro_names=(fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64)
 
 # The gzipped Liberty files are unpacked outside the repository because yosys reads them plain.
 lib_cache=/tmp/cct_asap7_rvt_ss

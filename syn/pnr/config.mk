@@ -22,9 +22,7 @@ export ADDER_MAP_FILE :=
 # MACROS
 # The RAM wrappers pick their tiles from these macros. The views are read where the platform
 # keeps them, and the macros have no layout in its GDS.
-PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
-	fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
-	fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -149,8 +149,8 @@ the same 203,111 flops. One process on the large build passed 12 GB and was stop
 process stays under 3 GB. The unit netlists are joined and OpenSTA times the
 whole build. The summary (`build/synth/<build>/summary.txt`) gives cells, flops, macros and worst
 slack per unit, the macro list, the worst paths and the two large flop arrays.
-Every RAM wrapper over 4,096 bits is tiled onto the platform's `fakeregfile` (one read and one
-write port) or `fakeram7` (one port) macros, and OpenSTA reads their Liberty. The wrappers switch
+Every RAM wrapper over 4,096 bits is tiled onto the platform's `fakeregfile` macros (one read
+and one write port), and OpenSTA reads their Liberty. The wrappers switch
 to the macros only under `CCT_RAM_MACROS`, which the synthesis script alone defines, so lint and
 simulation see the behavioural arrays. An array more than eight tiles wide drives its enables and
 addresses through a buffer tree (`cct_ram_fanout`), because the mapper takes the tile pins for one
