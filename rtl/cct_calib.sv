@@ -27,15 +27,15 @@ module cct_calib
     output out_row_t out_row_o,
     output cct_tag_t out_tag_o,
 
-    input  logic        tbl_wr_en_i,
-    input  logic [11:0] tbl_wr_addr_i,
-    input  logic [31:0] tbl_wr_data_i,
-    input  logic [ 3:0] tbl_wr_strb_i,
-    input  logic        tbl_rd_en_i,
-    input  logic [11:0] tbl_rd_addr_i,
-    output logic [31:0] tbl_rd_data_o,
-    input  logic        copy_now_i,
-    output logic        copy_done_o
+    input  logic                      tbl_wr_en_i,
+    input  logic [TableAddrWidth-1:0] tbl_wr_addr_i,
+    input  logic [              31:0] tbl_wr_data_i,
+    input  logic [               3:0] tbl_wr_strb_i,
+    input  logic                      tbl_rd_en_i,
+    input  logic [TableAddrWidth-1:0] tbl_rd_addr_i,
+    output logic [              31:0] tbl_rd_data_o,
+    input  logic                      copy_now_i,
+    output logic                      copy_done_o
 );
 
   // TABLE LAYOUT
@@ -69,7 +69,7 @@ module cct_calib
     logic [7:0] row;
   } table_sel_t;
 
-  function automatic table_sel_t decode(logic [11:0] addr);
+  function automatic table_sel_t decode(logic [TableAddrWidth-1:0] addr);
     table_sel_t sel;
     sel.ring = addr[9:4];
     sel.segment = addr[3:0];

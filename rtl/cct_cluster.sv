@@ -20,12 +20,12 @@ module cct_cluster
     input cct_tag_t   final_tag_i,
 
     // Clusters of one event
-    output logic                                  clusters_valid_o,
-    output cct_cluster_entry_t [    MaxSeeds-1:0] clusters_o,
-    output logic               [             6:0] cluster_count_o,
-    output logic               [FullSumWidth-1:0] total_et_o,
-    output logic               [FullSumWidth-1:0] unclustered_et_o,
-    output cct_tag_t                              clusters_tag_o,
+    output logic                                       clusters_valid_o,
+    output cct_cluster_entry_t [         MaxSeeds-1:0] clusters_o,
+    output logic               [ClusterCountWidth-1:0] cluster_count_o,
+    output logic               [     FullSumWidth-1:0] total_et_o,
+    output logic               [     FullSumWidth-1:0] unclustered_et_o,
+    output cct_tag_t                                   clusters_tag_o,
 
     // Far-drop flag
     output logic             flag_valid_o,
@@ -66,7 +66,7 @@ module cct_cluster
     logic                        first;
     logic                        last;
     phi_t                        phi;
-    logic [6:0]                  index;
+    logic [RowIndexWidth-1:0]    index;
     logic                        parity;  // event number modulo 2 at this unit
     readout_tower_t [NumEta-1:0] tower;
   } readout_row_t;
@@ -89,7 +89,7 @@ module cct_cluster
     logic                      first;
     logic                      last;
     phi_t                      phi;
-    logic [6:0]                index;
+    logic [RowIndexWidth-1:0]  index;
     logic                      parity;
     share_tower_t [NumEta-1:0] tower;
   } share_row_t;

@@ -7,7 +7,7 @@ module cct_jet
       logic                         first;
       logic                         last;
       phi_t                         phi;
-      logic [6:0]                   index;
+      logic [RowIndexWidth-1:0]     index;
       cct_tower_t [Cfg.num_eta-1:0] tower;
       cct_tower_t [Cfg.num_eta-1:0] raw;
     },
@@ -33,7 +33,6 @@ module cct_jet
 );
 
   // SIZES
-  localparam int unsigned IndexWidth = 7;
   localparam int unsigned RingSumWidth = EtWidth + 4;  // nine rings
   localparam int unsigned AreaWidth = JetSumWidth;
   localparam int unsigned AreaFactor = 2 * JetHalf + 1;  // towers per ring in the window
@@ -41,11 +40,11 @@ module cct_jet
   typedef logic [NumEta-1:0][AreaWidth-1:0] areas_t;
 
   // INPUT REGISTER
-  logic                                   row_valid_q;
-  logic     [IndexWidth-1:0]              row_index_q;
-  logic     [    NumEta-1:0][EtWidth-1:0] row_et_q;
-  logic     [    NumEta-1:0]              row_sat_q;
-  cct_tag_t                               tag_in_q;
+  logic                                      row_valid_q;
+  logic     [RowIndexWidth-1:0]              row_index_q;
+  logic     [       NumEta-1:0][EtWidth-1:0] row_et_q;
+  logic     [       NumEta-1:0]              row_sat_q;
+  cct_tag_t                                  tag_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,10 +128,10 @@ module cct_jet
   end
 
   // WINDOW SUMS
-  logic                          window_valid;
-  logic         [IndexWidth-1:0] window_index;
-  cct_jet_key_t [    NumEta-1:0] window_key;
-  logic         [    NumEta-1:0] window_sat;
+  logic                             window_valid;
+  logic         [RowIndexWidth-1:0] window_index;
+  cct_jet_key_t [       NumEta-1:0] window_key;
+  logic         [       NumEta-1:0] window_sat;
 
   cct_jet_window #(
       .NumEta(NumEta)

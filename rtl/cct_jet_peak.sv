@@ -2,16 +2,15 @@
 module cct_jet_peak
   import cct_pkg::*;
 #(
-    parameter int unsigned NumEta = 40,
-    localparam int unsigned IndexWidth = 7
+    parameter int unsigned NumEta = 40
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                          in_valid_i,
-    input logic         [IndexWidth-1:0] in_index_i,  // replay index of the centre
-    input cct_jet_key_t [    NumEta-1:0] in_key_i,
-    input logic         [    NumEta-1:0] in_sat_i,
+    input logic                             in_valid_i,
+    input logic         [RowIndexWidth-1:0] in_index_i,  // replay index of the centre
+    input cct_jet_key_t [       NumEta-1:0] in_key_i,
+    input logic         [       NumEta-1:0] in_sat_i,
 
     output logic                               start_o,      // the first centre loads now
     output logic                               out_valid_o,
@@ -63,11 +62,11 @@ module cct_jet_peak
   endfunction
 
   // ROW MAXIMA OF FOUR
-  logic                   quad_valid_q;
-  logic  [IndexWidth-1:0] quad_index_q;
-  key_t  [ QuadCount-1:0] quad_q;
-  keys_t                  quad_key_q;
-  logic  [    NumEta-1:0] quad_sat_q;
+  logic                      quad_valid_q;
+  logic  [RowIndexWidth-1:0] quad_index_q;
+  key_t  [    QuadCount-1:0] quad_q;
+  keys_t                     quad_key_q;
+  logic  [       NumEta-1:0] quad_sat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,12 +97,12 @@ module cct_jet_peak
 
   // ROW MAXIMA OF NINE AND THE ROW TEST
   // Left of the centre must be strictly lower, right of it lower or equal.
-  logic                   nine_valid_q;
-  logic  [IndexWidth-1:0] nine_index_q;
-  keys_t                  nine_q;
-  keys_t                  nine_key_q;
-  logic  [    NumEta-1:0] nine_sat_q;
-  logic  [    NumEta-1:0] nine_row_q;
+  logic                      nine_valid_q;
+  logic  [RowIndexWidth-1:0] nine_index_q;
+  keys_t                     nine_q;
+  keys_t                     nine_key_q;
+  logic  [       NumEta-1:0] nine_sat_q;
+  logic  [       NumEta-1:0] nine_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,13 +129,13 @@ module cct_jet_peak
   end
 
   // PAIRS OF ROWS
-  logic                   pair_valid_q;
-  logic  [IndexWidth-1:0] pair_index_q;
-  keys_t                  pair_q;
-  keys_t                  pair_key_q;
-  logic  [    NumEta-1:0] pair_sat_q;
-  logic  [    NumEta-1:0] pair_row_q;
-  keys_t                  nine_previous_q;
+  logic                      pair_valid_q;
+  logic  [RowIndexWidth-1:0] pair_index_q;
+  keys_t                     pair_q;
+  keys_t                     pair_key_q;
+  logic  [       NumEta-1:0] pair_sat_q;
+  logic  [       NumEta-1:0] pair_row_q;
+  keys_t                     nine_previous_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,11 +161,11 @@ module cct_jet_peak
   // FOUR ROWS AND THE TEST AGAINST THE ROWS ABOVE
   // The register of the four-row maximum still holds the previous row's value, which is the
   // maximum of the four rows above this one.
-  logic                       four_valid_q;
-  logic      [IndexWidth-1:0] four_index_q;
-  keys_t                      four_q;
-  held_row_t                  four_row_q;
-  keys_t     [           1:0] pair_history_q;
+  logic                          four_valid_q;
+  logic      [RowIndexWidth-1:0] four_index_q;
+  keys_t                         four_q;
+  held_row_t                     four_row_q;
+  keys_t     [              1:0] pair_history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,20 +190,20 @@ module cct_jet_peak
 
   // TEST AGAINST THE ROWS BELOW
   // A centre is decided four rows after it, when the maximum of the four rows below arrives.
-  held_row_t [ DelayRows-1:0]                  delay_q;
-  held_row_t                                   centre;
-  logic                                        centre_load;
-  logic                                        out_valid_q;
-  logic                                        out_first_q;
-  logic                                        out_last_q;
-  phi_t                                        out_phi_q;
-  logic      [    NumEta-1:0][JetSumWidth-1:0] out_sum_q;
-  logic      [    NumEta-1:0]                  out_sat_q;
-  logic      [    NumEta-1:0]                  out_peak_q;
-  logic      [IndexWidth-1:0]                  centre_index;
+  held_row_t [    DelayRows-1:0]                  delay_q;
+  held_row_t                                      centre;
+  logic                                           centre_load;
+  logic                                           out_valid_q;
+  logic                                           out_first_q;
+  logic                                           out_last_q;
+  phi_t                                           out_phi_q;
+  logic      [       NumEta-1:0][JetSumWidth-1:0] out_sum_q;
+  logic      [       NumEta-1:0]                  out_sat_q;
+  logic      [       NumEta-1:0]                  out_peak_q;
+  logic      [RowIndexWidth-1:0]                  centre_index;
 
   assign centre = delay_q[DelayRows-1];
-  assign centre_index = four_index_q - IndexWidth'(DelayRows);
+  assign centre_index = four_index_q - RowIndexWidth'(DelayRows);
   assign centre_load  = four_valid_q && 32'(four_index_q) >= FirstCentre + DelayRows &&
       32'(four_index_q) <= LastCentre + DelayRows;
 
@@ -223,7 +222,7 @@ module cct_jet_peak
     if (centre_load) begin
       out_first_q <= 32'(centre_index) == FirstCentre;
       out_last_q  <= 32'(centre_index) == LastCentre;
-      out_phi_q   <= phi_t'(centre_index - IndexWidth'(HaloRows));
+      out_phi_q   <= phi_t'(centre_index - RowIndexWidth'(HaloRows));
       out_sat_q   <= centre.sat;
       for (int eta = 0; eta < int'(NumEta); eta++) begin
         out_sum_q[eta]  <= centre.key[eta][KeyWidth-1-:JetSumWidth];  // window sum

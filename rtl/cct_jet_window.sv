@@ -2,21 +2,20 @@
 module cct_jet_window
   import cct_pkg::*;
 #(
-    parameter int unsigned NumEta = 40,
-    localparam int unsigned IndexWidth = 7
+    parameter int unsigned NumEta = 40
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                               in_valid_i,
-    input logic [IndexWidth-1:0]              in_index_i,  // replay index 0 to 87
-    input logic [    NumEta-1:0][EtWidth-1:0] in_et_i,
-    input logic [    NumEta-1:0]              in_sat_i,
+    input logic                                  in_valid_i,
+    input logic [RowIndexWidth-1:0]              in_index_i,  // replay index 0 to 87
+    input logic [       NumEta-1:0][EtWidth-1:0] in_et_i,
+    input logic [       NumEta-1:0]              in_sat_i,
 
-    output logic                          out_valid_o,
-    output logic         [IndexWidth-1:0] out_index_o,  // replay index of the centre row
-    output cct_jet_key_t [    NumEta-1:0] out_key_o,
-    output logic         [    NumEta-1:0] out_sat_o
+    output logic                             out_valid_o,
+    output logic         [RowIndexWidth-1:0] out_index_o,  // replay index of the centre row
+    output cct_jet_key_t [       NumEta-1:0] out_key_o,
+    output logic         [       NumEta-1:0] out_sat_o
 );
 
   // SIZES
@@ -60,11 +59,11 @@ module cct_jet_window
     return 1'b0;
   endfunction
 
-  logic                                  third_valid_q;
-  logic [IndexWidth-1:0]                 third_index_q;
-  logic [ThirdCount-1:0][ThirdWidth-1:0] third_q;
-  logic [ThirdCount-1:0]                 third_sat_q;
-  logic [    NumEta-1:0][   EtWidth-1:0] third_et_q;
+  logic                                     third_valid_q;
+  logic [RowIndexWidth-1:0]                 third_index_q;
+  logic [   ThirdCount-1:0][ThirdWidth-1:0] third_q;
+  logic [   ThirdCount-1:0]                 third_sat_q;
+  logic [       NumEta-1:0][   EtWidth-1:0] third_et_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,11 +112,11 @@ module cct_jet_window
     return 1'b0;
   endfunction
 
-  logic                                    row_valid_q;
-  logic      [IndexWidth-1:0]              row_index_q;
-  row_sums_t                               row_sum_q;
-  logic      [    NumEta-1:0]              row_sat_q;
-  logic      [    NumEta-1:0][EtWidth-1:0] row_et_q;
+  logic                                       row_valid_q;
+  logic      [RowIndexWidth-1:0]              row_index_q;
+  row_sums_t                                  row_sum_q;
+  logic      [       NumEta-1:0]              row_sat_q;
+  logic      [       NumEta-1:0][EtWidth-1:0] row_et_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,24 +215,24 @@ module cct_jet_window
 
   // COLUMN SUMS
   // The running sums restart on replay index 0 and subtract only rows of their own event.
-  logic                                     restart;
-  logic                                     subtract;
-  logic [    NumEta-1:0][  JetSumWidth-1:0] column_q;
-  logic [    NumEta-1:0][  RowSumWidth-1:0] tower_column_q;  // nine single towers per eta
-  logic [    NumEta-1:0][  RowSumWidth-1:0] tower_column_next;
-  logic [    NumEta-1:0][JetCrossWidth-1:0] cross_q;
-  logic [    NumEta-1:0][      EtWidth-1:0] centre_et_q;
-  logic [IndexWidth-1:0]                    centre_index;
-  logic                                     row_bit;
-  logic                                     row_bit_q;
-  logic [      Span-2:0][       NumEta-1:0] sat_history_q;
-  logic [    NumEta-1:0]                    window_sat;
-  logic                                     out_valid_q;
-  logic [IndexWidth-1:0]                    out_index_q;
-  logic [    NumEta-1:0]                    out_sat_q;
+  logic                                        restart;
+  logic                                        subtract;
+  logic [       NumEta-1:0][  JetSumWidth-1:0] column_q;
+  logic [       NumEta-1:0][  RowSumWidth-1:0] tower_column_q;  // nine single towers per eta
+  logic [       NumEta-1:0][  RowSumWidth-1:0] tower_column_next;
+  logic [       NumEta-1:0][JetCrossWidth-1:0] cross_q;
+  logic [       NumEta-1:0][      EtWidth-1:0] centre_et_q;
+  logic [RowIndexWidth-1:0]                    centre_index;
+  logic                                        row_bit;
+  logic                                        row_bit_q;
+  logic [         Span-2:0][       NumEta-1:0] sat_history_q;
+  logic [       NumEta-1:0]                    window_sat;
+  logic                                        out_valid_q;
+  logic [RowIndexWidth-1:0]                    out_index_q;
+  logic [       NumEta-1:0]                    out_sat_q;
 
   // Centre rows 0 to 3 come twice in the replay, after the first halo and in the last one.
-  assign centre_index = row_index_q - IndexWidth'(JetHalf);
+  assign centre_index = row_index_q - RowIndexWidth'(JetHalf);
   assign row_bit = (32'(centre_index) >= HaloRows && 32'(centre_index) < HaloRows + JetKeyRows) ||
       (32'(centre_index) >= HaloRows + NumPhi &&
        32'(centre_index) < HaloRows + NumPhi + JetKeyRows);

@@ -15,7 +15,7 @@ module cct_pileup
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       cct_tower_t [NumEta-1:0] tower;
       cct_tower_t [NumEta-1:0] raw;
     }
@@ -302,7 +302,7 @@ module cct_pileup
       out_row_q.first <= read_index_q == '0;
       out_row_q.last  <= 32'(read_index_q) == ReplayRows - 1;
       out_row_q.phi   <= read_phi_q;
-      out_row_q.index <= 7'(read_index_q);
+      out_row_q.index <= RowIndexWidth'(read_index_q);
       for (int e = 0; e < NumEta; e++) begin
         cct_tower_t raw;
         raw = replay_fail_q[e] ? '0 : read_towers[e];

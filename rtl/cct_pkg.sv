@@ -65,6 +65,8 @@ package cct_pkg;
   localparam int unsigned SegmentShift = 9;  // ET bits below the segment index
   localparam int unsigned GainFracBits = 8;
   localparam int unsigned SlotIndexWidth = 3;  // events in flight, by sequence number
+  localparam int unsigned ClusterCountWidth = $clog2(MaxSeeds + 1);
+  localparam int unsigned TableAddrWidth = 12;  // word address of the table window
 
   typedef logic [BcidWidth-1:0] bcid_t;
   typedef logic [SeqWidth-1:0] seq_t;
@@ -207,11 +209,11 @@ package cct_pkg;
   } cct_sums_t;
 
   typedef struct packed {
-    cct_flags_t               flags;
-    logic                     resync;
-    logic                     dropped;   // this frame found no room and was dropped
-    logic [6:0]               clusters;
-    logic [JetCountWidth-1:0] jets;
+    cct_flags_t                   flags;
+    logic                         resync;
+    logic                         dropped;   // this frame found no room and was dropped
+    logic [ClusterCountWidth-1:0] clusters;
+    logic [JetCountWidth-1:0]     jets;
   } cct_frame_report_t;
 
   localparam int unsigned NumFlagSources = 5;  // ingest, pile-up, seed, queue, properties
@@ -271,6 +273,7 @@ package cct_pkg;
   localparam int unsigned QueueDeadline = 180;  // queue window from the first pass-4 row
   localparam int unsigned ReadoutRows = NumPhi + 8;
   localparam int unsigned ReplayRows = NumPhi + 16;
+  localparam int unsigned RowIndexWidth = $clog2(ReplayRows);  // replay and readout rows
 
   // First row of each sweep pass, numbered from zero
   function automatic int unsigned sweep_break(int unsigned pass);

@@ -9,7 +9,7 @@ module cct_props
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       logic parity;
       struct packed {
         cct_label_t     label;
@@ -35,14 +35,14 @@ module cct_props
     input cct_tag_t                event_tag_i,
     input phi_t     [MaxSeeds-1:0] seed_phi_i,
 
-    output logic                                  clusters_valid_o,
-    output cct_cluster_entry_t [    MaxSeeds-1:0] clusters_o,
-    output logic               [             6:0] cluster_count_o,
-    output logic               [FullSumWidth-1:0] total_et_o,
-    output logic               [FullSumWidth-1:0] unclustered_et_o,
-    output cct_tag_t                              clusters_tag_o,
-    output logic                                  flag_valid_o,
-    output cct_flag_report_t                      flag_o
+    output logic                                       clusters_valid_o,
+    output cct_cluster_entry_t [         MaxSeeds-1:0] clusters_o,
+    output logic               [ClusterCountWidth-1:0] cluster_count_o,
+    output logic               [     FullSumWidth-1:0] total_et_o,
+    output logic               [     FullSumWidth-1:0] unclustered_et_o,
+    output cct_tag_t                                   clusters_tag_o,
+    output logic                                       flag_valid_o,
+    output cct_flag_report_t                           flag_o
 );
 
   localparam int unsigned NumEta = Cfg.num_eta;
@@ -286,7 +286,7 @@ module cct_props
     if (event_valid_i) begin
       share_age_q[event_parity_i] <= 2;
     end
-    if (in_valid_i && in_row_i.index == 7'(LastShareIndex)) begin
+    if (in_valid_i && in_row_i.index == RowIndexWidth'(LastShareIndex)) begin
       since_last_q[in_row_i.parity] <= 1;
     end
   end

@@ -10,7 +10,7 @@ module cct_props_far
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       logic parity;
       struct packed {
         cct_label_t     label;
@@ -149,7 +149,7 @@ module cct_props_far
   label_id_t [RowLabels-1:0] slot_label1_q;
   logic                      row_ok;
 
-  assign row_ok = in_valid_i && in_row_i.index >= 7'(FirstIndex) && in_row_i.index <= 7'(LastIndex);
+  assign row_ok = in_valid_i && in_row_i.index >= RowIndexWidth'(FirstIndex) && in_row_i.index <= RowIndexWidth'(LastIndex);
 
   always_ff @(posedge clk_i) begin
     logic [NumEta-1:0] far;
@@ -188,8 +188,8 @@ module cct_props_far
     slot_label1_q <= slot_label;
 
     meta1_q.parity <= in_row_i.parity;
-    meta1_q.first  <= in_row_i.index == 7'(FirstIndex);
-    meta1_q.last   <= in_row_i.index == 7'(LastIndex);
+    meta1_q.first  <= in_row_i.index == RowIndexWidth'(FirstIndex);
+    meta1_q.last   <= in_row_i.index == RowIndexWidth'(LastIndex);
     meta1_q.phi    <= in_row_i.phi;
   end
 
@@ -505,7 +505,9 @@ module cct_props_far
     if (!rst_ni) begin
       last_in_q <= '0;
     end else begin
-      last_in_q <= PoolsLatency'({last_in_q, row_ok && in_row_i.index == 7'(LastIndex)});
+      last_in_q <= PoolsLatency'({
+        last_in_q, row_ok && in_row_i.index == RowIndexWidth'(LastIndex)
+      });
     end
   end
 

@@ -57,14 +57,14 @@ module cct_props_final
     input  sums_t    [               1:0]                sums_i,
     input  cct_tag_t [               1:0]                tags_i,
 
-    output logic                                  clusters_valid_o,
-    output cct_cluster_entry_t [   NumLabels-1:0] clusters_o,
-    output logic               [             6:0] cluster_count_o,
-    output logic               [FullSumWidth-1:0] total_et_o,
-    output logic               [FullSumWidth-1:0] unclustered_et_o,
-    output cct_tag_t                              clusters_tag_o,
-    output logic                                  flag_valid_o,
-    output cct_flag_report_t                      flag_o
+    output logic                                       clusters_valid_o,
+    output cct_cluster_entry_t [        NumLabels-1:0] clusters_o,
+    output logic               [ClusterCountWidth-1:0] cluster_count_o,
+    output logic               [     FullSumWidth-1:0] total_et_o,
+    output logic               [     FullSumWidth-1:0] unclustered_et_o,
+    output cct_tag_t                                   clusters_tag_o,
+    output logic                                       flag_valid_o,
+    output cct_flag_report_t                           flag_o
 );
 
   localparam int unsigned HalfPhi = NumPhi / 2;
@@ -159,13 +159,13 @@ module cct_props_final
   end
 
   // EVENT RESULTS
-  logic     [6:0] count_q;
-  sums_t          sums_q;
-  cct_tag_t       tag_q;
+  logic     [ClusterCountWidth-1:0] count_q;
+  sums_t                            sums_q;
+  cct_tag_t                         tag_q;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      count_q <= 7'($countones(present_i[start_parity]));
+      count_q <= ClusterCountWidth'($countones(present_i[start_parity]));
       sums_q  <= sums_i[start_parity];
       tag_q   <= tags_i[start_parity];
     end

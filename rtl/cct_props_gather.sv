@@ -7,7 +7,7 @@ module cct_props_gather
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       logic parity;
       struct packed {
         cct_label_t     label;
@@ -159,7 +159,7 @@ module cct_props_gather
 
   always_ff @(posedge clk_i) begin
     meta1_q.parity <= window[Centre].parity;
-    meta1_q.last   <= window[Centre].index == 7'(LastIndex);
+    meta1_q.last   <= window[Centre].index == RowIndexWidth'(LastIndex);
     meta1_q.phi    <= window[Centre].phi;
 
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -337,8 +337,8 @@ module cct_props_gather
   // VALID CHAIN
   logic seed_row_ok;
 
-  assign seed_row_ok = window_valid_q[Centre] && window[Centre].index >= 7'(FirstIndex) &&
-      window[Centre].index <= 7'(LastIndex);
+  assign seed_row_ok = window_valid_q[Centre] && window[Centre].index >= RowIndexWidth'(FirstIndex) &&
+      window[Centre].index <= RowIndexWidth'(LastIndex);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,7 +357,7 @@ module cct_props_gather
   // The window of a seed row holds nine consecutive rows of one event.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    seed_row_ok |-> &window_valid_q && in_valid_i &&
-                   in_row_i.index == window[Centre].index + 7'(BoxReach))
+                   in_row_i.index == window[Centre].index + RowIndexWidth'(BoxReach))
   else $error("gather window not filled");
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_pair
     assert property (@(posedge clk_i) disable iff (!rst_ni)

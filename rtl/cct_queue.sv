@@ -15,7 +15,7 @@ module cct_queue
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       cct_label_t [Cfg.num_eta-1:0] tower;
     }
 ) (
@@ -386,7 +386,7 @@ module cct_queue
       for (int cp = 0; cp < int'(Copies); cp++) begin
         if (start && copy_q == CopyWidth'(cp)) begin
           copy_live_q[cp] <= 1'b1;
-        end else if (u_readout.read_now && u_readout.read_index == 7'(ReadoutRows - 1) &&
+        end else if (u_readout.read_now && u_readout.read_index == RowIndexWidth'(ReadoutRows - 1) &&
                      read_copy == CopyWidth'(cp)) begin
           copy_live_q[cp] <= 1'b0;
         end

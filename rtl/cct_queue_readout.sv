@@ -7,7 +7,7 @@ module cct_queue_readout
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       cct_label_t [Cfg.num_eta-1:0] tower;
     },
     parameter int unsigned CopyWidth = 2,
@@ -43,16 +43,16 @@ module cct_queue_readout
 
   // READ SEQUENCE
   // Rows 68 to 71, 0 to 71 and 0 to 3, so every pair of adjacent rows passes at least once.
-  logic                           read_now;
-  logic           [          6:0] read_index;
-  phi_t                           read_phi;
-  logic           [CopyWidth-1:0] read_copy;
-  cct_queue_row_t                 read_row;
-  logic                           rd_active_q;
-  logic           [          6:0] rd_index_q;
-  cct_queue_row_t                 rd_row_q;
-  phi_t                           rd_phi_q;
-  logic           [CopyWidth-1:0] rd_copy_q;
+  logic                               read_now;
+  logic           [RowIndexWidth-1:0] read_index;
+  phi_t                               read_phi;
+  logic           [    CopyWidth-1:0] read_copy;
+  cct_queue_row_t                     read_row;
+  logic                               rd_active_q;
+  logic           [RowIndexWidth-1:0] rd_index_q;
+  cct_queue_row_t                     rd_row_q;
+  phi_t                               rd_phi_q;
+  logic           [    CopyWidth-1:0] rd_copy_q;
 
   assign read_now   = start_i || rd_active_q;
   assign read_copy  = start_i ? copy_i : rd_copy_q;
@@ -68,8 +68,8 @@ module cct_queue_readout
       rd_phi_q    <= '0;
       rd_copy_q   <= '0;
     end else if (read_now) begin
-      rd_active_q <= read_index != 7'(ReadoutRows - 1);
-      rd_index_q  <= read_index + 7'd1;
+      rd_active_q <= read_index != RowIndexWidth'(ReadoutRows - 1);
+      rd_index_q  <= read_index + 1'b1;
       rd_row_q    <= queue_row_next(read_row);
       rd_phi_q    <= (read_phi == phi_t'(NumPhi - 1)) ? '0 : read_phi + 1'b1;
       rd_copy_q   <= read_copy;
@@ -96,7 +96,7 @@ module cct_queue_readout
     if (read_now) begin
       out_row_q       <= '0;
       out_row_q.first <= read_index == '0;
-      out_row_q.last  <= read_index == 7'(ReadoutRows - 1);
+      out_row_q.last  <= read_index == RowIndexWidth'(ReadoutRows - 1);
       out_row_q.phi   <= read_phi;
       out_row_q.index <= read_index;
       out_row_q.tower <= read_data_i;

@@ -7,7 +7,7 @@ module cct_seed
       logic                         first;
       logic                         last;
       phi_t                         phi;
-      logic [6:0]                   index;
+      logic [RowIndexWidth-1:0]     index;
       cct_tower_t [Cfg.num_eta-1:0] tower;
       cct_tower_t [Cfg.num_eta-1:0] raw;
     },
@@ -47,7 +47,6 @@ module cct_seed
   localparam int unsigned LastCentre = HaloRows + NumPhi;
   localparam int unsigned CountWidth = $clog2(NumEta + 1);
   localparam int unsigned BaseWidth = LabelWidth + 1;
-  localparam int unsigned IndexWidth = 7;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [BaseWidth-1:0] base_t;
@@ -262,7 +261,7 @@ module cct_seed
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  function automatic phi_t replay_phi(logic [IndexWidth-1:0] index);
+  function automatic phi_t replay_phi(logic [RowIndexWidth-1:0] index);
     if (32'(index) < HaloRows) begin
       return phi_t'(32'(index) + NumPhi - HaloRows);
     end
@@ -285,15 +284,15 @@ module cct_seed
     assert (NumPhi > 2 * HaloRows && 2 * HaloRows + NumPhi == ReplayRows)
     else $fatal(1, "replay halo does not match the frame");
 
-  logic                  prev_in_valid;
-  logic [IndexWidth-1:0] prev_index;
-  logic                  prev_out_valid;
-  phi_t                  prev_out_phi;
-  phi_t                  replay_row_phi;
-  logic                  replay_placed;
-  logic                  replay_follows;
-  logic                  labels_follow;
-  logic                  labels_masked;
+  logic                     prev_in_valid;
+  logic [RowIndexWidth-1:0] prev_index;
+  logic                     prev_out_valid;
+  phi_t                     prev_out_phi;
+  phi_t                     replay_row_phi;
+  logic                     replay_placed;
+  logic                     replay_follows;
+  logic                     labels_follow;
+  logic                     labels_masked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

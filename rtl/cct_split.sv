@@ -7,7 +7,7 @@ module cct_split
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       logic parity;
       struct packed {
         cct_label_t     label;
@@ -19,7 +19,7 @@ module cct_split
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       logic parity;
       struct packed {
         cct_label_t     label;
@@ -84,11 +84,11 @@ module cct_split
   } ranked_t;
 
   typedef struct packed {
-    logic       first;
-    logic       last;
-    phi_t       phi;
-    logic [6:0] index;
-    logic       parity;
+    logic                     first;
+    logic                     last;
+    phi_t                     phi;
+    logic [RowIndexWidth-1:0] index;
+    logic                     parity;
   } meta_t;
 
   typedef struct packed {
@@ -171,8 +171,8 @@ module cct_split
     meta1_q.parity <= center_row.parity;
 
     // The 5x5 window lies inside the readout.
-    share_ok1_q <= center_row.index >= 7'(FirstShareIndex) &&
-        center_row.index <= 7'(LastShareIndex);
+    share_ok1_q <= center_row.index >= RowIndexWidth'(FirstShareIndex) &&
+        center_row.index <= RowIndexWidth'(LastShareIndex);
 
     for (int eta = 0; eta < NumEta; eta++) begin
       candidate_t [NumBlocks-1:0] block;

@@ -15,14 +15,14 @@ module cct_split_delay
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       cct_label_t [Cfg.num_eta-1:0] tower;
     },
     parameter type out_row_t = struct packed {
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       logic parity;
       struct packed {
         cct_label_t     label;
@@ -177,12 +177,12 @@ module cct_split_delay
 
   // ALIGNED ROW
   // Labels are registered so that they meet the delay-line data read in the same cycle.
-  logic                    row_first_q;
-  logic                    row_last_q;
-  phi_t                    row_phi_q;
-  logic       [       6:0] row_index_q;
-  logic                    row_parity_q;
-  cct_label_t [NumEta-1:0] row_label_q;
+  logic                           row_first_q;
+  logic                           row_last_q;
+  phi_t                           row_phi_q;
+  logic       [RowIndexWidth-1:0] row_index_q;
+  logic                           row_parity_q;
+  cct_label_t [       NumEta-1:0] row_label_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +252,7 @@ module cct_split_delay
   ) + 1)
   else $error("readout rows not consecutive");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   final_valid_i && final_row_i.last |-> final_row_i.index == 7'(ReadoutRows - 1))
+                   final_valid_i && final_row_i.last |-> final_row_i.index == RowIndexWidth'(ReadoutRows - 1))
   else $error("readout length");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    delay_valid_i && !delay_row_i.last |=> delay_valid_i &&

@@ -8,7 +8,7 @@ module cct_sums
       logic first;
       logic last;
       phi_t phi;
-      logic [6:0] index;
+      logic [RowIndexWidth-1:0] index;
       cct_tower_t [NumEta-1:0] tower;
       cct_tower_t [NumEta-1:0] raw;
     }

@@ -62,12 +62,12 @@ module cct_top
   } cal_row_t;
 
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    phi_t                    phi;
-    logic [6:0]              index;
-    cct_tower_t [NumEta-1:0] tower;  // subtracted
-    cct_tower_t [NumEta-1:0] raw;    // unsubtracted
+    logic                     first;
+    logic                     last;
+    phi_t                     phi;
+    logic [RowIndexWidth-1:0] index;
+    cct_tower_t [NumEta-1:0]  tower;  // subtracted
+    cct_tower_t [NumEta-1:0]  raw;    // unsubtracted
   } replay_row_t;
 
   typedef struct packed {
@@ -86,11 +86,11 @@ module cct_top
   } delay_row_t;
 
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    phi_t                    phi;
-    logic [6:0]              index;
-    cct_label_t [NumEta-1:0] tower;
+    logic                     first;
+    logic                     last;
+    phi_t                     phi;
+    logic [RowIndexWidth-1:0] index;
+    cct_label_t [NumEta-1:0]  tower;
   } final_row_t;
 
   // RESET
@@ -167,7 +167,7 @@ module cct_top
 
   logic clusters_valid;
   cct_cluster_entry_t [MaxSeeds-1:0] clusters;
-  logic [6:0] cluster_count;
+  logic [ClusterCountWidth-1:0] cluster_count;
   logic [FullSumWidth-1:0] total_et;
   logic [FullSumWidth-1:0] unclustered_et;
   cct_tag_t clusters_tag;
