@@ -432,7 +432,9 @@ specification, and the test or run that covers it.
        array keeps no reset.
      - The lane check of the ingest unit test (``make test-unit-ingest``) accepts a header at the
        longest delay in the first cycle after power-on and after a reset in the middle of a frame,
-       and requires zero words until the frame's own. The old RTL fails it with seeds 1 to 4.
+       and requires zero words until the frame's own. The old RTL fails it with seeds 1 to 4. The
+       gate reset check cannot show the fault, because it keeps the lanes idle and checks only
+       control outputs.
    * - 48
      - The bank clear of the output unit compared the bank's sequence number, which has no reset,
        before the bank had ever been loaded. Its only effect was to clear bits that were already
@@ -444,5 +446,6 @@ specification, and the test or run that covers it.
      - No test can show the old behaviour. Verilator is two-state, and a release of an unloaded
        bank fails an assertion of the unit, so neither the output unit test (``make
        test-unit-sort_out``) nor the top-level cases make one. The gate reset check holds every
-       input at zero, which makes no release. The output unit test and ``small_registers``
-       (``make test-top``) were run on the change.
+       input at zero, which makes no release. The output unit test, the unit's proof
+       (``sort_out`` in ``make formal``) and ``small_registers`` (``make test-top``) pass with the
+       change.
