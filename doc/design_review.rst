@@ -10,8 +10,9 @@ Three changes before the release (the jet peak key, far towers merged by label, 
 against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
 the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults found after the release by top-level cases
-written from the specification. Each row below is a fault shown with a concrete case, the fix now
-in the design or the specification, and the test or run that covers it.
+written from the specification. Rows 47 and 48 come from a review of the RTL against the coding
+rules. Each row below is a fault or a broken rule shown with a concrete case, the fix now in the
+design or the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -435,3 +436,31 @@ in the design or the specification, and the test or run that covers it.
        ``small_disarm_dropped``, and a spy scenario of the front-end unit test (``make
        test-unit-front``) that stalls the stream over the release of the spy event's frame and
        drops the next frame.
+   * - 47
+     - The valid bit of each deskew entry was kept in the deskew array, which has no reset, and it
+       gates the lane's word. A header accepted within 16 cycles of reset would pass a stale word
+       (after a reset in the middle of a frame) or an unknown one (after power-on). The ingest
+       accepts no header that soon because a lock takes longer, so only the rule on reset of
+       control state was broken.
+     - low
+     - The valid bits are a register of one bit per entry with asynchronous reset to zero. The data
+       array keeps no reset.
+     - The lane check of the ingest unit test (``make test-unit-ingest``) accepts a header at the
+       longest delay in the first cycle after power-on and after a reset in the middle of a frame,
+       and requires zero words until the frame's own. The old RTL fails it with seeds 1 to 4. The
+       gate reset check cannot show the fault, because it keeps the lanes idle and checks only
+       control outputs.
+   * - 48
+     - The bank clear of the output unit compared the bank's sequence number, which has no reset,
+       before the bank had ever been loaded. Its only effect was to clear bits that were already
+       clear, but a four-state gate-level simulation of a release before the first clusters could
+       carry an unknown value into ``bank_loaded_q`` and ``bank_ready_q``.
+     - low
+     - The clear on release also requires ``bank_loaded_q`` of the released bank, so the sequence
+       number is read only after a load.
+     - No test can show the old behaviour. Verilator is two-state, and a release of an unloaded
+       bank fails an assertion of the unit, so neither the output unit test (``make
+       test-unit-sort_out``) nor the top-level cases make one. The gate reset check holds every
+       input at zero, which makes no release. The output unit test, the unit's proof
+       (``sort_out`` in ``make formal``) and ``small_registers`` (``make test-top``) pass with the
+       change.
