@@ -187,29 +187,35 @@ clean:
 
 # FORMAL
 # Each proof in dv/formal must end in PASS. A failed, undecided, timed-out or broken proof fails
-# the target. Proofs run one after another, each on two solver processes.
+# the target. Each proof runs on two solver processes, and make runs as many proofs side by side
+# as it has jobs, so that the single-threaded Yosys steps of one proof overlap the solvers of
+# another. The longest proofs (FORMAL_HEAVY) start first, so that none of them runs alone at the
+# end. The results are printed again in name order once every proof has passed.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_HEAVY := queue_copies_large queue_copies_small sums jet queue_copies sort_out queue_engine_large
+FORMAL_ORDER := $(filter $(FORMAL_PROOFS),$(FORMAL_HEAVY)) $(filter-out $(FORMAL_HEAVY),$(FORMAL_PROOFS))
 
-.PHONY: formal
-formal:
+.PHONY: formal formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
+formal: $(addprefix formal-,$(FORMAL_ORDER))
+	@for proof in $(FORMAL_PROOFS); do cat $(BUILD)/formal/$$proof.result; done
+
+formal-tools:
 	@$(call need,sby)
 	@$(call need,yosys-smtbmc)
 	@$(call need,yices-smt2)
 	@$(call need,bitwuzla)
 	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in dv/formal" >&2; exit 1; }
-	rm -rf $(BUILD)/formal
-	mkdir -p $(BUILD)/formal
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$proof.sby); \
-	  (cd dv/formal && sby -f -d ../../$(BUILD)/formal/$$proof $$proof.sby) \
-	    >$(BUILD)/formal/$$proof.log 2>&1 || true; \
-	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$$proof.log | tail -n 1); \
-	  time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$$proof.log | tail -n 1); \
-	  echo "formal $$proof: $${result:-ERROR}, k-induction of depth $${depth:-?}, $${time:-?} s"; \
-	  [[ "$$result" == PASS ]] || failed=1; \
-	done; \
-	exit $$failed
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal-tools
+	@rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*.log $(BUILD)/formal/$*.result
+	@mkdir -p $(BUILD)/formal
+	@depth=$$(sed -n 's/^depth *//p' dv/formal/$*.sby); \
+	(cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* $*.sby) >$(BUILD)/formal/$*.log 2>&1 || true; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	echo "formal $*: $${result:-ERROR}, k-induction of depth $${depth:-?}, $${time:-?} s" \
+	  | tee $(BUILD)/formal/$*.result; \
+	[[ "$$result" == PASS ]]
 
 # MUTANTS
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and

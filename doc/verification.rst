@@ -1532,7 +1532,8 @@ calls is missing, and then runs ``make lint``, ``elab``, ``test``, ``formal``, `
        ``dv/coverage/report.py`` (see Coverage below)
      - lines and branches reach 90 % in total and every cover point is hit
    * - ``formal``
-     - SymbiYosys on every ``.sby`` file in ``dv/formal``, one after another (see Formal below)
+     - SymbiYosys on every ``.sby`` file in ``dv/formal``, as many side by side as make has jobs
+       (see Formal below)
      - every proof ends in PASS
    * - ``synth-unit UNIT=<module>``
      - Yosys synthesis to the ASAP7 RVT slow-corner cells, then OpenSTA at ``PERIOD`` ps
@@ -1881,7 +1882,9 @@ Formal
 ------
 
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys and prints each result with its
-depth. The target fails if a proof fails, is undecided, times out (240 s per proof, 600 s for
+depth. Each proof is a make target of its own (``formal-<proof>``), so that ``make -j2 formal``
+runs two proofs side by side, the longest first. The time limits are wall-clock limits, so a
+proof run beside another on a loaded machine comes closer to its limit. The target fails if a proof fails, is undecided, times out (240 s per proof, 600 s for
 ``queue_copies_large``) or does not build. Yosys reads the RTL through ``read_slang`` with
 ``SYNTHESIS`` defined, so the units' concurrent assertions are left out there. Each proof has a
 harness module that drives the unit, states its environment as assumptions and checks the
