@@ -238,10 +238,14 @@ while IFS=$'\t' read -r id _; do
 done <"$locations"
 
 # The warm-ups of the units with selected rows go first, then the proofs, which are the longest
-# rows, so that they stay off the end of the run. A copy that starts before its unit's warm-up
-# has finished only compiles more.
+# rows, then the copies of the units with the longest builds (heavy), so that the short copies of
+# the other units fill the end of the run. The warm-ups go in the same order. A copy that starts
+# before its unit's warm-up has finished only compiles more.
+heavy="sweep cluster queue front"
 rows() {
-  grep -v "^#" "$table" | tail -n +2 | awk -F'\t' '{print ($8 == "eqy" ? 0 : 1) "\t" $0}' |
+  grep -v "^#" "$table" | tail -n +2 | awk -F'\t' -v heavy="$heavy" '
+    BEGIN { count = split(heavy, names, " "); for (i = 1; i <= count; i++) rank["test-unit-" names[i]] = i }
+    { print ($8 == "eqy" ? 0 : ($8 in rank) ? rank[$8] : count + 1) "\t" $0 }' |
     sort -s -n -k1,1 | cut -f2- | while IFS=$'\t' read -r id unit class file line old new test waiver; do
     if [[ "$ids" == all || " $ids " == *" $id "* ]]; then
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" "$old" \
@@ -251,7 +255,7 @@ rows() {
 }
 {
   if [ -n "${OBJCACHE:-}" ]; then
-    rows | cut -f8 | sort -u | sed -n 's/^test-unit-//p' | while read -r unit; do
+    rows | cut -f8 | awk '!seen[$0]++' | sed -n 's/^test-unit-//p' | while read -r unit; do
       if [ -d "dv/unit/$unit" ]; then
         printf 'warm-%s\0\0\0\0\0warm-up\0\0' "$unit"
       fi
