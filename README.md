@@ -370,17 +370,45 @@ Each line is an open item of this release, with its reason.
   `cct_csr_spy` netlists are from the RTL before this release's resync and spy fixes.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
-- CI on two cores has not been measured for this release, and the previous release took 36
-  minutes there against the half-hour aim (2,189 s pinned to two cores with nothing else
-  running). `.ci/run` on a clean clone of this release on eight cores, beside two layouts on two
-  cores each, took 1,330 s: `make lint` 30 s, `make elab` 183 s, `make test` 380 s, `make formal`
-  239 s, `make coverage` 3 s (it reuses the data files of `make test`) and `make mutants` 495 s.
-  This release adds 17 top-level CI cases and 12 mutant rows. The time goes to building the
-  mutant copies (82 rows, whose faults mostly change the generated model's main header, so that
-  each copy recompiles nearly all of its unit), the unit and top-level builds, and the queue
-  proofs at the large build's size. Building each unit testbench once from an unchanged copy
-  before the faulted copies cut the CPU time of `make mutants` by about 11 % in one two-core
-  comparison.
+- CI on two cores misses the half-hour aim by a wide margin. `.ci/run` on a clean clone of this
+  release, pinned to two cores (`taskset -c 6,7`) on a machine shared with two layout runs and
+  other jobs, took 8,468 s of wall time and 9,762 s of processor time (user and system). Half the
+  processor time, about 4,900 s (81 minutes), is what a run on two cores of its own would need,
+  where the previous release took 2,189 s. The wall times below are inflated by the other jobs, and the processor times are
+  the reliable figures. All targets passed.
+
+  | target | wall | processor |
+  | --- | --- | --- |
+  | `make lint` | 42 s | 73 s |
+  | `make elab` | 270 s | 313 s |
+  | `make test` | 2,880 s | 3,497 s |
+  | `make formal` | 531 s | 581 s |
+  | `make coverage` | 10 s | 8 s |
+  | `make mutants` | 4,735 s | 5,290 s |
+
+  `make mutants` and `make test` take 90 % of the processor time. In `make mutants` the
+  cluster testbench takes the most: its warm-up and 18 copies spent 3,011 s of the 7,791 s of
+  copy and build time in `build/mutants/times.tsv`. The copy paths do not defeat the cache. By
+  hand, the copy of row 12, whose fault leaves the generated headers as they were, found 26 of its
+  27 compiles in the cache and took 46 s of processor time, against 165 s for the unchanged
+  testbench. Row 12 took 95 s in the run, while most other cluster copies took 150 to 165 s. Their
+  faults change a loop bound, a local parameter or a constant, which changes the headers that
+  every compile includes, so we expect those copies to be compiled nearly in full. We did not
+  check this copy by copy. Over the whole run ccache hit 2,054 of 3,134 compiles (66 %). In
+  `make test` the simulations of the 108 top-level CI cases took 616 s of processor time (537 s of
+  it on the large build), and the rest goes to the two instrumented top-level builds, the model's
+  expansion of the cases (181 s for `showers_ci` alone, measured by hand) and the unit builds, in
+  which the sweep unit's Verilator front end alone takes about 170 s with coverage counters.
+  `make elab` spends most of its wall time on the large build, which runs alone after the small
+  one has finished (238 s of processor time against 66 s).
+- Since that run the formal proofs run two side by side under `make -j2 formal`, the longest
+  first, and the mutant copies of the heavy units (sweep, cluster, queue and front end) go ahead of
+  the others, so that short jet copies end the run instead of one cluster copy. Neither changes
+  a proof, a row or a test. One `make -j2 formal` pinned to the same two cores, which a mutant
+  run was also using at the time, took 649 s of wall time and 594 s of processor time. The new
+  order of the mutant copies has not been through a full `make mutants`.
+  `queue_copies_large` took 467 s of its 600 s limit in that run, so a heavily loaded machine can
+  bring it close to a time-out.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
