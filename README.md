@@ -67,15 +67,15 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs its Debian and Python packages (GNU make, ccache,
-g++, Perl, Python 3, NumPy, SciPy) and runs `make lint`, `make elab`, `make test`, `make formal`,
-`make coverage` and `make mutants` on a clean checkout with as many jobs as the machine has
-cores, printing the time of each. Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
-Yices and Bitwuzla, and Verible must be on the path. Verilator compiles through ccache, whose
-cache is kept in `build/ccache`. The unit tests and the top-level CI cases of `make test` run on
-builds with coverage counters, and `make coverage` reuses their data files. `make pnr` is not part
-of CI, because one unit takes from minutes to hours, and it needs OpenROAD-flow-scripts in
-`$FLOW_HOME`.
+The test command is `.ci/run`. It installs its Debian and Python packages (GNU make, ccache, g++,
+Perl, Python 3, NumPy, SciPy) and runs `make lint`, `make elab`, `make test`, `make formal`,
+`make coverage` and `make mutants` on a clean checkout with as many jobs as the machine has cores,
+printing the wall time and the processor time of each. Verilator 5, slang, Yosys with `read_slang`,
+SymbiYosys with Yices and Bitwuzla, and Verible must be on the path. Verilator compiles through
+ccache, whose cache is kept in `build/ccache`. The unit tests and the top-level CI cases of
+`make test` run on builds with coverage counters, and `make coverage` reuses their data files.
+`make pnr` is not part of CI, because one unit takes from minutes to hours, and it needs
+OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 | target | what it does |
 | --- | --- |
