@@ -404,11 +404,12 @@ Each line is an open item of this release, with its reason.
 - Since that run the formal proofs run two side by side under `make -j2 formal`, the longest
   first, and the mutant copies of the heavy units (sweep, cluster, queue and front end) go ahead of
   the others, so that short jet copies end the run instead of one cluster copy. Neither changes
-  a proof, a row or a test. One `make -j2 formal` pinned to the same two cores, which a mutant
-  run was also using at the time, took 649 s of wall time and 594 s of processor time. The new
-  order of the mutant copies has not been through a full `make mutants`.
-  `queue_copies_large` took 467 s of its 600 s limit in that run, so a heavily loaded machine can
-  bring it close to a time-out.
+  a proof, a row or a test. One `make -j2 formal` pinned to the same two cores took 303 s of wall
+  time and 557 s of processor time, against 531 s and 581 s in the run above, with every proof
+  passing. An earlier such run, while a mutant run shared the two cores, took 649 s, and
+  `queue_copies_large` took 467 s of its 600 s limit there, so a heavily loaded machine can bring
+  it close to a time-out. The new order of the mutant copies has been tried on four rows only
+  (`make mutants IDS="45 64 6 11"`, all caught), not in a full `make mutants`.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
