@@ -194,9 +194,19 @@ is read only by macro placement, so the units without macros are laid out exactl
 `cct_sweep` (two tiles) was laid out with the 2 um halo, because its run had started before the
 change. It passes, and a run with the 5 um halo is still to be made.
 
+Two more settings of the config changed in this release. The output FIFO (`cct_sort_out_fifo`)
+is nine RAM tiles and few cells, and at the 40 % utilization of the other units the halos beside
+its tiles filled the core, so macro placement failed. It is laid out at 20 %. Hold is now
+repaired with a 20 ps margin after clock tree synthesis and global routing, because `cct_pileup`
+was repaired to zero margin and then routed with a hold slack of -5.9 ps at the fast corner, on
+the write data of a RAM tile. The units in the table below were laid out before the margin was
+added. Since their runs, the RTL of these units has changed only in named widths and in the
+place of assertions, neither of which changes the logic.
+
 | unit | configuration | cells | flops | macros | core area | utilization | worst setup slack, slow / fast corner | worst hold slack, slow / fast corner | DRC violations | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
+| `cct_sort_out_fifo` | as in the product (80 beats of 129 bits), 20 % utilization | 2,750 | 300 | 9 | 5,847 um<sup>2</sup> | 22 % | +1,224 ps / +1,372 ps | +17 ps / +12 ps | 0 | 50 min, 3.4 GB | `make pnr-unit UNIT=cct_sort_out_fifo` |
 | `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
 | `cct_sums` | small build | 31,568 | 3,091 | 0 | 9,888 um<sup>2</sup> | 43 % | +335 ps / +1,420 ps | +47 ps / +20 ps | 0 | 126 min, 9.6 GB | `make pnr-unit UNIT=cct_sums` |
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
@@ -208,7 +218,7 @@ before buffering and the clock tree.
 | --- | --- | --- | --- | --- |
 | `cct_split_delay` | small build | 18,791 | passes clock tree synthesis and global routing (no overflow) with the 5 um halo; in detailed routing when this release was recorded | `make pnr-unit UNIT=cct_split_delay` |
 | `cct_jet` | 4 eta, 1 lane | 38,977 | global routing done with the peak key; detailed routing stopped in its first iteration to keep the machine's memory for two other runs | `make pnr-unit UNIT=cct_jet` |
-| `cct_pileup` | 8 eta, 2 lanes | 24,957 | reached global routing with the 2 um halo; to be run again with the 5 um halo | `make pnr-unit UNIT=cct_pileup` |
+| `cct_pileup` | 8 eta, 2 lanes | 24,957 | routed with the 5 um halo and no hold margin: 25,490 cells, 2,114 flops, 2 macros, 9,374 um<sup>2</sup> at 42 %, every net routed, no DRC violation, setup +1,028 ps / +1,779 ps, hold +40 ps at the slow corner and -5.9 ps at the fast corner (write data of a RAM tile), 150 min, 8.2 GB; to be run again with the hold margin | `make pnr-unit UNIT=cct_pileup` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing, because its spy capture changed in this release | `make pnr-unit UNIT=cct_csr_spy` |
 | `cct_ingest` | small build | 30,943 (earlier RTL) | not run; its lock search changed in this release | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | not run | `make pnr-unit UNIT=cct_calib` |
