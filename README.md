@@ -275,36 +275,40 @@ Every netlist is checked as the flow writes it. The fan-in cone cut of `cct_sort
 now that its whole large-parameter netlist passes the reset check. The whole-netlist runs still
 write every combinational cell as an assignment, and that rewrite stays until they run plainly.
 
-Rows without a note ran on the RTL of an earlier release whose unit RTL is unchanged. The ingest
-(resync search from the write cycle) and the spy capture (spy event at T0 beside a command)
-changed in this release and their netlists have not been checked since, so the `cct_ingest` and
-`cct_csr_spy` rows below are from the RTL before those fixes. The `cct_jet` rows are from the RTL
-with the peak key, and `cct_props` (small build) from the RTL with the far-tower slots, before
-its parts gained their layout parameters and default types.
+Rows marked "this release" ran on the RTL of this release, with their netlists made again from
+it. Rows marked "earlier" ran on the RTL of an earlier release whose unit RTL is unchanged,
+unless the row says otherwise. The `cct_ingest` and `cct_csr_spy` rows are from the RTL with the
+resync search from the write cycle and the spy event at T0 beside a command. The `cct_jet` rows
+are from the RTL with the peak key, and `cct_props` (small build) from the RTL with the far-tower
+slots, before its parts gained their layout parameters and default types.
 
-| unit | check | result | make target |
-| --- | --- | --- | --- |
-| flop models | shift chains, platform models in Icarus and ours in Verilator | pass in both | `make gate-flops` |
-| `cct_ingest` (large parameters) | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
-| `cct_ingest`, `cct_seed`, `cct_sweep` (pass 2), `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | `make gate-units` |
-| `cct_csr_spy` (large parameters, 264,182 cells) | reset from X | pass, 17 outputs known for 200 cycles (Icarus 44 s and 2.7 GB to compile, 42 s and 0.9 GB to run) | `make gate-units GATE_UNITS=cct_csr_spy` |
-| `cct_pileup` (large parameters, 301,587 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 41 s and 3.0 GB to compile, 35 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_pileup` |
-| `cct_sort_out` (large parameters, 299,442 cells, whole netlist) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 111 s and 3.0 GB to compile, 68 s and 1.1 GB to run) | `make gate-units GATE_UNITS=cct_sort_out` |
-| `cct_ingest`, `cct_calib`, `cct_pileup`, `cct_csr_spy`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split` (small build) | reset from X | pass | `make gate-small-units` |
-| `cct_sums` (small build, 26,747 cells) | reset from X | pass, 1 output known for 200 cycles | `make gate-small-units GATE_PARTS=sums` |
-| `cct_jet` (small build, 127,212 cells) with the peak key | reset from X | pass, 2 outputs known for 200 cycles (Icarus 55 s and 1.3 GB to compile, 34 s and 0.5 GB to run) | `make gate-small-units GATE_PARTS=jet` |
-| `cct_sort_out` (small build, 209,277 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 77 s and 2.1 GB to compile, 33 s and 0.8 GB to run) | `make gate-small-units GATE_PARTS=sort_out` |
-| `cct_queue` with its frame (small build, 270,480 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 81 s and 2.8 GB to compile, 46 s and 1.0 GB to run), and both engines and the readout pass | `make gate-small-units GATE_PARTS=queue` |
-| `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | `make gate-small-units GATE_PARTS=props` |
-| `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | `make gate-small-units` |
-| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | `make gate-top-unit GATE_UNIT=sums` |
-| `cct_jet` (small build) with the peak key in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 1,698 s, 2.7 GB) | `make gate-top-unit GATE_UNIT=jet` |
-| `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 370 s and 2.5 GB, C++ compile 312 s and 1.3 GB with 2 jobs) | `make gate-top-unit GATE_UNIT=calib JOBS=2` |
-| `cct_seed`, `cct_split`, `cct_split_delay`, `cct_pileup`, `cct_ingest` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | `make gate-top-unit GATE_UNIT=<name>` |
-| `cct_csr_spy` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, 41 register writes and 101 reads checked, no spy readout in this case | `make gate-top-unit GATE_UNIT=csr_spy` |
-| `cct_sort_out`, `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | no result yet, the `cct_sort_out` front end was stopped twice for memory beside the layouts (2.1 GB after 251 s, 2.0 GB after 19 s) | `make gate-top-unit GATE_UNIT=<name>` |
-| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | `make gate-small GATE_MEM_GB=5` |
-| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | `make gate-top GATE_MEM_GB=5` |
+| unit | check | result | RTL | make target |
+| --- | --- | --- | --- | --- |
+| flop models | shift chains, platform models in Icarus and ours in Verilator | pass in both | earlier | `make gate-flops` |
+| `cct_ingest` (large parameters, 73,432 cells) | reset withheld, X must be seen | pass, X on 10 of 14 outputs (Icarus 14 s and 0.8 GB to compile, 16 s and 0.3 GB to run) | this release | `make gate-self` |
+| `cct_ingest` (large parameters, 73,432 cells) | reset from X | pass, 14 outputs known for 200 cycles (Icarus 13 s and 0.8 GB to compile, 22 s and 0.3 GB to run) | this release | `make gate-units GATE_UNITS="cct_ingest cct_csr_spy"` |
+| `cct_seed`, `cct_sweep` (pass 2), `cct_sums`, `cct_queue_readout` (large parameters) | reset from X | pass | earlier | `make gate-units` |
+| `cct_csr_spy` (large parameters, 264,235 cells) | reset from X | pass, 17 outputs known for 200 cycles (Icarus 47 s and 2.7 GB to compile, 59 s and 0.9 GB to run) | this release | `make gate-units GATE_UNITS="cct_ingest cct_csr_spy"` |
+| `cct_pileup` (large parameters, 301,587 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 41 s and 3.0 GB to compile, 35 s and 1.1 GB to run) | earlier | `make gate-units GATE_UNITS=cct_pileup` |
+| `cct_sort_out` (large parameters, 299,442 cells, whole netlist) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 111 s and 3.0 GB to compile, 68 s and 1.1 GB to run) | earlier | `make gate-units GATE_UNITS=cct_sort_out` |
+| `cct_ingest` (small build, 30,374 cells) | reset from X | pass, 14 outputs known for 200 cycles (Icarus 6 s and 0.3 GB to compile, 8 s and 0.1 GB to run) | this release | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
+| `cct_csr_spy` (small build, 34,131 cells) | reset from X | pass, 17 outputs known for 200 cycles (Icarus 8 s and 0.4 GB to compile, 13 s and 0.2 GB to run) | this release | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
+| `cct_calib`, `cct_pileup`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split` (small build) | reset from X | pass | earlier | `make gate-small-units` |
+| `cct_sums` (small build, 26,747 cells) | reset from X | pass, 1 output known for 200 cycles | earlier | `make gate-small-units GATE_PARTS=sums` |
+| `cct_jet` (small build, 127,212 cells) with the peak key | reset from X | pass, 2 outputs known for 200 cycles (Icarus 55 s and 1.3 GB to compile, 34 s and 0.5 GB to run) | earlier | `make gate-small-units GATE_PARTS=jet` |
+| `cct_sort_out` (small build, 209,277 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 77 s and 2.1 GB to compile, 33 s and 0.8 GB to run) | earlier | `make gate-small-units GATE_PARTS=sort_out` |
+| `cct_queue` with its frame (small build, 270,480 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 81 s and 2.8 GB to compile, 46 s and 1.0 GB to run), and both engines and the readout pass | earlier | `make gate-small-units GATE_PARTS=queue` |
+| `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | earlier | `make gate-small-units GATE_PARTS=props` |
+| `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | earlier | `make gate-small-units` |
+| `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | earlier | `make gate-top-unit GATE_UNIT=sums` |
+| `cct_jet` (small build) with the peak key in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 1,698 s, 2.7 GB) | earlier | `make gate-top-unit GATE_UNIT=jet` |
+| `cct_calib` (small build, 118,275 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 370 s and 2.5 GB, C++ compile 312 s and 1.3 GB with 2 jobs) | earlier | `make gate-top-unit GATE_UNIT=calib JOBS=2` |
+| `cct_seed`, `cct_split`, `cct_split_delay`, `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | earlier | `make gate-top-unit GATE_UNIT=<name>` |
+| `cct_ingest` (small build, 30,374 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 115 s and 0.9 GB, C++ compile 307 s and 0.9 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=ingest JOBS=2` |
+| `cct_csr_spy` (small build, 34,131 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630, 41 register writes and 101 reads checked, no spy readout in this case (front end 138 s and 0.9 GB, C++ compile 310 s and 1.0 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=csr_spy JOBS=2` |
+| `cct_sort_out`, `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | no result yet, the `cct_sort_out` front end was stopped twice for memory beside the layouts (2.1 GB after 251 s, 2.0 GB after 19 s) | earlier | `make gate-top-unit GATE_UNIT=<name>` |
+| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | earlier | `make gate-top GATE_MEM_GB=5` |
 
 ## Known issues
 
@@ -366,8 +370,7 @@ Each line is an open item of this release, with its reason.
   Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
   These runs need the machine to themselves, and this release's heavy runs were layouts. Every
   unit netlist passes the reset check, and every one but `cct_sort_out`, `cct_queue` and
-  `cct_props` passes `small_registers` inside the RTL top (table above). The `cct_ingest` and
-  `cct_csr_spy` netlists are from the RTL before this release's resync and spy fixes.
+  `cct_props` passes `small_registers` inside the RTL top (table above).
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores has not been measured for this release, and the previous release took 36
