@@ -2462,7 +2462,8 @@ has left, because the register then holds the last beat.
 The whole ``synth-unit`` netlist of ``cct_sort_out`` (299,442 cells) now passes the reset check
 for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Icarus to compile
 it, and it is in ``GATE_UNITS`` with the other ``synth-unit`` netlists. The small-build netlist
-of the current RTL (209,277 cells) passes it too (``make gate-small-units GATE_PARTS=sort_out``).
+of this release's RTL (209,097 cells) passes it too (``make gate-small-units
+GATE_PARTS="sort_out queue"``).
 ``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run
 since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
@@ -2494,10 +2495,13 @@ not passed. These passed, with the peak of the largest process:
 * the reset check of the small-build ``cct_props`` with the far-tower slots (449,384 cells,
   4.6 GB and 13 minutes for Icarus to compile it),
 * ``cct_jet`` and ``cct_calib`` inside the RTL top (2.7 GB and 2.5 GB in Verilator's front
-  end).
+  end),
+* ``cct_sort_out`` (209,097 cells) inside the RTL top, on the RTL of this release (4.4 GB and
+  41 minutes in Verilator's front end, then 1.6 GB and 10 minutes for the C++ with 2 jobs).
 
-``cct_sort_out``, ``cct_queue`` and ``cct_props`` (209,277 to 449,384 cells) have no result
-inside the RTL top. The build for ``cct_sort_out`` was stopped for memory twice in Verilator's
-front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, beside layouts in detailed routing
-that held about 17 GB, and the other two were not started. The first build for ``cct_calib``
-was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
+Earlier builds for ``cct_sort_out`` inside the RTL top were stopped twice for memory in
+Verilator's front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, beside layouts in
+detailed routing that held about 17 GB. Sampled every 10 s, the front end that passed held
+2.0 GB for its first 31 minutes and rose to its peak of 4.4 GB in the last 10. The first build for
+``cct_calib`` was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
+``cct_queue`` and ``cct_props`` have no result inside the RTL top.

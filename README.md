@@ -296,7 +296,7 @@ slots, before its parts gained their layout parameters and default types.
 | `cct_calib`, `cct_pileup`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split` (small build) | reset from X | pass | earlier | `make gate-small-units` |
 | `cct_sums` (small build, 26,747 cells) | reset from X | pass, 1 output known for 200 cycles | earlier | `make gate-small-units GATE_PARTS=sums` |
 | `cct_jet` (small build, 127,212 cells) with the peak key | reset from X | pass, 2 outputs known for 200 cycles (Icarus 55 s and 1.3 GB to compile, 34 s and 0.5 GB to run) | earlier | `make gate-small-units GATE_PARTS=jet` |
-| `cct_sort_out` (small build, 209,277 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 77 s and 2.1 GB to compile, 33 s and 0.8 GB to run) | earlier | `make gate-small-units GATE_PARTS=sort_out` |
+| `cct_sort_out` (small build, 209,097 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 181 s and 2.1 GB to compile, 55 s and 0.8 GB to run) | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
 | `cct_queue` with its frame (small build, 270,480 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 81 s and 2.8 GB to compile, 46 s and 1.0 GB to run), and both engines and the readout pass | earlier | `make gate-small-units GATE_PARTS=queue` |
 | `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | earlier | `make gate-small-units GATE_PARTS=props` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | earlier | `make gate-small-units` |
@@ -306,7 +306,8 @@ slots, before its parts gained their layout parameters and default types.
 | `cct_seed`, `cct_split`, `cct_split_delay`, `cct_pileup` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 | earlier | `make gate-top-unit GATE_UNIT=<name>` |
 | `cct_ingest` (small build, 30,374 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 115 s and 0.9 GB, C++ compile 307 s and 0.9 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=ingest JOBS=2` |
 | `cct_csr_spy` (small build, 34,131 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630, 41 register writes and 101 reads checked, no spy readout in this case (front end 138 s and 0.9 GB, C++ compile 310 s and 1.0 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=csr_spy JOBS=2` |
-| `cct_sort_out`, `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | no result yet, the `cct_sort_out` front end was stopped twice for memory beside the layouts (2.1 GB after 251 s, 2.0 GB after 19 s) | earlier | `make gate-top-unit GATE_UNIT=<name>` |
+| `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
+| `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | no result yet | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | earlier | `make gate-top GATE_MEM_GB=5` |
 
@@ -369,8 +370,8 @@ Each line is an open item of this release, with its reason.
   any code. A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist held 9.4 GB in
   Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
   These runs need the machine to themselves, and this release's heavy runs were layouts. Every
-  unit netlist passes the reset check, and every one but `cct_sort_out`, `cct_queue` and
-  `cct_props` passes `small_registers` inside the RTL top (table above).
+  unit netlist passes the reset check, and every one but `cct_queue` and `cct_props` passes
+  `small_registers` inside the RTL top (table above).
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores has not been measured for this release, and the previous release took 36
