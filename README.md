@@ -267,20 +267,24 @@ and the kept units of the small build, each synthesized alone with its macros by
 holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
 200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
 jets, 41 register writes), checked against the model as on the RTL. The runs of this release had
-no memory limit of their own and were stopped when the machine's available memory fell under 3 GB
-beside the layouts. Runs of earlier releases were limited to 2.5 GB per process, and the runs on
-the whole netlist to 5 GB. The verification notes describe the checks.
+no memory limit of their own and shared the machine with two layouts. The first of them were
+stopped when the machine's available memory fell under 3 GB. The later ones were left to run,
+with the kernel's highest out-of-memory score so that it would stop them before a layout, and the
+run it stopped is listed as not passed. Runs of earlier releases were limited to 2.5 GB per
+process, and the runs on the whole netlist to 5 GB. The verification notes describe the checks.
 
 Every netlist is checked as the flow writes it. The fan-in cone cut of `cct_sort_out` is gone
 now that its whole large-parameter netlist passes the reset check. The whole-netlist runs still
 write every combinational cell as an assignment, and that rewrite stays until they run plainly.
 
 Rows marked "this release" ran on the RTL of this release, with their netlists made again from
-it. Rows marked "earlier" ran on the RTL of an earlier release whose unit RTL is unchanged,
-unless the row says otherwise. The `cct_ingest` and `cct_csr_spy` rows are from the RTL with the
-resync search from the write cycle and the spy event at T0 beside a command. The `cct_jet` rows
-are from the RTL with the peak key, and `cct_props` (small build) from the RTL with the far-tower
-slots, before its parts gained their layout parameters and default types.
+it. Rows marked "earlier" were measured on the RTL of an earlier release and have not been run
+again. The `cct_ingest` and `cct_csr_spy` rows are from the RTL with the resync search from the
+write cycle and the spy event at T0 beside a command. The `cct_jet` rows are from the RTL with
+the peak key, and the earlier `cct_props` (small build) row from the RTL with the far-tower
+slots, before its parts gained their layout parameters and default types. The small-build
+netlists of `cct_sort_out` and `cct_queue` made for this release are 180 and 163 cells smaller
+than the earlier ones.
 
 | unit | check | result | RTL | make target |
 | --- | --- | --- | --- | --- |
@@ -293,12 +297,15 @@ slots, before its parts gained their layout parameters and default types.
 | `cct_sort_out` (large parameters, 299,442 cells, whole netlist) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 111 s and 3.0 GB to compile, 68 s and 1.1 GB to run) | earlier | `make gate-units GATE_UNITS=cct_sort_out` |
 | `cct_ingest` (small build, 30,374 cells) | reset from X | pass, 14 outputs known for 200 cycles (Icarus 6 s and 0.3 GB to compile, 8 s and 0.1 GB to run) | this release | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
 | `cct_csr_spy` (small build, 34,131 cells) | reset from X | pass, 17 outputs known for 200 cycles (Icarus 8 s and 0.4 GB to compile, 13 s and 0.2 GB to run) | this release | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
-| `cct_calib`, `cct_pileup`, `cct_seed`, the four sweeps, both queue engines, `cct_queue_readout`, `cct_split_delay`, `cct_split` (small build) | reset from X | pass | earlier | `make gate-small-units` |
+| `cct_calib`, `cct_pileup`, `cct_seed`, the four sweeps, `cct_split_delay`, `cct_split` (small build) | reset from X | pass | earlier | `make gate-small-units` |
 | `cct_sums` (small build, 26,747 cells) | reset from X | pass, 1 output known for 200 cycles | earlier | `make gate-small-units GATE_PARTS=sums` |
 | `cct_jet` (small build, 127,212 cells) with the peak key | reset from X | pass, 2 outputs known for 200 cycles (Icarus 55 s and 1.3 GB to compile, 34 s and 0.5 GB to run) | earlier | `make gate-small-units GATE_PARTS=jet` |
 | `cct_sort_out` (small build, 209,097 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 181 s and 2.1 GB to compile, 55 s and 0.8 GB to run) | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
 | `cct_queue` with its frame (small build, 270,480 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 81 s and 2.8 GB to compile, 46 s and 1.0 GB to run), and both engines and the readout pass | earlier | `make gate-small-units GATE_PARTS=queue` |
+| `cct_queue` with its frame (small build, 270,317 cells) | reset from X | not passed, the kernel killed Icarus for memory at 2.7 GB after 92 s of compiling, beside layouts that held about 17 GB | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
+| both `cct_queue_engine` instances and `cct_queue_readout` inside the `cct_queue` netlist above | reset from X | pass, 4, 4 and 5 outputs known for 200 cycles (Icarus under 7 s and 0.4 GB each) | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
 | `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | earlier | `make gate-small-units GATE_PARTS=props` |
+| `cct_props` (small build) with the layout parameters and default types | reset from X | not run, the synthesis of its netlist was stopped at 1.9 GB after 9 minutes, when the machine's available memory fell to 1.5 GB | this release | `make gate-small-units GATE_PARTS=props` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | earlier | `make gate-small-units` |
 | `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | earlier | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) with the peak key in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 1,698 s, 2.7 GB) | earlier | `make gate-top-unit GATE_UNIT=jet` |
@@ -307,7 +314,7 @@ slots, before its parts gained their layout parameters and default types.
 | `cct_ingest` (small build, 30,374 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 115 s and 0.9 GB, C++ compile 307 s and 0.9 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=ingest JOBS=2` |
 | `cct_csr_spy` (small build, 34,131 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630, 41 register writes and 101 reads checked, no spy readout in this case (front end 138 s and 0.9 GB, C++ compile 310 s and 1.0 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=csr_spy JOBS=2` |
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
-| `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | no result yet | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
+| `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | earlier | `make gate-top GATE_MEM_GB=5` |
 
@@ -370,8 +377,14 @@ Each line is an open item of this release, with its reason.
   any code. A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist held 9.4 GB in
   Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
   These runs need the machine to themselves, and this release's heavy runs were layouts. Every
-  unit netlist passes the reset check, and every one but `cct_queue` and `cct_props` passes
-  `small_registers` inside the RTL top (table above).
+  unit netlist of this release's RTL that was checked passes the reset check, and every one but
+  `cct_queue` and `cct_props` passes `small_registers` inside the RTL top (table above). The
+  `cct_queue` netlist of this release has no reset result, because the kernel killed Icarus for
+  memory beside the layouts (its netlist of the earlier RTL passed). The `cct_props` netlist of
+  this release, with the layout parameters and default types of its parts, has not been made,
+  and `cct_queue` and `cct_props` have not been run inside the RTL top. The `cct_sort_out` build
+  inside the RTL top needed 4.4 GB and 41 minutes in Verilator's front end, and these two are
+  larger.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores has not been measured for this release, and the previous release took 36
