@@ -2510,8 +2510,8 @@ available beside the layouts after the ``cct_sort_out`` build.
 The netlists of ``cct_ingest``, ``cct_csr_spy``, ``cct_sort_out`` and ``cct_queue`` were made
 again from this release's RTL. Each ``cct_ingest`` and ``cct_csr_spy`` netlist passes the reset
 check and ``small_registers`` inside the RTL top, and ``gate-self`` still sees X. The reset check
-of the new ``cct_queue`` netlist (270,317 cells) did not finish: the kernel killed Icarus for
-memory at 2.7 GB after 92 s of compiling, beside layouts that held about 17 GB, while the engines
-and the readout inside it passed. The new ``cct_props`` netlist has not been made, so its last
+of the new ``cct_queue`` netlist (270,317 cells) passes on its second run, with 2.8 GB for
+Icarus to compile it. The first was killed by the kernel for memory at 2.7 GB after 92 s of
+compiling, beside layouts that held about 17 GB. The new ``cct_props`` netlist has not been made, so its last
 reset check is that of the netlist before its parts gained their layout parameters and default
 types.

@@ -284,7 +284,7 @@ write cycle and the spy event at T0 beside a command. The `cct_jet` rows are fro
 the peak key, and the earlier `cct_props` (small build) row from the RTL with the far-tower
 slots, before its parts gained their layout parameters and default types. The small-build
 netlists of `cct_sort_out` and `cct_queue` made for this release are 180 and 163 cells smaller
-than the earlier ones.
+than those of the earlier rows (209,277 and 270,480 cells), which passed the reset check too.
 
 | unit | check | result | RTL | make target |
 | --- | --- | --- | --- | --- |
@@ -301,9 +301,8 @@ than the earlier ones.
 | `cct_sums` (small build, 26,747 cells) | reset from X | pass, 1 output known for 200 cycles | earlier | `make gate-small-units GATE_PARTS=sums` |
 | `cct_jet` (small build, 127,212 cells) with the peak key | reset from X | pass, 2 outputs known for 200 cycles (Icarus 55 s and 1.3 GB to compile, 34 s and 0.5 GB to run) | earlier | `make gate-small-units GATE_PARTS=jet` |
 | `cct_sort_out` (small build, 209,097 cells) | reset from X | pass, 4 outputs known for 200 cycles (Icarus 181 s and 2.1 GB to compile, 55 s and 0.8 GB to run) | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
-| `cct_queue` with its frame (small build, 270,480 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 81 s and 2.8 GB to compile, 46 s and 1.0 GB to run), and both engines and the readout pass | earlier | `make gate-small-units GATE_PARTS=queue` |
-| `cct_queue` with its frame (small build, 270,317 cells) | reset from X | not passed, the kernel killed Icarus for memory at 2.7 GB after 92 s of compiling, beside layouts that held about 17 GB | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
-| both `cct_queue_engine` instances and `cct_queue_readout` inside the `cct_queue` netlist above | reset from X | pass, 4, 4 and 5 outputs known for 200 cycles (Icarus under 7 s and 0.4 GB each) | this release | `make gate-small-units GATE_PARTS="sort_out queue"` |
+| `cct_queue` with its frame (small build, 270,317 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 87 s and 2.8 GB to compile, 63 s and 1.0 GB to run), on the second run. The first was killed by the kernel for memory at 2.7 GB after 92 s of compiling (`make gate-small-units GATE_PARTS="sort_out queue"`), beside layouts that held about 17 GB | this release | `make gate-small-units GATE_PARTS=queue` |
+| both `cct_queue_engine` instances and `cct_queue_readout` inside the `cct_queue` netlist above | reset from X | pass, 4, 4 and 5 outputs known for 200 cycles (Icarus under 7 s and 0.4 GB each) | this release | `make gate-small-units GATE_PARTS=queue` |
 | `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | earlier | `make gate-small-units GATE_PARTS=props` |
 | `cct_props` (small build) with the layout parameters and default types | reset from X | not run, the synthesis of its netlist was stopped at 1.9 GB after 9 minutes, when the machine's available memory fell to 1.5 GB | this release | `make gate-small-units GATE_PARTS=props` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | earlier | `make gate-small-units` |
@@ -379,10 +378,9 @@ Each line is an open item of this release, with its reason.
   These runs need the machine to themselves, and this release's heavy runs were layouts. Every
   unit netlist of this release's RTL that was checked passes the reset check, and every one but
   `cct_queue` and `cct_props` passes `small_registers` inside the RTL top (table above). The
-  `cct_queue` netlist of this release has no reset result, because the kernel killed Icarus for
-  memory beside the layouts (its netlist of the earlier RTL passed). The `cct_props` netlist of
-  this release, with the layout parameters and default types of its parts, has not been made,
-  and `cct_queue` and `cct_props` have not been run inside the RTL top. The `cct_sort_out` build
+  `cct_props` netlist of this release, with the layout parameters and default types of its
+  parts, has not been made, and `cct_queue` and `cct_props` have not been run inside the RTL
+  top. The `cct_sort_out` build
   inside the RTL top needed 4.4 GB and 41 minutes in Verilator's front end, and these two are
   larger.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
