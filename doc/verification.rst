@@ -2261,7 +2261,7 @@ zero delays, so these runs check function and reset, not timing.
 and path) and maps it with the same commands. A kept unit is mapped on its own in the whole-design
 run as well, so these netlists come from the same elaboration and mapping as the modules of the
 whole netlist, but they have not been compared with them. Most take 2 to 12 minutes and under
-1.2 GB on a loaded machine. The largest, ``cct_props`` (449,384 cells), took 10 minutes and
+1.2 GB on a loaded machine. The largest, ``cct_props`` (449,142 cells), took 15 minutes and
 2.1 GB, against about 40 minutes and 6 GB for the whole build. Timing is not run on them.
 
 .. list-table:: Gate-level targets
@@ -2504,14 +2504,16 @@ Verilator's front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, besid
 detailed routing that held about 17 GB. Sampled every 10 s, the front end that passed held
 2.0 GB for its first 31 minutes and rose to its peak of 4.4 GB in the last 10. The first build for
 ``cct_calib`` was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
-``cct_queue`` and ``cct_props`` have no result inside the RTL top, because less than 6 GB was
-available beside the layouts after the ``cct_sort_out`` build.
+``cct_queue`` and ``cct_props`` have no result inside the RTL top. After the ``cct_sort_out``
+build the layouts left less than 6 GB available for most of the time, and the one longer spell
+with more memory went to the reset checks of the new ``cct_queue`` and ``cct_props`` netlists.
 
-The netlists of ``cct_ingest``, ``cct_csr_spy``, ``cct_sort_out`` and ``cct_queue`` were made
-again from this release's RTL. Each ``cct_ingest`` and ``cct_csr_spy`` netlist passes the reset
-check and ``small_registers`` inside the RTL top, and ``gate-self`` still sees X. The reset check
-of the new ``cct_queue`` netlist (270,317 cells) passes on its second run, with 2.8 GB for
-Icarus to compile it. The first was killed by the kernel for memory at 2.7 GB after 92 s of
-compiling, beside layouts that held about 17 GB. The new ``cct_props`` netlist has not been made, so its last
-reset check is that of the netlist before its parts gained their layout parameters and default
-types.
+The netlists of ``cct_ingest``, ``cct_csr_spy``, ``cct_sort_out``, ``cct_queue`` and
+``cct_props`` were made again from this release's RTL. Each ``cct_ingest`` and ``cct_csr_spy``
+netlist passes the reset check and ``small_registers`` inside the RTL top, and ``gate-self``
+still sees X. The reset check of the new ``cct_queue`` netlist (270,317 cells) passes on its
+second run, with 2.8 GB for Icarus to compile it. The first was killed by the kernel for memory
+at 2.7 GB after 92 s of compiling, beside layouts that held about 17 GB. The reset check of the
+new ``cct_props`` netlist (449,142 cells) did not finish, because the kernel killed Icarus for
+memory at 3.2 GB after 487 s of compiling. Its last passing reset check is on the netlist before
+its parts gained their layout parameters and default types.

@@ -304,7 +304,7 @@ than those of the earlier rows (209,277 and 270,480 cells), which passed the res
 | `cct_queue` with its frame (small build, 270,317 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 87 s and 2.8 GB to compile, 63 s and 1.0 GB to run), on the second run. The first was killed by the kernel for memory at 2.7 GB after 92 s of compiling (`make gate-small-units GATE_PARTS="sort_out queue"`), beside layouts that held about 17 GB | this release | `make gate-small-units GATE_PARTS=queue` |
 | both `cct_queue_engine` instances and `cct_queue_readout` inside the `cct_queue` netlist above | reset from X | pass, 4, 4 and 5 outputs known for 200 cycles (Icarus under 7 s and 0.4 GB each) | this release | `make gate-small-units GATE_PARTS=queue` |
 | `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | earlier | `make gate-small-units GATE_PARTS=props` |
-| `cct_props` (small build) with the layout parameters and default types | reset from X | not run, the synthesis of its netlist was stopped at 1.9 GB after 9 minutes, when the machine's available memory fell to 1.5 GB | this release | `make gate-small-units GATE_PARTS=props` |
+| `cct_props` (small build, 449,142 cells) with the layout parameters and default types | reset from X | not passed, the kernel killed Icarus for memory at 3.2 GB after 487 s of compiling, beside layouts that left under 0.1 GB available | this release | `make gate-small-units GATE_PARTS=props` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | earlier | `make gate-small-units` |
 | `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | earlier | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) with the peak key in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 1,698 s, 2.7 GB) | earlier | `make gate-top-unit GATE_UNIT=jet` |
@@ -376,13 +376,13 @@ Each line is an open item of this release, with its reason.
   any code. A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist held 9.4 GB in
   Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
   These runs need the machine to themselves, and this release's heavy runs were layouts. Every
-  unit netlist of this release's RTL that was checked passes the reset check, and every one but
+  unit netlist of this release's RTL that finished the reset check passes it, and every one but
   `cct_queue` and `cct_props` passes `small_registers` inside the RTL top (table above). The
-  `cct_props` netlist of this release, with the layout parameters and default types of its
-  parts, has not been made, and `cct_queue` and `cct_props` have not been run inside the RTL
-  top. The `cct_sort_out` build
-  inside the RTL top needed 4.4 GB and 41 minutes in Verilator's front end, and these two are
-  larger.
+  reset check of the `cct_props` netlist of this release, with the layout parameters and
+  default types of its parts, was killed for memory while Icarus compiled it, so its last pass
+  is on the netlist before that change. `cct_queue` and `cct_props` have not been run inside the
+  RTL top. The `cct_sort_out` build inside the RTL top needed 4.4 GB and 41 minutes in
+  Verilator's front end, and these two are larger.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores has not been measured for this release, and the previous release took 36
