@@ -269,8 +269,8 @@ holds the inputs idle and requires every control output of `dv/gate/units.txt` t
 jets, 41 register writes), checked against the model as on the RTL. The runs of this release had
 no memory limit of their own and shared the machine with two layouts. The first of them were
 stopped when the machine's available memory fell under 3 GB. The later ones were left to run,
-with the kernel's highest out-of-memory score so that it would stop them before a layout, and the
-run it stopped is listed as not passed. Runs of earlier releases were limited to 2.5 GB per
+with a raised out-of-memory score so that the kernel would stop them before a layout, and the
+runs it stopped are listed as not passed. Runs of earlier releases were limited to 2.5 GB per
 process, and the runs on the whole netlist to 5 GB. The verification notes describe the checks.
 
 Every netlist is checked as the flow writes it. The fan-in cone cut of `cct_sort_out` is gone
@@ -284,7 +284,7 @@ write cycle and the spy event at T0 beside a command. The `cct_jet` rows are fro
 the peak key, and the earlier `cct_props` (small build) row from the RTL with the far-tower
 slots, before its parts gained their layout parameters and default types. The small-build
 netlists of `cct_sort_out` and `cct_queue` made for this release are 180 and 163 cells smaller
-than those of the earlier rows (209,277 and 270,480 cells), which passed the reset check too.
+than those of the earlier release (209,277 and 270,480 cells), which passed the reset check too.
 
 | unit | check | result | RTL | make target |
 | --- | --- | --- | --- | --- |
