@@ -2523,8 +2523,8 @@ zero delays, so these runs check function and reset, not timing.
 ``make synth`` does, keeps the one instance (``GATE_PART_<name>`` in the Makefile gives its module
 and path) and maps it with the same commands. A kept unit is mapped on its own in the whole-design
 run as well, so these netlists come from the same elaboration and mapping as the modules of the
-whole netlist, but they have not been compared with them. Most take 3 to 7 minutes and under
-1.2 GB on a loaded machine. The largest, ``cct_props`` (449,384 cells), took 10 minutes and
+whole netlist, but they have not been compared with them. Most take 2 to 12 minutes and under
+1.2 GB on a loaded machine. The largest, ``cct_props`` (449,142 cells), took 15 minutes and
 2.1 GB, against about 40 minutes and 6 GB for the whole build. Timing is not run on them.
 
 .. list-table:: Gate-level targets
@@ -2725,7 +2725,8 @@ has left, because the register then holds the last beat.
 The whole ``synth-unit`` netlist of ``cct_sort_out`` (299,442 cells) now passes the reset check
 for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Icarus to compile
 it, and it is in ``GATE_UNITS`` with the other ``synth-unit`` netlists. The small-build netlist
-of the current RTL (209,277 cells) passes it too (``make gate-small-units GATE_PARTS=sort_out``).
+of this release's RTL (209,097 cells) passes it too (``make gate-small-units
+GATE_PARTS="sort_out queue"``).
 ``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run
 since.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
@@ -2757,10 +2758,25 @@ not passed. These passed, with the peak of the largest process:
 * the reset check of the small-build ``cct_props`` with the far-tower slots (449,384 cells,
   4.6 GB and 13 minutes for Icarus to compile it),
 * ``cct_jet`` and ``cct_calib`` inside the RTL top (2.7 GB and 2.5 GB in Verilator's front
-  end).
+  end),
+* ``cct_sort_out`` (209,097 cells) inside the RTL top, on the RTL of this release (4.4 GB and
+  41 minutes in Verilator's front end, then 1.6 GB and 10 minutes for the C++ with 2 jobs).
 
-``cct_sort_out``, ``cct_queue`` and ``cct_props`` (209,277 to 449,384 cells) have no result
-inside the RTL top. The build for ``cct_sort_out`` was stopped for memory twice in Verilator's
-front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, beside layouts in detailed routing
-that held about 17 GB, and the other two were not started. The first build for ``cct_calib``
-was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
+Earlier builds for ``cct_sort_out`` inside the RTL top were stopped twice for memory in
+Verilator's front end, at 2.1 GB after 4 minutes and at 2.0 GB after 19 s, beside layouts in
+detailed routing that held about 17 GB. Sampled every 10 s, the front end that passed held
+2.0 GB for its first 31 minutes and rose to its peak of 4.4 GB in the last 10. The first build for
+``cct_calib`` was stopped in the same way, at 1.2 GB after 3 minutes, before the second passed.
+``cct_queue`` and ``cct_props`` have no result inside the RTL top. After the ``cct_sort_out``
+build the layouts left less than 6 GB available for most of the time, and the one longer spell
+with more memory went to the reset checks of the new ``cct_queue`` and ``cct_props`` netlists.
+
+The netlists of ``cct_ingest``, ``cct_csr_spy``, ``cct_sort_out``, ``cct_queue`` and
+``cct_props`` were made again from this release's RTL. Each ``cct_ingest`` and ``cct_csr_spy``
+netlist passes the reset check and ``small_registers`` inside the RTL top, and ``gate-self``
+still sees X. The reset check of the new ``cct_queue`` netlist (270,317 cells) passes on its
+second run, with 2.8 GB for Icarus to compile it. The first was killed by the kernel for memory
+at 2.7 GB after 92 s of compiling, beside layouts that held about 17 GB. The reset check of the
+new ``cct_props`` netlist (449,142 cells) did not finish, because the kernel killed Icarus for
+memory at 3.2 GB after 487 s of compiling. Its last passing reset check is on the netlist before
+its parts gained their layout parameters and default types.
