@@ -295,9 +295,14 @@ now that its whole large-parameter netlist passes the reset check. The whole-net
 write every combinational cell as an assignment, and that rewrite stays until they run plainly.
 
 Rows marked "this release" ran on the RTL of this release, with their netlists made again from
-it. Rows marked "earlier" were measured on the RTL of an earlier release and have not been run
-again. The `cct_ingest` and `cct_csr_spy` rows are from the RTL with the resync search from the
-write cycle and the spy event at T0 beside a command. The `cct_jet` rows are from the RTL with
+it, before its last three fixes. These are the spy's watch of the frame reports (`cct_csr_spy`),
+the reset of the deskew valid bits (`cct_ingest`) and the bank clear of `cct_sort_out` (design
+review rows 46 to 48), and the named widths, which change no logic. The netlists of those three
+units have not been checked with the fixes, except the large-parameter `cct_ingest` netlist, which
+passes the reset check with 14 outputs known (run by `dv/gate/reset_check.py` directly). Rows
+marked "earlier" were measured on the RTL of an earlier release and have not been run again. The
+`cct_ingest` and `cct_csr_spy` rows are from the RTL with the resync search from the write cycle
+and the spy event at T0 beside a command. The `cct_jet` rows are from the RTL with
 the peak key, and the earlier `cct_props` (small build) row from the RTL with the far-tower
 slots, before its parts gained their layout parameters and default types. The small-build
 netlists of `cct_sort_out` and `cct_queue` made for this release are 180 and 163 cells smaller
