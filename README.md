@@ -208,6 +208,7 @@ place of assertions, neither of which changes the logic.
 | `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
 | `cct_sort_out_fifo` | as in the product (80 beats of 129 bits), 20 % utilization | 2,750 | 300 | 9 | 5,847 um<sup>2</sup> | 22 % | +1,224 ps / +1,372 ps | +17 ps / +12 ps | 0 | 50 min, 3.4 GB | `make pnr-unit UNIT=cct_sort_out_fifo` |
 | `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
+| `cct_split_delay` | small build | 26,384 | 3,450 | 18 | 19,200 um<sup>2</sup> | 44 % | +882 ps / +1,373 ps | +61 ps / +49 ps | 0 | 195 min, 10.4 GB | `make pnr-unit UNIT=cct_split_delay` |
 | `cct_sums` | small build | 31,568 | 3,091 | 0 | 9,888 um<sup>2</sup> | 43 % | +335 ps / +1,420 ps | +47 ps / +20 ps | 0 | 126 min, 9.6 GB | `make pnr-unit UNIT=cct_sums` |
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
 
@@ -216,7 +217,6 @@ before buffering and the clock tree.
 
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
-| `cct_split_delay` | small build | 18,791 | passes clock tree synthesis and global routing (no overflow) with the 5 um halo; in detailed routing when this release was recorded | `make pnr-unit UNIT=cct_split_delay` |
 | `cct_jet` | 4 eta, 1 lane | 38,977 | global routing done with the peak key; detailed routing stopped in its first iteration to keep the machine's memory for two other runs | `make pnr-unit UNIT=cct_jet` |
 | `cct_pileup` | 8 eta, 2 lanes | 24,957 | routed with the 5 um halo and no hold margin: 25,490 cells, 2,114 flops, 2 macros, 9,374 um<sup>2</sup> at 42 %, every net routed, no DRC violation, setup +1,028 ps / +1,779 ps, hold +40 ps at the slow corner and -5.9 ps at the fast corner (write data of a RAM tile), 150 min, 8.2 GB; to be run again with the hold margin | `make pnr-unit UNIT=cct_pileup` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing, because its spy capture changed in this release | `make pnr-unit UNIT=cct_csr_spy` |
