@@ -184,8 +184,9 @@ are after detailed routing, timed on the extracted parasitics at the ASAP7 slow 
 with the flow on two to four threads beside other jobs, so the run times are long. Utilization
 is the cell area over the core area. Every unit in the table has every net routed. The run time
 is the sum of the flow's stage times. `PNR_KEEP=1` continues a run from its last finished stage
-when the unit's RTL, parameters and config are unchanged, and the `cct_sums` run was continued
-that way from global routing.
+when the unit's RTL, parameters and config are unchanged. The `cct_sums` and `cct_split` runs
+were continued that way from global routing, `cct_split` because its detailed routing had to
+wait for memory.
 
 The macro halo beside the pins is 5 um since this release (2 um before), because the RAM tiles
 have their pins on one long side and the 2 um halo left no placement rows at the pins, where
@@ -208,6 +209,7 @@ place of assertions, neither of which changes the logic.
 | `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
 | `cct_sort_out_fifo` | as in the product (80 beats of 129 bits), 20 % utilization | 2,750 | 300 | 9 | 5,847 um<sup>2</sup> | 22 % | +1,224 ps / +1,372 ps | +17 ps / +12 ps | 0 | 50 min, 3.4 GB | `make pnr-unit UNIT=cct_sort_out_fifo` |
 | `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
+| `cct_split` | 4 eta, 1 lane | 25,589 | 5,016 | 0 | 9,905 um<sup>2</sup> | 43 % | +895 ps / +1,497 ps | +51 ps / +20 ps | 0 | 114 min, 9.3 GB | `make pnr-unit UNIT=cct_split` |
 | `cct_split_delay` | small build | 26,384 | 3,450 | 18 | 19,200 um<sup>2</sup> | 44 % | +882 ps / +1,373 ps | +61 ps / +49 ps | 0 | 195 min, 10.4 GB | `make pnr-unit UNIT=cct_split_delay` |
 | `cct_sums` | small build | 31,568 | 3,091 | 0 | 9,888 um<sup>2</sup> | 43 % | +335 ps / +1,420 ps | +47 ps / +20 ps | 0 | 126 min, 9.6 GB | `make pnr-unit UNIT=cct_sums` |
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
@@ -222,7 +224,6 @@ before buffering and the clock tree.
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing, because its spy capture changed in this release | `make pnr-unit UNIT=cct_csr_spy` |
 | `cct_ingest` | small build | 30,943 (earlier RTL) | not run; its lock search changed in this release | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | not run | `make pnr-unit UNIT=cct_calib` |
-| `cct_split` | 4 eta, 1 lane | 24,773 (earlier run) | not run | `make pnr-unit UNIT=cct_split` |
 | `cct_queue_engine` | small build | 36,084 (earlier run) | not run | `make pnr-unit UNIT=cct_queue_engine` |
 | `cct_sort_out_fifo` | as in the product (80 beats of 129 bits) | 1,827 | floorplan only | `make pnr-unit UNIT=cct_sort_out_fifo` |
 | `cct_props_gather` | 4 eta, 1 lane | 23,865 | floorplan only | `make pnr-unit UNIT=cct_props_gather` |
