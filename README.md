@@ -337,7 +337,7 @@ than those of the earlier release (209,277 and 270,480 cells), which passed the 
 | `cct_ingest` (small build, 30,374 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 115 s and 0.9 GB, C++ compile 307 s and 0.9 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=ingest JOBS=2` |
 | `cct_csr_spy` (small build, 34,131 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630, 41 register writes and 101 reads checked, no spy readout in this case (front end 138 s and 0.9 GB, C++ compile 310 s and 1.0 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=csr_spy JOBS=2` |
 | `cct_ingest` (small build, 29,829 cells) with the deskew valid register, in the RTL top | `small_registers`, `small_late_lock`, `small_lock_discard` | pass, 8, 11 and 16 frames, all exact, L = 630 (front end 105 s and 0.9 GB, C++ compile 175 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest GATE_CASE="small_registers small_late_lock small_lock_discard" JOBS=2` |
-| `cct_csr_spy` (small build, 34,321 cells) with the watch of the frame reports, in the RTL top | `small_registers`, `small_fifo_edges`, `small_spy_disarm_t0` | pass, 8, 22 and 10 frames, L = 630, every frame exact except the 9 of `small_fifo_edges` that the case checks for order only, spy readouts checked in the last two (front end 141 s and 0.9 GB, C++ compile 183 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=csr_spy GATE_CASE="small_registers small_fifo_edges small_spy_disarm_t0" JOBS=2` |
+| `cct_csr_spy` (small build, 34,321 cells) with the watch of the frame reports, in the RTL top | `small_registers`, `small_fifo_edges`, `small_spy_disarm_t0` | pass, 8, 22 and 10 frames, L = 630, every frame exact except the 9 of `small_fifo_edges` that the case checks for order only (front end 141 s and 0.9 GB, C++ compile 183 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=csr_spy GATE_CASE="small_registers small_fifo_edges small_spy_disarm_t0" JOBS=2` |
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
 | `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
