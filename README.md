@@ -214,18 +214,18 @@ place of assertions, neither of which changes the logic.
 | `cct_sums` | small build | 31,568 | 3,091 | 0 | 9,888 um<sup>2</sup> | 43 % | +335 ps / +1,420 ps | +47 ps / +20 ps | 0 | 126 min, 9.6 GB | `make pnr-unit UNIT=cct_sums` |
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
 
-The units below have no layout result. The cell counts are from the flow's own synthesis stage,
-before buffering and the clock tree.
+The units below have no passing layout. The cell counts are from the flow's own synthesis stage,
+before buffering and the clock tree. Only the `cct_pileup` run is from this release, and the other
+states are those of earlier releases.
 
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
 | `cct_jet` | 4 eta, 1 lane | 38,977 | global routing done with the peak key; detailed routing stopped in its first iteration to keep the machine's memory for two other runs | `make pnr-unit UNIT=cct_jet` |
 | `cct_pileup` | 8 eta, 2 lanes | 24,957 | routed with the 5 um halo and no hold margin: 25,490 cells, 2,114 flops, 2 macros, 9,374 um<sup>2</sup> at 42 %, every net routed, no DRC violation, setup +1,028 ps / +1,779 ps, hold +40 ps at the slow corner and -5.9 ps at the fast corner (write data of a RAM tile), 150 min, 8.2 GB; to be run again with the hold margin | `make pnr-unit UNIT=cct_pileup` |
-| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing, because its spy capture changed in this release | `make pnr-unit UNIT=cct_csr_spy` |
-| `cct_ingest` | small build | 30,943 (earlier RTL) | not run; its lock search changed in this release | `make pnr-unit UNIT=cct_ingest` |
+| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing in an earlier release, and its spy capture has changed twice since | `make pnr-unit UNIT=cct_csr_spy` |
+| `cct_ingest` | small build | 30,943 (earlier RTL) | not run since its lock search and deskew valid bits changed | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | not run | `make pnr-unit UNIT=cct_calib` |
 | `cct_queue_engine` | small build | 36,084 (earlier run) | not run | `make pnr-unit UNIT=cct_queue_engine` |
-| `cct_sort_out_fifo` | as in the product (80 beats of 129 bits) | 1,827 | floorplan only | `make pnr-unit UNIT=cct_sort_out_fifo` |
 | `cct_props_gather` | 4 eta, 1 lane | 23,865 | floorplan only | `make pnr-unit UNIT=cct_props_gather` |
 | `cct_props_far` | 8 eta, 2 lanes, 8 labels | 33,280 | floorplan only | `make pnr-unit UNIT=cct_props_far` |
 | `cct_props_seeds` | small build | 34,345 | floorplan only | `make pnr-unit UNIT=cct_props_seeds` |
@@ -380,21 +380,23 @@ Each line is an open item of this release, with its reason.
 - Two corners of the jets are reached by no case: a saturated tower exactly five towers from the
   centre with J at most 65535 (which needs an area term that keeps the jet off that tower), and
   eight jet candidates in one row of the large build (seven is the most built so far).
-- `make pnr` has not passed. Four units pass (`cct_queue_readout`, `cct_seed`, `cct_sums`,
-  `cct_sweep`: every net routed, no DRC violation, no negative setup or hold slack at either
-  corner), `cct_sweep` with the 2 um macro halo of the config before this release's change. The
-  others have no result (layout tables above): `cct_split_delay` passes clock tree synthesis and
-  global routing with the 5 um halo and was in detailed routing when this release was recorded,
-  `cct_jet` was stopped in detailed routing for memory, `cct_pileup` reached global routing with
-  the old halo, `cct_csr_spy` and `cct_ingest` changed in this release after their runs were
-  planned, `cct_calib`, `cct_split` and `cct_queue_engine` were not run, and the seven parts of
-  `cct_props` and `cct_sort_out` have been taken only to floorplan. Detailed routing is the long
-  stage (up to 9.6 GB and about two hours per unit here), and three at a time do not fit the
-  machine's memory. Its early iterations show mostly M2 end-of-line violations, and lower
-  placement density or cell padding may shorten it, which has not been tried because it would
-  change the units laid out so far. Most hold buffers sit on paths from input ports (4,380 of
-  5,255 in `cct_split_delay`), because the SDC's minimum input delay of 125 ps is below the
-  clock insertion delay at the fast corner (about 230 to 250 ps).
+- `make pnr` has not passed. Seven units pass (`cct_queue_readout`, `cct_seed`, `cct_sums`,
+  `cct_sweep`, `cct_sort_out_fifo`, `cct_split_delay` and `cct_split`: every net routed, no DRC
+  violation, no negative setup or hold slack at either corner), `cct_sweep` with the 2 um macro
+  halo of the config before this release's change. `cct_pileup` routes with every net, no DRC
+  violation and setup met, but misses hold at the fast corner by 5.9 ps on the write data of a
+  RAM tile. The config now repairs hold with a 20 ps margin, and its run with the margin was
+  under way when this release was recorded. The others have no result in this release (layout
+  tables above): `cct_jet` was stopped in detailed routing for memory in an earlier release,
+  `cct_csr_spy` and `cct_ingest` have changed since their last runs were planned, `cct_calib` and
+  `cct_queue_engine` were not run, and the six parts of `cct_props` and `cct_sort_out` other
+  than the output FIFO have been taken only to floorplan. Detailed routing is the long stage (up
+  to 10.4 GB and one to three hours per unit here, on four threads), and only two fit the
+  machine's memory at a time. Its early iterations show mostly M2 end-of-line violations, and
+  lower placement density or cell padding may shorten it, which has not been tried because it
+  would change the units laid out so far. Most hold buffers sit on paths from input ports (4,380
+  of 5,255 in an earlier `cct_split_delay` run), because the SDC's minimum input delay of 125 ps
+  is below the clock insertion delay at the fast corner (about 230 to 250 ps).
 - The gate-level release checks on the whole small-build netlist (`make gate-small`,
   `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
   netlist of the RTL before the jet peak key and the far-tower slots, with a limit of 5 GB, and
