@@ -2131,9 +2131,13 @@ equivalent, and row 26, whose fault leaves a combinational sum unassigned so tha
 settle the model before any check runs and ``make elab`` rejects the latch. Both reasons are in
 the table.
 
-In the last full run, inside ``.ci/run`` on eight cores before the last RTL changes of this
-release, the 82 rows gave 78 caught, 2 proved equivalent, 2 waived and no survivor. The run
-before it (``make mutants`` with ``JOBS=2`` on two cores of a shared machine) gave 66 caught of
+In the last full run, inside ``.ci/run`` on four cores on the final RTL, the 84 rows gave 80
+caught, 2 proved equivalent, 2 waived and no survivor. The 4 rows of the ingest unit (7, 10, 20
+and 29) were counted as caught there by the lane check's summary line, which named its count of
+mismatches even when it was zero and so matched the runner's pattern of a failed check. The line
+now names the count as errors, and those 4 rows were run again on their own
+(``IDS="7 10 20 29" make mutants``), all 4 caught by a failed check. Mutant rows 91 and 92 put the two far-slot faults of design
+review row 37 into the far stage. The run before the last (``make mutants`` with ``JOBS=2`` on two cores of a shared machine) gave 66 caught of
 the 70 rows of that time. It took 15 minutes, including a rerun of the sort and output unit test,
 and the proofs of rows 69 and 74 took 207 s and 308 s in that run.
 

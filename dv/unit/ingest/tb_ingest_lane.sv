@@ -174,7 +174,7 @@ module tb_ingest_lane
       $display("lane: %0d frame words checked, expected %0d", words_seen, ExpectedWords);
       errors++;
     end
-    $display("lane: %0d cycles checked, %0d mismatches", cycles, errors);
+    $display("lane: %0d cycles checked, %0d errors", cycles, errors);
     done = 1'b1;
   end
 

@@ -100,29 +100,29 @@ All figures below come from the make target named beside them, run with seed 1 o
 this release unless the row says otherwise. Targets are the requirements' figures. Timing is
 pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
-The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` come from runs made
-before the last RTL changes of this release (the resync search from the write cycle, the spy
-event at its T0 beside a command, the own label of the properties finalize, and the default types
-and size parameters of the properties and output units). No run of these targets on the final RTL
-is recorded. The `make test-top` figures cover the 65 CI cases of that run, and the 43 CI cases
-added since (108 in all) are not in them.
+The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` come from one
+`.ci/run` on a clean clone of the final RTL. The long runs (`make test-latency`,
+`make test-showers` and `make test-convergence`) ran on the RTL before the last fixes of this
+release (design review rows 46 to 48: the spy's watch of the frame reports, the reset of the
+deskew valid bits and the bank clear of the output unit) and the named widths, and have not been
+run again.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 in both builds on every exact frame of the 65 CI cases of that run (4,761 of 4,782 frames), variation 0 | `make test-top` |
+| latency | at most 640, no variation | L = 630 in both builds on every frame of the 127 CI cases, variation 0 in each. Of the 5,662 frames 5,605 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of every frame of those 65 cases bit-exact, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,605 exact frames of the 127 CI cases bit-exact, both builds | `make test-top` |
 | convergence | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
 | far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy events (8,028 with the earlier three records per row), 0 of 20,000 shower events and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) against a float split of the shares, and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs 1 to 8 apart, hot towers beside single counts, patterns repeating around phi, seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
-| coverage | 90 % of lines and branches, cover points hit | 98.8 % of lines (733 of 742) and 98.7 % of branches (991 of 1,004), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
-| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) in 328 s on two cores, each under 1.2 GB: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
-| mutants | every row caught or waived with a reason | 82 rows: 78 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
+| coverage | 90 % of lines and branches, cover points hit | 98.8 % of lines (737 of 746) and 98.7 % of branches (995 of 1,008), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
+| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26), 606 s of proof time run two at a time: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
+| mutants | every row caught or waived with a reason | 84 rows: 80 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived. The 4 rows of the ingest unit were counted as caught there by a summary line of the ingest unit test, which is now worded so that it cannot, and were run again alone, all 4 caught by a failed check (`IDS="7 10 20 29" make mutants`) | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -413,46 +413,38 @@ Each line is an open item of this release, with its reason.
   Verilator's front end, and these two are larger.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
-- CI on two cores misses the half-hour aim by a wide margin. `.ci/run` on a clean clone of this
-  release, pinned to two cores (`taskset -c 6,7`) on a machine shared with two layout runs and
-  other jobs, took 8,468 s of wall time and 9,762 s of processor time (user and system). Half the
-  processor time, about 4,900 s (81 minutes), is what a run on two cores of its own would need,
-  where the previous release took 2,189 s. The wall times below are inflated by the other jobs, and the processor times are
-  the reliable figures. All targets passed.
+- CI on two cores misses the half-hour aim of the requirements by a wide margin. `.ci/run` on a
+  clean clone of the final RTL, pinned to four cores (`taskset -c 0-3`) beside a layout run and
+  gate-level runs, took 3,671 s of wall time and 10,105 s of processor time (user and system),
+  with every target passing. Half the processor time, about 5,050 s (84 minutes), is what two
+  cores of their own would need at best. An earlier run of the same kind on two shared cores
+  took 8,468 s of wall time and 9,762 s of processor time. Both machines were loaded, which
+  inflates processor time as well, so these are upper figures. The release before last took
+  2,189 s on two cores with 48 top-level CI cases and 70 mutant rows, against 127 cases and 84
+  rows now.
 
-  | target | wall | processor |
+  | target | wall, four cores | processor |
   | --- | --- | --- |
-  | `make lint` | 42 s | 73 s |
-  | `make elab` | 270 s | 313 s |
-  | `make test` | 2,880 s | 3,497 s |
-  | `make formal` | 531 s | 581 s |
-  | `make coverage` | 10 s | 8 s |
-  | `make mutants` | 4,735 s | 5,290 s |
+  | `make lint` | 42 s | 78 s |
+  | `make elab` | 222 s | 283 s |
+  | `make test` | 1,470 s | 3,591 s |
+  | `make formal` | 183 s | 572 s |
+  | `make coverage` | 9 s | 9 s |
+  | `make mutants` | 1,744 s | 5,572 s |
 
-  `make mutants` and `make test` take 90 % of the processor time. In `make mutants` the
-  cluster testbench takes the most: its warm-up and 18 copies spent 3,011 s of the 7,791 s of
-  copy and build time in `build/mutants/times.tsv`. The copy paths do not defeat the cache. By
-  hand, the copy of row 12, whose fault leaves the generated headers as they were, found 26 of its
-  27 compiles in the cache and took 46 s of processor time, against 165 s for the unchanged
-  testbench. Row 12 took 95 s in the run, while most other cluster copies took 150 to 165 s. Their
-  faults change a loop bound, a local parameter or a constant, which changes the headers that
-  every compile includes, so we expect those copies to be compiled nearly in full. We did not
-  check this copy by copy. Over the whole run ccache hit 2,054 of 3,134 compiles (66 %). In
-  `make test` the simulations of the 108 top-level CI cases took 616 s of processor time (537 s of
-  it on the large build), and the rest goes to the two instrumented top-level builds, the model's
-  expansion of the cases (181 s for `showers_ci` alone, measured by hand) and the unit builds, in
-  which the sweep unit's Verilator front end alone takes about 170 s with coverage counters.
-  `make elab` spends most of its wall time on the large build, which runs alone after the small
-  one has finished (238 s of processor time against 66 s).
-- Since that run the formal proofs run two side by side under `make -j2 formal`, the longest
-  first, and the mutant copies of the heavy units (sweep, cluster, queue and front end) go ahead of
-  the others, so that short jet copies end the run instead of one cluster copy. Neither changes
-  a proof, a row or a test. One `make -j2 formal` pinned to the same two cores took 303 s of wall
-  time and 557 s of processor time, against 531 s and 581 s in the run above, with every proof
-  passing. An earlier such run, while a mutant run shared the two cores, took 649 s, and
-  `queue_copies_large` took 467 s of its 600 s limit there, so a heavily loaded machine can bring
-  it close to a time-out. The new order of the mutant copies has been tried on four rows only
-  (`make mutants IDS="45 64 6 11"`, all caught), not in a full `make mutants`.
+  `make mutants` and `make test` take 90 % of the processor time. In the two-core run the cluster
+  testbench's warm-up and 18 mutant copies spent 3,011 s of the 7,791 s of copy and build time in
+  `build/mutants/times.tsv`. Most of its faults change a loop bound, a local parameter or a
+  constant, which changes headers that every compile includes, so those copies are compiled
+  nearly in full (46 s of processor time for a copy whose fault leaves the headers alone, against
+  about 150 s for most others, checked by hand on one copy). Over the four-core run ccache hit
+  2,083 of 3,272 compiles (64 %). In `make test` the simulations of the top-level CI cases take
+  about 600 s, most of it on the large build, and the rest goes to the instrumented top-level and
+  unit builds and to the model's expansion of the cases (181 s for `showers_ci` alone, measured
+  by hand). The proofs run two side by side (`make -j2 formal`), the longest first, and the
+  mutant copies of the sweep, cluster, queue and front-end units go ahead of the others, so that
+  short copies end the run. `queue_copies_large` took 467 s of its 600 s limit in one run on two
+  cores shared with a mutant run, so a heavily loaded machine can bring it close to a time-out.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
