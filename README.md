@@ -410,7 +410,10 @@ Each line is an open item of this release, with its reason.
   default types of its parts, was killed for memory while Icarus compiled it, so its last pass
   is on the netlist before that change. `cct_queue` and `cct_props` have not been run inside the
   RTL top. The `cct_sort_out` build inside the RTL top needed 4.4 GB and 41 minutes in
-  Verilator's front end, and these two are larger.
+  Verilator's front end, and these two are larger. The last three fixes of this release (design
+  review rows 46 to 48) came after most of these runs. With them, the `cct_ingest` and
+  `cct_csr_spy` netlists pass three cases each inside the RTL top (rows marked "final"), and the
+  `cct_sort_out` netlist has not been checked.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores misses the half-hour aim of the requirements by a wide margin. `.ci/run` on a
