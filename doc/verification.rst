@@ -1734,10 +1734,10 @@ jets, HT and missing ET, so "bit-exact" includes them.
      - 630 on every frame, variation 0
      - 90 cycles between all 19,999 pairs
    * - ``make test-top``
-     - 4,782 in the 65 CI cases of that run (4,761 exact), every one bit-exact, and the spy
-       packets of ``spy``, ``small_spy`` and ``lock_corners``. The run was made before the last
-       RTL changes of this release, and the 43 CI cases added since are not in it
-     - 630 on every exact frame, variation 0
+     - 5,662 in the 127 CI cases, in one ``.ci/run`` on the final RTL. 5,605 are bit-exact, 54
+       are checked for order only where their cases plan it and 3 are cut by a reset on purpose,
+       and the spy packets of the spy cases are checked word by word
+     - 630 on every frame, variation 0
      - 90 cycles within each run of slots
 
 ``make test-showers`` (``showers_20k``) passed on the release RTL: 20,000 of 20,000 frames,
@@ -2003,9 +2003,9 @@ Results
 
 We ran ``make coverage`` with seed 1 inside ``.ci/run`` on eight cores. All eight unit
 testbenches and the 48 CI top-level cases of that time passed on the instrumented builds, and
-every cover point was hit. A later ``.ci/run`` with 65 CI cases gave 98.8 % of lines (733 of
-742 points) and 98.7 % of branches (991 of 1,004), with every cover point hit. The table below
-is from the earlier run. Both runs were made before the last RTL changes of this release. A point
+every cover point was hit. The ``.ci/run`` on the final RTL with 127 CI cases gave 98.8 % of
+lines (737 of 746 points) and 98.7 % of branches (995 of 1,008), with every cover point hit. The
+table below is from the earlier run, made before the last RTL changes of this release. A point
 is Verilator's, so a line figure counts blocks and decision arms rather than source lines.
 
 .. list-table::
