@@ -448,6 +448,19 @@ Each line is an open item of this release, with its reason.
   mutant copies of the sweep, cluster, queue and front-end units go ahead of the others, so that
   short copies end the run. `queue_copies_large` took 467 s of its 600 s limit in one run on two
   cores shared with a mutant run, so a heavily loaded machine can bring it close to a time-out.
+- A review of the RTL against the coding rules left these open. The register block's write and
+  read enables are not gated by reset, so a master that holds `AWVALID` and `WVALID` during reset
+  pulses table-write and command enables inside the block. The ready outputs are low then, so no
+  transfer is accepted, and every receiver is held in the same reset, so nothing changes today.
+  The properties finalize starts the odd bank first when both banks are ready in one cycle,
+  which the 90-cycle event spacing never allows and an order assertion would catch. Some widths
+  are still literals (the table address, phase and lane skew of the register block and the top
+  level, and the cluster count of the output unit), and about half of the comment blocks are
+  bare labels rather than the three quarters the house style asks for.
+- Some meeting points are specified but driven by no case: a `SPY_EVENT` read beside a
+  `SPY_CTRL` command, and a reset that catches a write whose address was accepted without its
+  data. The specification does not say which header is the wrong one when the crossing IDs in a
+  lock window differ, and the model takes the first cycle in which two IDs have been seen.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
