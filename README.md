@@ -299,7 +299,7 @@ Rows marked "this release" ran on the RTL of this release, with their netlists m
 it, before its last three fixes. These are the spy's watch of the frame reports (`cct_csr_spy`),
 the reset of the deskew valid bits (`cct_ingest`) and the bank clear of `cct_sort_out` (design
 review rows 46 to 48), and the named widths, which change no logic. The netlists of those three
-units have not been checked with the fixes, except in the rows marked "final", and the
+units have been checked with the fixes only in the rows marked "final" and in the
 large-parameter `cct_ingest` netlist, which passes the reset check with 14 outputs known (run by
 `dv/gate/reset_check.py` directly). Rows
 marked "earlier" were measured on the RTL of an earlier release and have not been run again. The
@@ -338,6 +338,7 @@ than those of the earlier release (209,277 and 270,480 cells), which passed the 
 | `cct_csr_spy` (small build, 34,131 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630, 41 register writes and 101 reads checked, no spy readout in this case (front end 138 s and 0.9 GB, C++ compile 310 s and 1.0 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=csr_spy JOBS=2` |
 | `cct_ingest` (small build, 29,829 cells) with the deskew valid register, in the RTL top | `small_registers`, `small_late_lock`, `small_lock_discard` | pass, 8, 11 and 16 frames, all exact, L = 630 (front end 105 s and 0.9 GB, C++ compile 175 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest GATE_CASE="small_registers small_late_lock small_lock_discard" JOBS=2` |
 | `cct_csr_spy` (small build, 34,321 cells) with the watch of the frame reports, in the RTL top | `small_registers`, `small_fifo_edges`, `small_spy_disarm_t0` | pass, 8, 22 and 10 frames, L = 630, every frame exact except the 9 of `small_fifo_edges` that the case checks for order only (front end 141 s and 0.9 GB, C++ compile 183 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=csr_spy GATE_CASE="small_registers small_fifo_edges small_spy_disarm_t0" JOBS=2` |
+| `cct_sort_out` (small build, 209,241 cells) with the bank clear fix, in the RTL top | `small_registers`, `small_release_held` | pass, 8 and 13 frames, L = 630, every frame exact except the 5 of `small_release_held` that the case checks for order only (front end 1,940 s and 4.4 GB, C++ compile 322 s and 1.6 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sort_out GATE_CASE="small_registers small_release_held" JOBS=2` |
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
 | `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
 | whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
@@ -411,9 +412,9 @@ Each line is an open item of this release, with its reason.
   is on the netlist before that change. `cct_queue` and `cct_props` have not been run inside the
   RTL top. The `cct_sort_out` build inside the RTL top needed 4.4 GB and 41 minutes in
   Verilator's front end, and these two are larger. The last three fixes of this release (design
-  review rows 46 to 48) came after most of these runs. With them, the `cct_ingest` and
-  `cct_csr_spy` netlists pass three cases each inside the RTL top (rows marked "final"), and the
-  `cct_sort_out` netlist has not been checked.
+  review rows 46 to 48) came after most of these runs. With them, the `cct_ingest`,
+  `cct_csr_spy` and `cct_sort_out` netlists pass their cases inside the RTL top (rows marked
+  "final").
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores misses the half-hour aim of the requirements by a wide margin. `.ci/run` on a
