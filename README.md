@@ -200,14 +200,18 @@ is nine RAM tiles and few cells, and at the 40 % utilization of the other units 
 its tiles filled the core, so macro placement failed. It is laid out at 20 %. Hold is now
 repaired with a 20 ps margin after clock tree synthesis and global routing, because `cct_pileup`
 was repaired to zero margin and then routed with a hold slack of -5.9 ps at the fast corner, on
-the write data of a RAM tile. The units in the table below were laid out before the margin was
-added. Since their runs, the RTL of these units has changed only in named widths and in the
-place of assertions, neither of which changes the logic.
+the write data of a RAM tile. With the margin it passes, continued with `PNR_KEEP=1` from
+placement (its run time counts the stages of both runs up to placement and the second run from
+clock tree synthesis, whose detailed routing ran on eight threads). The other units in the table
+below were laid out before the margin was added. Since their runs, the RTL of every unit in the
+table has changed only in named widths and in the place of assertions, neither of which changes
+the logic.
 
 | unit | configuration | cells | flops | macros | core area | utilization | worst setup slack, slow / fast corner | worst hold slack, slow / fast corner | DRC violations | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_queue_readout` | small build | 2,685 | 431 | 0 | 854 um<sup>2</sup> | 46 % | +1,153 ps / +1,339 ps | +14 ps / +43 ps | 0 | 13 min, 1.8 GB | `make pnr-unit UNIT=cct_queue_readout` |
 | `cct_sort_out_fifo` | as in the product (80 beats of 129 bits), 20 % utilization | 2,750 | 300 | 9 | 5,847 um<sup>2</sup> | 22 % | +1,224 ps / +1,372 ps | +17 ps / +12 ps | 0 | 50 min, 3.4 GB | `make pnr-unit UNIT=cct_sort_out_fifo` |
+| `cct_pileup` | 8 eta, 2 lanes, 20 ps hold margin | 25,922 | 2,114 | 2 | 9,374 um<sup>2</sup> | 42 % | +1,027 ps / +1,779 ps | +62 ps / +15 ps | 0 | 65 min, 9.4 GB | `make pnr-unit UNIT=cct_pileup` |
 | `cct_seed` | small build | 11,303 | 1,204 | 0 | 3,645 um<sup>2</sup> | 42 % | +1,282 ps / +1,638 ps | +29 ps / +40 ps | 0 | 128 min, 4.1 GB | `make pnr-unit UNIT=cct_seed` |
 | `cct_split` | 4 eta, 1 lane | 25,589 | 5,016 | 0 | 9,905 um<sup>2</sup> | 43 % | +895 ps / +1,497 ps | +51 ps / +20 ps | 0 | 114 min, 9.3 GB | `make pnr-unit UNIT=cct_split` |
 | `cct_split_delay` | small build | 26,384 | 3,450 | 18 | 19,200 um<sup>2</sup> | 44 % | +882 ps / +1,373 ps | +61 ps / +49 ps | 0 | 195 min, 10.4 GB | `make pnr-unit UNIT=cct_split_delay` |
@@ -215,13 +219,11 @@ place of assertions, neither of which changes the logic.
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
 
 The units below have no passing layout. The cell counts are from the flow's own synthesis stage,
-before buffering and the clock tree. Only the `cct_pileup` run is from this release, and the other
-states are those of earlier releases.
+before buffering and the clock tree. The states are those of earlier releases.
 
 | unit | configuration | cells after the flow's synthesis | state | make target |
 | --- | --- | --- | --- | --- |
 | `cct_jet` | 4 eta, 1 lane | 38,977 | global routing done with the peak key; detailed routing stopped in its first iteration to keep the machine's memory for two other runs | `make pnr-unit UNIT=cct_jet` |
-| `cct_pileup` | 8 eta, 2 lanes | 24,957 | routed with the 5 um halo and no hold margin: 25,490 cells, 2,114 flops, 2 macros, 9,374 um<sup>2</sup> at 42 %, every net routed, no DRC violation, setup +1,028 ps / +1,779 ps, hold +40 ps at the slow corner and -5.9 ps at the fast corner (write data of a RAM tile), 150 min, 8.2 GB; to be run again with the hold margin | `make pnr-unit UNIT=cct_pileup` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing in an earlier release, and its spy capture has changed twice since | `make pnr-unit UNIT=cct_csr_spy` |
 | `cct_ingest` | small build | 30,943 (earlier RTL) | not run since its lock search and deskew valid bits changed | `make pnr-unit UNIT=cct_ingest` |
 | `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | not run | `make pnr-unit UNIT=cct_calib` |
@@ -381,13 +383,11 @@ Each line is an open item of this release, with its reason.
 - Two corners of the jets are reached by no case: a saturated tower exactly five towers from the
   centre with J at most 65535 (which needs an area term that keeps the jet off that tower), and
   eight jet candidates in one row of the large build (seven is the most built so far).
-- `make pnr` has not passed. Seven units pass (`cct_queue_readout`, `cct_seed`, `cct_sums`,
-  `cct_sweep`, `cct_sort_out_fifo`, `cct_split_delay` and `cct_split`: every net routed, no DRC
-  violation, no negative setup or hold slack at either corner), `cct_sweep` with the 2 um macro
-  halo of the config before this release's change. `cct_pileup` routes with every net, no DRC
-  violation and setup met, but misses hold at the fast corner by 5.9 ps on the write data of a
-  RAM tile. The config now repairs hold with a 20 ps margin, and its run with the margin was
-  under way when this release was recorded. The others have no result in this release (layout
+- `make pnr` has not passed. Eight units pass (`cct_queue_readout`, `cct_seed`, `cct_sums`,
+  `cct_sweep`, `cct_sort_out_fifo`, `cct_split_delay`, `cct_split` and `cct_pileup`: every net
+  routed, no DRC violation, no negative setup or hold slack at either corner), `cct_sweep` with
+  the 2 um macro halo of the config before this release's change, and all but `cct_pileup`
+  before the 20 ps hold margin. The others have no result in this release (layout
   tables above): `cct_jet` was stopped in detailed routing for memory in an earlier release,
   `cct_csr_spy` and `cct_ingest` have changed since their last runs were planned, `cct_calib` and
   `cct_queue_engine` were not run, and the six parts of `cct_props` and `cct_sort_out` other
