@@ -46,22 +46,22 @@ module cct_csr_spy_regs
     output logic                         copy_now_o,
     input  logic                         copy_done_i,
 
-    output logic        tbl_wr_en_o,
-    output logic [11:0] tbl_wr_addr_o,
-    output logic [31:0] tbl_wr_data_o,
-    output logic [ 3:0] tbl_wr_strb_o,
-    output logic        tbl_rd_en_o,
-    output logic [11:0] tbl_rd_addr_o,
-    input  logic [31:0] tbl_rd_data_i,
+    output logic                      tbl_wr_en_o,
+    output logic [TableAddrWidth-1:0] tbl_wr_addr_o,
+    output logic [              31:0] tbl_wr_data_o,
+    output logic [               3:0] tbl_wr_strb_o,
+    output logic                      tbl_rd_en_o,
+    output logic [TableAddrWidth-1:0] tbl_rd_addr_o,
+    input  logic [              31:0] tbl_rd_data_i,
 
-    input logic                                  locked_i,
-    input logic                                  ever_locked_i,
-    input logic                                  resync_active_i,
-    input logic              [         6:0]      phase_i,
-    input logic              [NumLanes-1:0][4:0] lane_skew_i,
-    input logic              [NumLanes-1:0]      lane_err_i,
-    input logic                                  frame_report_valid_i,
-    input cct_frame_report_t                     frame_report_i,
+    input logic                                                  locked_i,
+    input logic                                                  ever_locked_i,
+    input logic                                                  resync_active_i,
+    input logic              [PhaseWidth-1:0]                    phase_i,
+    input logic              [  NumLanes-1:0][LaneSkewWidth-1:0] lane_skew_i,
+    input logic              [  NumLanes-1:0]                    lane_err_i,
+    input logic                                                  frame_report_valid_i,
+    input cct_frame_report_t                                     frame_report_i,
 
     // Spy
     output logic        spy_arm_o,
@@ -334,7 +334,7 @@ module cct_csr_spy_regs
 
   // TABLE WINDOWS
   assign tbl_wr_en_o = wr_ok && wr_sel.kind inside {RegCal, RegMask};
-  assign tbl_wr_addr_o = wr_addr[13:2];
+  assign tbl_wr_addr_o = wr_addr[TableAddrWidth+1:2];
   assign tbl_wr_data_o = wr_data;
   assign tbl_wr_strb_o = wr_strb;
 
@@ -490,7 +490,7 @@ module cct_csr_spy_regs
         rd_word[1]    = pending_q;
         rd_word[2]    = resync_active_i;
         rd_word[3]    = ever_locked_i;
-        rd_word[14:8] = phase_i;
+        rd_word[8+:PhaseWidth] = phase_i;
       end
       RegLaneEnable: rd_word = 32'(lane_enable_q);
       RegSetting: rd_word = setting_word(shadow_q, rd_sel.index);
@@ -509,7 +509,7 @@ module cct_csr_spy_regs
   end
 
   assign tbl_rd_en_o   = ar_fire && rd_sel.kind inside {RegCal, RegMask};
-  assign tbl_rd_addr_o = s_axil_araddr_i[13:2];
+  assign tbl_rd_addr_o = s_axil_araddr_i[TableAddrWidth+1:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

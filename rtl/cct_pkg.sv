@@ -67,6 +67,8 @@ package cct_pkg;
   localparam int unsigned SlotIndexWidth = 3;  // events in flight, by sequence number
   localparam int unsigned ClusterCountWidth = $clog2(MaxSeeds + 1);
   localparam int unsigned TableAddrWidth = 12;  // word address of the table window
+  localparam int unsigned PhaseWidth = $clog2(SlotCycles);
+  localparam int unsigned LaneSkewWidth = $clog2(SkewMax + 1);
 
   typedef logic [BcidWidth-1:0] bcid_t;
   typedef logic [SeqWidth-1:0] seq_t;

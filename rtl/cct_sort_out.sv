@@ -16,13 +16,13 @@ module cct_sort_out
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Clusters of one event
-    input logic                                  clusters_valid_i,
-    input cct_cluster_entry_t [ NumClusters-1:0] clusters_i,
-    input logic               [             6:0] cluster_count_i,
-    input logic               [FullSumWidth-1:0] total_et_i,
-    input logic               [FullSumWidth-1:0] unclustered_et_i,
+    input logic                                       clusters_valid_i,
+    input cct_cluster_entry_t [      NumClusters-1:0] clusters_i,
+    input logic               [ClusterCountWidth-1:0] cluster_count_i,
+    input logic               [     FullSumWidth-1:0] total_et_i,
+    input logic               [     FullSumWidth-1:0] unclustered_et_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the event number of this tag is checked
-    input cct_tag_t                              clusters_tag_i,
+    input cct_tag_t                                   clusters_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Jets and energy sums of one event
@@ -266,16 +266,16 @@ module cct_sort_out
 
   // CLUSTER CAPTURE
   // Events alternate between two banks by the low bit of the event number.
-  cct_cluster_t [ NumClusters-1:0] hold_q;
-  logic                            capture_bank;
-  logic                            hold_busy_q;
-  seq_t                            bank_seq_q        [NumBanks];
-  logic         [             6:0] bank_count_q      [NumBanks];
-  logic         [FullSumWidth-1:0] bank_total_q      [NumBanks];
-  logic         [FullSumWidth-1:0] bank_unclustered_q[NumBanks];
-  logic         [    NumBanks-1:0] bank_loaded_q;
-  logic         [    NumBanks-1:0] bank_ready_q;
-  logic         [    NumBanks-1:0] bank_clear;
+  cct_cluster_t [      NumClusters-1:0] hold_q;
+  logic                                 capture_bank;
+  logic                                 hold_busy_q;
+  seq_t                                 bank_seq_q        [NumBanks];
+  logic         [ClusterCountWidth-1:0] bank_count_q      [NumBanks];
+  logic         [     FullSumWidth-1:0] bank_total_q      [NumBanks];
+  logic         [     FullSumWidth-1:0] bank_unclustered_q[NumBanks];
+  logic         [         NumBanks-1:0] bank_loaded_q;
+  logic         [         NumBanks-1:0] bank_ready_q;
+  logic         [         NumBanks-1:0] bank_clear;
 
   assign capture_bank = clusters_tag_i.seq[0];
 

@@ -103,57 +103,57 @@ module cct_top
   );
 
   // REGISTER UNIT SIGNALS
-  logic              [NumLanes-1:0]              lane_enable;
-  logic                                          resync_cmd;
-  cct_settings_t                                 settings_active;
-  cct_settings_t                                 settings_shadow;
-  logic                                          commit_pending;
-  logic                                          cal_bank;
-  logic                                          commit_apply;
-  logic                                          copy_now;
-  logic                                          copy_done;
-  logic                                          tbl_wr_en;
-  logic              [        11:0]              tbl_wr_addr;
-  logic              [        31:0]              tbl_wr_data;
-  logic              [         3:0]              tbl_wr_strb;
-  logic                                          tbl_rd_en;
-  logic              [        11:0]              tbl_rd_addr;
-  logic              [        31:0]              tbl_rd_data;
-  logic                                          locked;
-  logic                                          ever_locked;
-  logic                                          resync_active;
-  logic              [         6:0]              phase;
-  logic              [NumLanes-1:0][        4:0] lane_skew;
-  logic              [NumLanes-1:0]              lane_err;
-  logic              [NumLanes-1:0]              lane_accept;
-  logic                                          frame_report_valid;
-  cct_frame_report_t                             frame_report;
+  logic              [      NumLanes-1:0]                    lane_enable;
+  logic                                                      resync_cmd;
+  cct_settings_t                                             settings_active;
+  cct_settings_t                                             settings_shadow;
+  logic                                                      commit_pending;
+  logic                                                      cal_bank;
+  logic                                                      commit_apply;
+  logic                                                      copy_now;
+  logic                                                      copy_done;
+  logic                                                      tbl_wr_en;
+  logic              [TableAddrWidth-1:0]                    tbl_wr_addr;
+  logic              [              31:0]                    tbl_wr_data;
+  logic              [               3:0]                    tbl_wr_strb;
+  logic                                                      tbl_rd_en;
+  logic              [TableAddrWidth-1:0]                    tbl_rd_addr;
+  logic              [              31:0]                    tbl_rd_data;
+  logic                                                      locked;
+  logic                                                      ever_locked;
+  logic                                                      resync_active;
+  logic              [    PhaseWidth-1:0]                    phase;
+  logic              [      NumLanes-1:0][LaneSkewWidth-1:0] lane_skew;
+  logic              [      NumLanes-1:0]                    lane_err;
+  logic              [      NumLanes-1:0]                    lane_accept;
+  logic                                                      frame_report_valid;
+  cct_frame_report_t                                         frame_report;
 
   // STREAMS
-  logic                                          t0;
-  cct_tag_t                                      t0_tag;
+  logic                                                      t0;
+  cct_tag_t                                                  t0_tag;
 
-  logic                                          lane_row_valid;
-  lane_row_t                                     lane_row;
-  cct_tag_t                                      lane_row_tag;
-  logic                                          lane_fail_valid;
-  logic              [NumLanes-1:0]              lane_fail;
+  logic                                                      lane_row_valid;
+  lane_row_t                                                 lane_row;
+  cct_tag_t                                                  lane_row_tag;
+  logic                                                      lane_fail_valid;
+  logic              [      NumLanes-1:0]                    lane_fail;
 
-  logic                                          cal_valid;
-  cal_row_t                                      cal_row;
-  cct_tag_t                                      cal_tag;
+  logic                                                      cal_valid;
+  cal_row_t                                                  cal_row;
+  cct_tag_t                                                  cal_tag;
 
-  logic                                          replay_valid;
-  replay_row_t                                   replay_row;
-  cct_tag_t                                      replay_tag;
-  logic                                          density_valid;
-  logic              [  NumEta-1:0][EtWidth-1:0] density;
+  logic                                                      replay_valid;
+  replay_row_t                                               replay_row;
+  cct_tag_t                                                  replay_tag;
+  logic                                                      density_valid;
+  logic              [        NumEta-1:0][      EtWidth-1:0] density;
 
-  logic                                          seed_valid;
-  label_row_t                                    seed_row;
-  cct_tag_t                                      seed_tag;
-  logic                                          delay_valid;
-  delay_row_t                                    delay_row;
+  logic                                                      seed_valid;
+  label_row_t                                                seed_row;
+  cct_tag_t                                                  seed_tag;
+  logic                                                      delay_valid;
+  delay_row_t                                                delay_row;
 
   localparam int unsigned NumPasses = 4;
   logic [NumPasses:0] pass_valid;
