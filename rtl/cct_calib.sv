@@ -277,7 +277,6 @@ module cct_calib
   assign out_tag_o   = out_tag_q;
 
   // UNUSED INPUTS
-  // Quality bits stop at the ingest spy capture.
   logic unused_quality;
 
   always_comb begin
@@ -310,7 +309,6 @@ module cct_calib
   else $error("row stream broken inside an event");
 
   // Event order
-  // The history is ignored until it holds CalibLatency cycles of this reset.
   logic [1:0] order_warm_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

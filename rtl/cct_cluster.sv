@@ -10,7 +10,7 @@ module cct_cluster
     input logic clk_i,
     input logic rst_ni,
 
-    // Delay line from the seed unit
+    // Seed unit delay line
     input logic       delay_valid_i,
     input delay_row_t delay_row_i,
 
@@ -33,7 +33,6 @@ module cct_cluster
 );
 
   // SCHEDULE
-  // Cycles after T0, as held by the block schedule.
   localparam int unsigned DelayRowEarliest = 110;  // delay-line row 0
   localparam int unsigned DelayRowLatest = 112;
   localparam int unsigned ReadoutEarliest = 412;  // final-label readout row 0

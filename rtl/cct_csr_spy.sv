@@ -232,7 +232,7 @@ module cct_csr_spy
     );
   end
 
-  // The frame is kept as two 64-bit halves, the width in which it is read out.
+  // Frame buffer in 64-bit halves
   for (genvar h = 0; h < NumHalves; h++) begin : g_half
     cct_ram_1r1w #(
         .Depth(FrameBeats),

@@ -17,7 +17,7 @@ module cct_csr_spy_capture
     input logic  match_enable_i,
     input bcid_t match_bcid_i,
 
-    // Lane ports and the ingest's view of them
+    // Lanes and ingest view
     input logic     [NumLanes-1:0][LaneWidth-1:0] lane_data_i,
     input logic     [NumLanes-1:0]                lane_valid_i,
     input logic     [NumLanes-1:0]                lane_accept_i,

@@ -11,7 +11,7 @@ module cct_csr_spy_readout
     input logic clk_i,
     input logic rst_ni,
 
-    // Commands, already checked by the register block
+    // Commands from the register block
     input  logic read_in_i,
     input  logic read_out_i,
     output logic reading_o,
@@ -85,8 +85,6 @@ module cct_csr_spy_readout
   assign issue_last = !issue_desc_q && outer_q == outer_last && inner_q == inner_last;
 
   // FIFO CREDIT
-  // Reads are issued while the FIFO and the read in flight leave room, so a stalled stream never
-  // loses a word and a running one never waits for the buffer.
   logic   [FifoCountWidth-1:0] count_q;
   logic                        fetch_valid_q;
   fetch_t                      fetch_q;

@@ -108,7 +108,7 @@ module cct_csr_spy_regs
   localparam int unsigned CalBytes = 4 * NumSegments * NumEta;
   localparam int unsigned MaskBytes = 8 * NumPhi;
 
-  // Counter order follows the address map
+  // Address map order
   typedef enum int unsigned {
     CntEvents,
     CntDropped,
@@ -538,7 +538,6 @@ module cct_csr_spy_regs
   assign s_axil_rdata_o  = rd_table_q ? tbl_rd_data_i : rdata_q;
 
   // UNUSED BITS
-  // Lane failures and saturation have no counter, and counter words take no writes.
   logic unused_bits;
 
   assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, wr_sel.high};

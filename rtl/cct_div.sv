@@ -21,8 +21,6 @@ module cct_div #(
   localparam int unsigned HighWidth = (NumWidth > QuoWidth) ? NumWidth - QuoWidth : 1;
 
   // STAGE STATE
-  // The shift register holds the numerator bits still to be brought down in its upper part and
-  // the quotient bits found so far in its lower part.
   logic     [ DenWidth-1:0] remainder_q  [Latency];
   logic     [ QuoWidth-1:0] shift_q      [Latency];
   logic     [ DenWidth-1:0] den_q        [Latency];

@@ -144,7 +144,6 @@ module cct_ingest
   end
 
   // INPUT STAGE
-  // Lane checks run one cycle behind the port, so the enables are delayed to match.
   logic live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +192,7 @@ module cct_ingest
   assign verdict_ok = attempt_active && 32'(attempt_cycle_q) > WindowLast &&
       &lane_attempt_done && !attempt_fail;
 
-  // The lowest lane that opens the window gives the crossing ID the others must match.
+  // Reference crossing ID
   always_comb begin
     open_bcid = '0;
     for (int k = NumLanes - 1; k >= 0; k--) begin

@@ -25,7 +25,7 @@ module cct_ingest_lane
     output logic [   LaneWidth-1:0] word_o,
     output logic                    accept_o,         // header accepted for the slot
 
-    // Slot checks, one cycle behind the port
+    // Slot checks, one cycle late
     input  logic                   check_run_i,
     input  logic  [CycleWidth-1:0] check_cycle_i,
     input  bcid_t                  slot_bcid_i,
@@ -33,7 +33,7 @@ module cct_ingest_lane
     output logic                   slot_accepted_o,
     output logic  [ SkewWidth-1:0] slot_skew_o,
 
-    // Lock search, one cycle behind the port
+    // Lock search, one cycle late
     output logic  header_o,
     output bcid_t header_bcid_o,
     input  logic  attempt_open_i,
@@ -63,7 +63,6 @@ module cct_ingest_lane
   } frame_state_e;
 
   // CRC TAPS
-  // Row i of each table lists the state and data bits whose XOR gives bit i of the next CRC.
   typedef crc_t [CrcWidth-1:0] state_taps_t;
   typedef logic [CrcWidth-1:0][LaneWidth-1:0] data_taps_t;
 

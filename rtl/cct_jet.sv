@@ -292,7 +292,6 @@ module cct_jet
   else $error("first replay row without index 0");
 
   // Event order
-  // The list is timed from the last replay row and carries the tag of the replay's first row.
   localparam int unsigned ListOffset = 15;  // last replay row to the list
   localparam int unsigned OrderAgeWidth = $clog2(ListOffset + 2);
   localparam logic [OrderAgeWidth-1:0] OrderIdle = '1;

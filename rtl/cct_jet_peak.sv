@@ -95,7 +95,7 @@ module cct_jet_peak
     end
   end
 
-  // ROW MAXIMA OF NINE AND THE ROW TEST
+  // ROW MAXIMA OF NINE
   // Left of the centre must be strictly lower, right of it lower or equal.
   logic                      nine_valid_q;
   logic  [RowIndexWidth-1:0] nine_index_q;
@@ -158,7 +158,7 @@ module cct_jet_peak
     end
   end
 
-  // FOUR ROWS AND THE TEST AGAINST THE ROWS ABOVE
+  // FOUR-ROW MAXIMA
   // The register of the four-row maximum still holds the previous row's value, which is the
   // maximum of the four rows above this one.
   logic                          four_valid_q;

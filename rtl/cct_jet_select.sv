@@ -16,7 +16,7 @@ module cct_jet_select
     input logic [NumEta-1:0]                  in_sat_i,
     input logic [NumEta-1:0]                  in_peak_i,
 
-    // Event context, stable from the first centre row to the list
+    // Event context
     input logic [    NumEta-1:0][AreaWidth-1:0] area_i,
     input logic [ObjEtWidth-1:0]                threshold_i,
 
@@ -291,7 +291,7 @@ module cct_jet_select
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> busy_q || in_first_i)
   else $error("centre row outside an event");
 
-  // Valid entries lead the list, in rank order
+  // Valid entries in rank order
   for (genvar i = 1; i < NumJets; i++) begin : g_list_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         list_valid_q |-> !list_q[i].valid || (list_q[i-1].valid &&

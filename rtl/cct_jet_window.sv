@@ -195,7 +195,6 @@ module cct_jet_window
   );
 
   // CENTRE ROWS
-  // The row four back is the centre row of the window that the entering row completes.
   centre_row_t [JetHalf-1:0] centre_history_q;
   centre_row_t               centre;
 
@@ -307,7 +306,7 @@ module cct_jet_window
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> 32'(in_index_i) < ReplayRows)
   else $error("replay index %0d out of range", in_index_i);
 
-  // The centre lies in its cross and the cross in its window
+  // Centre within cross and window
   for (genvar eta = 0; eta < NumEta; eta++) begin : g_key_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         out_valid_o |-> JetSumWidth'(out_key_o[eta].centre) <=

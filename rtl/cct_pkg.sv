@@ -131,7 +131,7 @@ package cct_pkg;
     cct_settings_t settings;
   } cct_tag_t;
 
-  // Flags reported by units after the tag has passed them
+  // Flags raised after the tag
   typedef struct packed {
     lane_mask_t lane_fail;
     logic       seed_overflow;
@@ -191,7 +191,7 @@ package cct_pkg;
 
   localparam int unsigned JetKeyRows = 4;  // centre rows 0 to 3 carry the row bit
 
-  // Peak key, compared as one number
+  // Peak key, one number
   typedef struct packed {
     logic [JetSumWidth-1:0]   sum;
     et_t                      centre;
@@ -269,7 +269,6 @@ package cct_pkg;
   endfunction
 
   // SCHEDULE
-  // Cycles counted from T0, the nominal first-row cycle of an event.
   localparam int unsigned IngestRowOut = SkewMax + 1;
   localparam int unsigned CalibLatency = 3;
   localparam int unsigned QueueDeadline = 180;  // queue window from the first pass-4 row
@@ -277,7 +276,7 @@ package cct_pkg;
   localparam int unsigned ReplayRows = NumPhi + 16;
   localparam int unsigned RowIndexWidth = $clog2(ReplayRows);  // replay and readout rows
 
-  // First row of each sweep pass, numbered from zero
+  // Sweep break rows
   function automatic int unsigned sweep_break(int unsigned pass);
     case (pass)
       1: return 30;
@@ -296,7 +295,7 @@ package cct_pkg;
         cfg.slot_cycles >= ReplayRows && cfg.max_seeds == (1 << LabelWidth);
   endfunction
 
-  // CRC-32, IEEE 802.3, bytes taken least significant first
+  // CRC-32, IEEE 802.3
   localparam logic [31:0] CrcPoly = 32'hEDB88320;
   localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
 

@@ -58,12 +58,9 @@ module cct_props
   localparam int unsigned PoolPhiWidth = FullSumWidth + PhiWidth;  // signed
 
   // FAR-TOWER AND FINALIZE SCHEDULE
-  // Cycles from the event's first readout row. The far stage writes a row's records into the
-  // pools at the rate of the rows, so the pools are complete at PoolsDone in every event. The seed
-  // records of row 71 are in SeedLatency after share row 71 when the seed row FIFO has no backlog,
-  // and the FIFO falls behind the rows by less than MaxSeeds / NumLanes cycles. The finalize
-  // starts in the cycle after both and takes FinalLatency. The assertions below check each
-  // constant against the actual timing in every run.
+  // Cycles from the event's first readout row. The far stage writes the pools at the rate of the
+  // rows, so they are complete at PoolsDone in every event. The seed row FIFO falls behind the rows
+  // by less than MaxSeeds / NumLanes cycles. The assertions below check each constant in every run.
   localparam int unsigned FarRowLabels = 8;  // far labels accumulated per row
   localparam int unsigned FarLatency = 5;  // last share row in to pools complete
   localparam int unsigned SeedLatency = 13;  // last share row in to seed records in, no backlog
@@ -272,9 +269,6 @@ module cct_props
     assert (NumEta % 2 == 0 && MaxSeeds % NumLanes == 0)
     else $fatal(1, "properties sizes out of range");
 
-  // Share row 0 reaches the far stage ShareOffset cycles after the first readout row, which the
-  // event pulse follows by one cycle. The seed records are in within SeedLatency and
-  // SeedLatency + SeedExcess cycles after share row 71.
   int unsigned share_age_q [2];
   int unsigned since_last_q[2];
 
@@ -306,7 +300,7 @@ module cct_props
         SeedLatency + SeedExcess
     );
 
-  // Every tower is either in a cluster or unclustered.
+  // Clustered plus unclustered ET
   function automatic logic [FullSumWidth+6:0] cluster_sum(cct_cluster_entry_t [MaxSeeds-1:0] list);
     logic [FullSumWidth+6:0] sum;
     sum = '0;
@@ -322,8 +316,6 @@ module cct_props
   else $error("cluster ET plus unclustered ET differs from total ET");
 
   // Event order
-  // Clusters leave once per event pulse and in the order of the pulses. The two banks allow two
-  // events in flight, and a third pulse would take a bank that still holds an event.
   cct_tag_t [1:0] order_tag_q;
   logic     [1:0] order_count_q;  // events in flight
   logic           order_head_q;

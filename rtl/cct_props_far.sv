@@ -44,7 +44,7 @@ module cct_props_far
     input in_row_t in_row_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Clears the pools of the event's bank
+    // Clears the event's pool bank
     input logic event_valid_i,
     input logic event_parity_i,
 
@@ -118,7 +118,7 @@ module cct_props_far
     return first;
   endfunction
 
-  // Saturating count of first towers up to each tower, by doubling steps.
+  // Saturating prefix count
   function automatic logic [NumEta-1:0][CountWidth-1:0] count_firsts(logic [NumEta-1:0] first);
     logic [NumEta-1:0][CountWidth-1:0] count;
     for (int eta = 0; eta < NumEta; eta++) begin
@@ -275,7 +275,7 @@ module cct_props_far
   logic    [RowSumWidth-1:0]                total3_q;
   logic                                     far_drop3_q;
 
-  // Phi difference modulo 72 into -36 to 35
+  // Wrapped phi difference
   function automatic logic [DphiWidth-1:0] wrap_dphi(phi_t to, phi_t from);
     int difference;
     difference = int'(to) - int'(from);
@@ -457,8 +457,7 @@ module cct_props_far
         event_parity_i
     );
 
-  // Each far tower matches at most one slot, and a row's slot ETs and dropped ET make up its far
-  // ET.
+  // One slot per far tower
   for (genvar eta = 0; eta < NumEta; eta++) begin : g_one_slot
     logic [RowLabels-1:0] slot_hits;
 
@@ -514,7 +513,7 @@ module cct_props_far
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o == last_in_q[PoolsLatency-1])
   else $error("far pools done off their latency of %0d cycles", PoolsLatency);
 
-  // Slots fill from the first and never hold one label twice.
+  // Slots packed and distinct
   for (genvar slot = 1; slot < RowLabels; slot++) begin : g_distinct
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      valid2_q && record_valid2_q[slot] |-> record_valid2_q[slot-1])

@@ -172,7 +172,6 @@ module cct_props_final
   end
 
   // LANE PIPELINE CONTROL
-  // Stage 1 is the cycle in which the store data arrives.
   localparam int unsigned NumStages = 5;
 
   logic [NumStages:1]                valid_q;
@@ -192,7 +191,7 @@ module cct_props_final
     parity_pipe_q <= {parity_pipe_q[NumStages-1:1], parity_q};
   end
 
-  // Phi difference modulo 72 into -36 to 35
+  // Wrapped phi difference
   function automatic logic [DphiWidth-1:0] wrap_dphi(phi_t to, phi_t from);
     int difference;
     difference = int'(to) - int'(from);
@@ -321,7 +320,6 @@ module cct_props_final
       object3_q.sat <= entry2_q.share_sat || pool_lead2_q.sat || pool_own2_q.sat;
     end
 
-    // Core ET travels beside the object until the shape test.
     logic [CoreWidth-1:0] core3_q;
     logic [CoreWidth-1:0] core4_q;
     logic [CoreWidth-1:0] core5_q;
@@ -596,7 +594,7 @@ module cct_props_final
                    pools_done_i |-> !pools_ready_q[pools_parity_i])
   else $error("pools done twice for one bank");
 
-  // Age of each bank's event, counted from its first readout row
+  // Bank event age
   int unsigned age_q[2];
   logic output_parity_q;
 
@@ -616,8 +614,6 @@ module cct_props_final
                    clusters_valid_o |-> age_q[output_parity_q] <= Budget)
   else $error("clusters later than the budget of %0d cycles", Budget);
 
-  // The finalize takes a fixed number of cycles from its start, which the properties hold against
-  // the cluster deadline.
   logic [FinishLatency-1:0] start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -136,7 +136,7 @@ module cct_props_gather
     end
   end
 
-  // Shares of a tower, none beyond the eta edges
+  // Shares of a tower
   function automatic offer_t offer_at(tower_row_t towers, int eta);
     offer_t offer;
     offer = '0;
@@ -195,7 +195,6 @@ module cct_props_gather
               offer_at(window[Centre-ShareReach+row].tower, 2 * slot + column - ShareReach);
           position = PositionWidth'((ShareSpan - 1 - row) * ShareSpan + (ShareSpan - 1 - column));
 
-          // The two shares of a tower name different seeds.
           for (int index = 0; index < 2; index++) begin
             hit[index] = offer.share[index].valid && offer.share[index].position == position;
           end
@@ -213,7 +212,7 @@ module cct_props_gather
       share_sat1_q[slot] <= sat;
     end
 
-    // Column sums over 3, 5 and 9 rows for the boxes
+    // Column sums for the boxes
     for (int eta = 0; eta < NumEta; eta++) begin
       logic [Column3Width-1:0] sum3;
       logic [Column5Width-1:0] sum5;
@@ -253,7 +252,7 @@ module cct_props_gather
   logic     [NumSlots-1:0][Box5Width-1:0] box5_q;
   logic     [NumSlots-1:0][Box9Width-1:0] box9_q;
 
-  // Sum of weight x offset from the partial sums at offsets -2, -1, 1 and 2
+  // Moment from partial sums
   function automatic logic [MomentWidth-1:0] moment(
       logic [WeightPartialWidth-1:0] minus2, logic [WeightPartialWidth-1:0] minus1,
       logic [WeightPartialWidth-1:0] plus1, logic [WeightPartialWidth-1:0] plus2);
@@ -354,7 +353,7 @@ module cct_props_gather
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The window of a seed row holds nine consecutive rows of one event.
+  // Window holds one event
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    seed_row_ok |-> &window_valid_q && in_valid_i &&
                    in_row_i.index == window[Centre].index + RowIndexWidth'(BoxReach))

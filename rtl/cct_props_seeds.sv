@@ -49,7 +49,7 @@ module cct_props_seeds
     input logic    in_valid_i,
     input in_row_t in_row_i,
 
-    // Clears the tables of the event's bank
+    // Clears the event's table bank
     input logic event_valid_i,
     input logic event_parity_i,
 
@@ -347,7 +347,7 @@ module cct_props_seeds
   assign present_o = present_q;
 
   // LEADING SEEDS
-  // Highest seed ET, ties to the lower own label.
+  // Highest ET, lower label wins
   function automatic logic beats(lead_t a, lead_t b);
     return a.valid && (!b.valid || a.et > b.et || (a.et == b.et && a.id < b.id));
   endfunction

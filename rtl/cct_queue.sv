@@ -22,7 +22,7 @@ module cct_queue
     input logic clk_i,
     input logic rst_ni,
 
-    // Rows of the last sweep, break row first
+    // Last sweep, break row first
     input logic     in_valid_i,
     input in_row_t  in_row_i,
     input cct_tag_t in_tag_i,
@@ -49,7 +49,7 @@ module cct_queue
   localparam int unsigned RowCountWidth = $clog2(NumPhi);
   localparam cct_queue_row_t RowBreak = queue_row(BreakRow);
 
-  // Window cycles of one event, counted from its window cycle 0
+  // Window schedule
   localparam int unsigned WindowLast = Deadline - 1;
   localparam int unsigned PopWriteLast = Deadline - 4;
   localparam int unsigned ReadLast = WindowLast + ReadoutRows - 1;
@@ -334,7 +334,7 @@ module cct_queue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Events never come closer than one slot
+  // Events one slot apart
   int unsigned since_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,7 +350,7 @@ module cct_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> since_start_q >= Cfg.slot_cycles)
   else $error("events closer than %0d cycles at the queue input", Cfg.slot_cycles);
 
-  // Consecutive events take consecutive copies and alternate engines
+  // Copy and engine rotation
   logic [CopyWidth-1:0] last_copy_q;
   logic                 last_engine_q;
   logic                 seen_q;
@@ -375,8 +375,7 @@ module cct_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_q < CopyWidth'(Copies))
   else $error("frame copy counter out of range");
 
-  // No two live events share a copy or an engine. A copy lives from its event's first row to
-  // the end of its readout.
+  // Copy and engine ownership
   logic [Copies-1:0] copy_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,7 +406,7 @@ module cct_queue
       engine_busy[0] && engine_busy[1] |-> engine_copy[0] != engine_copy[1])
   else $error("busy queue engines on one frame copy");
 
-  // Reads of a copy come only after its engine has closed
+  // Readout after engine close
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_readout.read_now |-> !(engine_busy[0] && engine_copy[0] == read_copy && !engine_close[0]) &&
       !(engine_busy[1] && engine_copy[1] == read_copy && !engine_close[1]) &&
@@ -427,7 +426,7 @@ module cct_queue
       in_valid_q && row_count != RowCountWidth'(NumPhi - 1) |=> in_valid_q)
   else $error("gap in the sweep rows");
 
-  // The flag matches the whole copy, taken when its readout starts
+  // Flag against the whole copy
   function automatic logic frame_settled(logic [CopyWidth-1:0] copy);
     logic settled;
     settled = 1'b1;
@@ -470,7 +469,7 @@ module cct_queue
       flag_valid_o |-> flag_o.flags.unconverged == !settled_q)
   else $error("unconverged flag disagrees with the frame");
 
-  // Final labels of every event leave D cycles after its window opens, in event order
+  // Release at the deadline
   logic [Deadline-1:0] start_history_q;
   logic                out_seen_q;
   seq_t                out_seq_q;

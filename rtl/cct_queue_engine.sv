@@ -16,7 +16,7 @@ module cct_queue_engine
     input logic clk_i,
     input logic rst_ni,
 
-    // Window cycle 0 of the next event of this engine
+    // Next event's window opens
     input logic                 open_i,
     input logic [CopyWidth-1:0] open_copy_i,
 
@@ -468,7 +468,7 @@ module cct_queue_engine
     else $fatal(1, "queue deadline %0d or break row %0d out of range", Deadline, BreakRow);
   end
 
-  // Window cycle in which row phi is presented
+  // Presentation cycle of a row
   function automatic int presented(int phi);
     return (int'(BreakRow) - phi + 2 * int'(NumPhi)) % int'(NumPhi);
   endfunction
@@ -486,7 +486,7 @@ module cct_queue_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_window && fifo_count != '0 |-> head_ready)
   else $error("FIFO head needs a row that is not written yet");
 
-  // The next event finds the engine idle
+  // Engine idle at next open
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_i |-> !active_q && !rx_valid_q && !w_valid_q && push_valid_q == '0 && fifo_count == '0 &&
       side_count == '0 && !stage_busy && pops_q == '0)
@@ -523,7 +523,7 @@ module cct_queue_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |-> w_we_q == '0)
   else $error("frame write from an idle engine");
 
-  // Same properties as the proof harness of the engine
+  // Proof properties
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> in_window)
   else $error("pop issued outside the window");
 

@@ -23,7 +23,7 @@ module cct_queue_frame
     input logic       [          1:0] row_phim_i,
     input cct_label_t [   NumEta-1:0] row_i,
 
-    // Pop neighbourhoods, one word per bank and engine
+    // Pop neighbourhoods
     input  logic       [Engines-1:0]                               engine_busy_i,
     input  logic       [Engines-1:0][CopyWidth-1:0]                engine_copy_i,
     input  logic       [Engines-1:0][ NumBanks-1:0][Phi3Width-1:0] pop_rd_phi3_i,
@@ -131,7 +131,7 @@ module cct_queue_frame
     else $fatal(1, "frame copies and engines out of range");
   end
 
-  // Whole-frame view for checks that span banks
+  // Whole-frame check view
   cct_label_t view[Copies][NumPhi][NumEta];
 
   for (genvar cp = 0; cp < Copies; cp++) begin : g_view_copy

@@ -27,7 +27,7 @@ module cct_ram_1r1w #(
   localparam int unsigned MacroWidth[NumMacros] = '{46, 64, 64};
   localparam int unsigned MacroArea[NumMacros] = '{82413, 229324, 275188};
 
-  // The tiling with the least macro area wins.
+  // Smallest tiling wins
   function automatic int unsigned best_macro();
     longint unsigned best_area = '1;
     int unsigned best = 0;

@@ -8,7 +8,7 @@ module cct_rst_sync #(
 );
 
   // SYNCHRONIZER
-  // Stand-in for a library synchronizer cell; the flow may swap the chain for one by name.
+  // Stands in for a library synchronizer cell, which the flow may swap in by name.
   logic [Stages-1:0] chain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

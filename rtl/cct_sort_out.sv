@@ -25,7 +25,7 @@ module cct_sort_out
     input cct_tag_t                                   clusters_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Jets and energy sums of one event
+    // Jets and sums
     input logic                               jets_valid_i,
     input cct_jet_entry_t [      NumJets-1:0] jets_i,
     input logic           [JetCountWidth-1:0] jet_count_i,
@@ -36,7 +36,7 @@ module cct_sort_out
     input cct_tag_t                           sums_tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Flags raised after the tag has passed
+    // Flags raised after the tag
     input logic             [NumFlagSources-1:0] flag_valid_i,
     input cct_flag_report_t [NumFlagSources-1:0] flag_i,
 
@@ -265,7 +265,6 @@ module cct_sort_out
   );
 
   // CLUSTER CAPTURE
-  // Events alternate between two banks by the low bit of the event number.
   cct_cluster_t [      NumClusters-1:0] hold_q;
   logic                                 capture_bank;
   logic                                 hold_busy_q;
@@ -321,7 +320,6 @@ module cct_sort_out
   );
 
   // GATHER
-  // Sorted pairs are written as cluster beats into the frame RAM, one beat per cycle.
   rank_t        [NumClusters-1:0] order_q;
   logic                           gather_active_q;
   logic         [  PairWidth-1:0] gather_pair_q;
@@ -711,8 +709,7 @@ module cct_sort_out
       );
   end
 
-  // Same properties as the proof harness of the unit. Frames are released at T0 + L - 1 in
-  // T0 order, pushed whole when 40 beats are free and dropped whole otherwise.
+  // Proof properties
   logic [  BeatWidth-1:0] push_beat_q;  // beats of the current frame pushed so far
   logic                   last_dropped_q;
   logic [Cfg.latency-2:0] t0_history_q;

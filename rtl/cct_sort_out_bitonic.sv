@@ -16,7 +16,6 @@ module cct_sort_out_bitonic #(
 );
 
   // LAYER GEOMETRY
-  // Merge level m (1 to Levels) sorts blocks of 2^m items in m layers with spans 2^(m-1) down to 1.
   function automatic int unsigned layer_level(int unsigned layer);
     int unsigned first = 0;
     for (int unsigned level = 1; level <= Levels; level++) begin
@@ -40,7 +39,6 @@ module cct_sort_out_bitonic #(
   endfunction
 
   // LAYERS
-  // A layer is registered when it closes a stage, so every stage holds LayersPerStage compares.
   for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
     localparam int unsigned Level = layer_level(layer);
     localparam int unsigned Span = layer_span(layer);

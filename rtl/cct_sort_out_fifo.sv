@@ -39,7 +39,6 @@ module cct_sort_out_fifo #(
   assign out_free  = !out_valid_q || out_ready_i;
   assign staged    = 2'(out_valid_q) + 2'(skid_valid_q) + 2'(fetch_q) - 2'(pop);
 
-  // A push goes straight to the output register only when nothing older is queued, so order holds.
   assign bypass    = push_i && stored_q == '0 && !fetch_q && !skid_valid_q && out_free;
   assign ram_write = push_i && !bypass;
 

@@ -106,7 +106,7 @@ module cct_split
   } carry_t;
 
   // RANKING
-  // Seed ET descending, then own label ascending. Own labels are unique among seeds.
+  // Higher seed ET, lower label
   function automatic logic beats(key_t a, key_t b);
     return a.valid && (!b.valid || a.et > b.et || (a.et == b.et && a.id < b.id));
   endfunction
@@ -124,7 +124,7 @@ module cct_split
   endfunction
 
   // WINDOW
-  // Rows c-2 to c+2 around the centre row c, the newest straight from the input.
+  // Rows c-2 to c+2
   in_row_t            window_q       [Span-1];
   in_row_t            window         [  Span];
   logic    [Span-2:0] window_valid_q;
@@ -170,7 +170,7 @@ module cct_split
     meta1_q.index <= center_row.index;
     meta1_q.parity <= center_row.parity;
 
-    // The 5x5 window lies inside the readout.
+    // 5x5 window inside the readout
     share_ok1_q <= center_row.index >= RowIndexWidth'(FirstShareIndex) &&
         center_row.index <= RowIndexWidth'(LastShareIndex);
 
@@ -368,7 +368,7 @@ module cct_split
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Own labels of two adjacent towers would break the block selection.
+  // No adjacent seeds
   logic [NumEta-1:0] seed_mask;
   logic [NumEta-1:0] previous_mask_q;
   logic              previous_valid_q;
@@ -402,7 +402,7 @@ module cct_split
   ))
   else $error("adjacent seeds in the readout");
 
-  // Every column divider carries the same valid.
+  // Dividers in step
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_valid == '0 || div_valid == '1)
   else $error("column dividers out of step");
 `endif

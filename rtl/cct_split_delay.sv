@@ -44,7 +44,7 @@ module cct_split_delay
     output logic     row_valid_o,
     output out_row_t row_o,
 
-    // Once per event, beside the first readout row
+    // Once per event, first row
     output logic                    event_valid_o,
     output logic                    event_parity_o,
     output cct_tag_t                event_tag_o,
@@ -91,7 +91,7 @@ module cct_split_delay
   end
 
   // SEED PHI TABLE
-  // Row of every own label, written once per event after row 71.
+  // Seed rows by own label
   phi_t [MaxSeeds-1:0] seed_phi_q;
   phi_t [MaxSeeds-1:0] seed_phi_d;
   logic [MaxSeeds-1:0] seed_hit;
@@ -176,7 +176,6 @@ module cct_split_delay
   assign seed_phi_o = table_read;
 
   // ALIGNED ROW
-  // Labels are registered so that they meet the delay-line data read in the same cycle.
   logic                           row_first_q;
   logic                           row_last_q;
   phi_t                           row_phi_q;
@@ -225,7 +224,7 @@ module cct_split_delay
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Events written and not yet read out completely
+  // Events in the delay line
   int unsigned pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,8 +265,6 @@ module cct_split_delay
   else $error("delay-line row markers");
 
   // Event order
-  // Each readout's event pulse follows its first row with its tag, and events take the banks
-  // in turn.
   logic order_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

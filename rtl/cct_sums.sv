@@ -458,7 +458,7 @@ module cct_sums
       jets_valid_i && jets_seen_q |-> jets_tag_i.seq == jets_seq_q + 1'b1)
   else $error("jets of event %0d out of order", jets_tag_i.seq);
 
-  // Replay rows come in one unbroken run of 88, so events never overlap.
+  // Replay runs of 88 rows
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> in_row_i.first == (in_row_i.index == '0) &&
       in_row_i.last == (32'(in_row_i.index) == ReplayRows - 1))
@@ -508,7 +508,7 @@ module cct_sums
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> !group_valid_q)
   else $error("jets of event %0d arrived while earlier jets waited", group_tag_q.seq);
 
-  // Main rows reach the accumulator in one run from the first, so none can slip in between events.
+  // Main rows in one run
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       product_valid_q && !product_first_q |-> $past(
       product_valid_q
@@ -518,8 +518,6 @@ module cct_sums
   else $error("accumulated row outside the run of an event");
 
   // Event order
-  // Every jet list gets one result, in the order of the lists, with the list's tag. Lists follow
-  // each other through the HT stages, so more than three in flight is an error.
   localparam int unsigned OrderDepth = 4;
 
   cct_tag_t [OrderDepth-1:0] order_tag_q;

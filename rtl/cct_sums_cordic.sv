@@ -142,7 +142,6 @@ module cct_sums_cordic
     vector_flags_t flags_q;
     logic    down;
 
-    // A non-negative y is rotated clockwise.
     assign down = !iter_y[i][Width-1];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -272,7 +271,7 @@ module cct_sums_cordic
     assert (TrigFracBits >= CountFracBits && MagShift > MetWidth && DropBits + MagWidth < Width)
     else $fatal(1, "CORDIC widths out of range");
 
-  // After the fold x is the larger leg, and x stays positive through every iteration.
+  // x stays positive
   for (genvar i = 0; i <= Iterations; i++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         iter_valid[i] && !iter_flags[i].zero |-> !iter_x[i][Width-1] && iter_x[i] != '0)

@@ -47,16 +47,16 @@ module cct_sweep
     return up ? (row + 1) % NumPhi : (row + NumPhi - 1) % NumPhi;
   endfunction
 
-  // Position of a row in the order of a pass that starts at start and runs up or down
+  // Row position in a pass
   function automatic int unsigned ring_position(int unsigned row, int unsigned start, bit up);
     return up ? (row + NumPhi - start) % NumPhi : (start + NumPhi - row) % NumPhi;
   endfunction
 
-  // READ SCHEDULE OF THE NEXT PASS
+  // NEXT PASS READ SCHEDULE
   localparam bit NextForward = !Forward;
   localparam int unsigned NextSeam = ring_step(NextBreak, !NextForward);
 
-  // Cycles from a row's write in this pass to its read by the next pass
+  // Write-to-read lag of a row
   function automatic int read_lag(int unsigned row);
     return int'(ring_position(row, NextBreak, NextForward)) -
         int'(ring_position(row, BreakRow, Forward));
@@ -73,7 +73,7 @@ module cct_sweep
     return lead;
   endfunction
 
-  // Cycles from a row's read to the next event's write of the same row, at least
+  // Least read-to-overwrite margin
   function automatic int overwrite_margin();
     int margin;
     margin = int'(Cfg.slot_cycles);
@@ -536,7 +536,7 @@ module cct_sweep
 
   // Frame buffer order
   if (Buffered) begin : g_buffered_check
-    // Rows written and not yet read back, by phi
+    // Unread rows by phi
     logic [NumPhi-1:0] unread;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

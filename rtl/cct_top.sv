@@ -496,8 +496,7 @@ module cct_top
     assert (cfg_ok(Cfg))
     else $fatal(1, "configuration out of range");
 
-  // Event order at the unit boundaries: ingest, calibration, pile-up, seed, the four sweeps,
-  // queue, cluster, and the T0 pulse to the sort and output unit
+  // Event order at unit boundaries
   localparam int unsigned NumStreams = 11;
   localparam int unsigned ClusterStream = 9;
   localparam int unsigned GapWidth = $clog2(Cfg.slot_cycles + 1);

@@ -454,8 +454,7 @@ Each line is an open item of this release, with its reason.
   pulses table-write and command enables inside the block. The ready outputs are low then, so no
   transfer is accepted, and every receiver is held in the same reset, so nothing changes today.
   The properties finalize starts the odd bank first when both banks are ready in one cycle,
-  which the 90-cycle event spacing never allows and an order assertion would catch. About half
-  of the comment blocks are bare labels rather than the three quarters the house style asks for.
+  which the 90-cycle event spacing never allows and an order assertion would catch.
 - Some meeting points are specified but driven by no case: a `SPY_EVENT` read beside a
   `SPY_CTRL` command, and a reset that catches a write whose address was accepted without its
   data. The specification does not say which header is the wrong one when the crossing IDs in a
