@@ -10,7 +10,7 @@ Three changes before the release (the jet peak key, far towers merged by label, 
 against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
 the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults found after the release by top-level cases
-written from the specification. Rows 47 and 48 come from a review of the RTL against the coding
+written from the specification. Rows 47 to 49 come from a review of the RTL against the coding
 rules. Each row below is a fault or a broken rule shown with a concrete case, the fix now in the
 design or the specification, and the test or run that covers it.
 
@@ -464,3 +464,25 @@ design or the specification, and the test or run that covers it.
        input at zero, which makes no release. The output unit test, the unit's proof
        (``sort_out`` in ``make formal``) and ``small_registers`` (``make test-top``) pass with the
        change.
+   * - 49
+     - A master that held ``AWVALID`` and ``WVALID`` through reset made the register block's
+       write decode fire in every reset cycle, so a calibration or mask address pulsed the
+       table write enable and a ``CTRL`` or ``SPY_CTRL`` write pulsed the command enables. A held
+       ``ARVALID`` pulsed the table read enable in the same way. The ready outputs were low, so no
+       transfer was accepted, and every receiver was held in the same reset, so no state changed.
+       The rule that nothing is accepted in reset was broken only inside the block.
+     - low
+     - The ready terms of the three channels include the reset, and every fire term is taken from
+       them, so no write, read, table or command enable fires in reset. An assertion at the end of
+       the block checks all of these enables in every reset cycle.
+     - The front-end unit test (``make test-unit-front``) holds ``AWVALID``, ``WVALID`` and
+       ``ARVALID`` for six reset cycles, on a calibration entry, ``CTRL`` with all three commands,
+       ``SPY_CTRL`` with ARM, a mask word and ``SEED_THR`` in turn, and fails on any of these
+       enables in reset. The table write and read still presented at the release must be accepted
+       in the first cycle after reset. The read returns the identity entry, a later read returns
+       the new word, and the other words, ``STATUS``, ``SPY_STATUS`` and the counter snapshots
+       keep their reset values with no resync command. The old RTL fails the test in the first
+       held reset cycle. ``small_registers``, ``small_counter_edges``, ``small_lane_counters``,
+       ``small_reset_cut_edges``, ``small_reset_pending``, ``small_reset_tables``,
+       ``small_reset_transfer`` and ``small_status`` pass with the change (``dv/tb/run_top.sh`` on
+       the small build of ``make tb-build``).

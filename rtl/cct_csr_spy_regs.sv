@@ -260,15 +260,13 @@ module cct_csr_spy_regs
   logic            spy_several;
   logic            spy_refused;
 
-  // The reset gates the ready ports only, never the fire terms, because before layout it is one
-  // unbuffered net whose slew would reach every register enable through the write decode. A fire
-  // in reset changes no state, as every register it enables is held in reset (the calibration
-  // tables too) or is read only after a later handshake.
+  // Every fire term is taken from a ready that is low in reset, so no write, command or table
+  // enable fires in reset even when the master holds its valids.
   assign b_free = !bvalid_q || s_axil_bready_i;
-  assign aw_ready = !aw_held_q && b_free;
-  assign w_ready = !w_held_q && b_free;
-  assign s_axil_awready_o = rst_ni && aw_ready;
-  assign s_axil_wready_o = rst_ni && w_ready;
+  assign aw_ready = rst_ni && !aw_held_q && b_free;
+  assign w_ready = rst_ni && !w_held_q && b_free;
+  assign s_axil_awready_o = aw_ready;
+  assign s_axil_wready_o = w_ready;
   assign aw_fire = s_axil_awvalid_i && aw_ready;
   assign w_fire = s_axil_wvalid_i && w_ready;
   assign wr_fire = (aw_fire || aw_held_q) && (w_fire || w_held_q);
@@ -475,8 +473,8 @@ module cct_csr_spy_regs
   logic     [ 1:0] rresp_q;
   logic            rd_table_q;
 
-  assign ar_ready = !rvalid_q || s_axil_rready_i;
-  assign s_axil_arready_o = rst_ni && ar_ready;
+  assign ar_ready = rst_ni && (!rvalid_q || s_axil_rready_i);
+  assign s_axil_arready_o = ar_ready;
   assign ar_fire = s_axil_arvalid_i && ar_ready;
   assign rd_sel = decode(s_axil_araddr_i);
 
@@ -582,6 +580,11 @@ module cct_csr_spy_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_now_o |-> ##[1:3] !pending_q)
   else $error("immediate commit still pending four cycles after acceptance");
+
+  assert property (@(posedge clk_i) !rst_ni |-> !(aw_fire || w_fire || wr_fire || wr_ok ||
+                   ar_fire || tbl_wr_en_o || tbl_rd_en_o || (wr_ok && (cmd_commit || cmd_resync ||
+                   cmd_snapshot)) || spy_arm_o || spy_disarm_o || spy_read_in_o || spy_read_out_o))
+  else $error("write, read, table or command enable in reset");
 `endif
 
 endmodule

@@ -395,6 +395,7 @@ module tb_front_bench
   report_req_t report_reqs[$];
 
   // SCENARIO RESULTS
+  int reset_held_cycles = 0;
   int immediate_clear = -1;
   int applied_clear = -1;
 
@@ -1512,6 +1513,72 @@ module tb_front_bench
       at_cycle(at + 290);
     endtask
 
+    // Reset with AWVALID, WVALID and ARVALID held, on a table word, CTRL with every command,
+    // SPY_CTRL with ARM, a mask word and a setting in turn. The table write and read still
+    // presented at the release must be accepted in the first cycle after reset.
+    task phase_reset_held_bus();
+      logic [15:0] cal_addr;
+      logic [31:0] cal_word;
+      int resyncs;
+      sync();
+      engines_hold = 1;
+      check_outputs = 0;
+      resyncs = resync_seen.size();
+      cal_addr = reg_cal(NE - 2, 9);
+      cal_word = 32'hFE01_0203;
+
+      rst_n = 1'b0;
+      ever_locked = 1'b0;
+      locked = 1'b0;
+      model_reset();
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      arvalid = 1'b1;
+      wstrb   = 4'hF;
+      for (int n = 0; n < 6; n++) begin
+        case (n)
+          0: {awaddr, wdata, araddr} = {reg_cal(1, 3), 32'h0002_0345, reg_cal(1, 3)};
+          1: {awaddr, wdata, araddr} = {RegCtrl, 32'h0000_0007, reg_mask(6, 0)};
+          2: {awaddr, wdata, araddr} = {16'h0300, 32'h0000_0001, 16'h0304};
+          3: {awaddr, wdata, araddr} = {reg_mask(6, 0), 32'hFFFF_FFFF, reg_counter(0, 0)};
+          4: {awaddr, wdata, araddr} = {RegSeedThr, 32'h0000_1FFF, RegSeedThr};
+          default: {awaddr, wdata, araddr} = {cal_addr, cal_word, cal_addr};
+        endcase
+        @(negedge clk);
+        reset_held_cycles++;
+      end
+
+      // first cycle after reset
+      rst_n = 1'b1;
+      exp_b.push_back('{cycle: cyc + 1, addr: cal_addr, resp: Okay, data: '0, check: 0, id: -1
+                      });
+      exp_r.push_back('{cycle: cyc + 1, addr: cal_addr, resp: Okay, data: 32'h100, check: 1,
+                      id: -1});
+      @(posedge clk);
+      if (!(awready && wready && arready))
+        fail("access after reset not accepted in its first cycle");
+      if (!(tbl_wr_en && tbl_rd_en)) fail("table write and read after reset not passed on");
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      arvalid = 1'b0;
+      model_write(cal_addr, cal_word, 4'hF);
+      sync();
+
+      engines_hold  = 0;
+      check_outputs = 1;
+      rd(cal_addr);
+      rd(reg_cal(1, 3));
+      rd(reg_mask(6, 0));
+      rd(RegSeedThr);
+      rd(RegStatus);
+      rd(16'h0304);
+      read_counters();
+      idle(8);
+      sync();
+      if (resync_seen.size() != resyncs) fail("resync command from a write held through reset");
+    endtask
+
   endclass
 
   bench_t bench = new;
@@ -1639,6 +1706,12 @@ module tb_front_bench
   // Nothing may be accepted or valid while reset is asserted
   always @(posedge clk) begin
     if (!rst_n && (awready || wready || arready)) bench.fail("AXI ready during reset");
+    if (!rst_n && (u_csr_spy.u_regs.aw_fire || u_csr_spy.u_regs.w_fire ||
+                   u_csr_spy.u_regs.wr_fire || u_csr_spy.u_regs.ar_fire || tbl_wr_en || tbl_rd_en ||
+                   u_csr_spy.spy_arm || u_csr_spy.spy_disarm || u_csr_spy.spy_read_in ||
+                   u_csr_spy.spy_read_out)) begin
+      bench.fail("write, read, table or command enable during reset");
+    end
     if (!rst_n) begin
       if (bvalid || rvalid || cal_valid || replay_valid || density_valid || flag_valid || copy_done ||
           copy_now || resync_cmd) begin
@@ -1826,6 +1899,7 @@ module tb_front_bench
     bench.phase_immediate_commit();
     bench.phase_locked_events();
     bench.phase_second_reset();
+    bench.phase_reset_held_bus();
     bench.sync();
     if (exp_cal.size() != 0 || exp_rep.size() != 0 || exp_den.size() != 0 || event_reqs.size() != 0) begin
       bench.fail($sformatf(
@@ -1848,6 +1922,8 @@ module tb_front_bench
     $display(
         "[%s] COMMIT_PENDING clears %0d cycles after an immediate commit, at T0+%0d after an applied one",
         Name, immediate_clear, applied_clear);
+    $display("[%s] %0d reset cycles with every bus channel held valid, no enable fired", Name,
+             reset_held_cycles);
     done = 1'b1;
   end
 

@@ -103,9 +103,9 @@ pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` come from one
 `.ci/run` on a clean clone of the final RTL. The long runs (`make test-latency`,
 `make test-showers` and `make test-convergence`) ran on the RTL before the last fixes of this
-release (design review rows 46 to 48: the spy's watch of the frame reports, the reset of the
-deskew valid bits and the bank clear of the output unit) and the named widths, and have not been
-run again.
+release (design review rows 46 to 49: the spy's watch of the frame reports, the reset of the
+deskew valid bits, the bank clear of the output unit and the reset gating of the register
+block's enables) and the named widths, and have not been run again.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -303,7 +303,8 @@ the reset of the deskew valid bits (`cct_ingest`) and the bank clear of `cct_sor
 review rows 46 to 48), and the named widths, which change no logic. The netlists of those three
 units have been checked with the fixes only in the rows marked "final" and in the
 large-parameter `cct_ingest` netlist, which passes the reset check with 14 outputs known (run by
-`dv/gate/reset_check.py` directly). Rows
+`dv/gate/reset_check.py` directly). Every `cct_csr_spy` row predates the reset gating of its
+enables (design review row 49). Rows
 marked "earlier" were measured on the RTL of an earlier release and have not been run again. The
 `cct_ingest` and `cct_csr_spy` rows are from the RTL with the resync search from the write cycle
 and the spy event at T0 beside a command. The `cct_jet` rows are from the RTL with
@@ -414,7 +415,8 @@ Each line is an open item of this release, with its reason.
   Verilator's front end, and these two are larger. The last three fixes of this release (design
   review rows 46 to 48) came after most of these runs. With them, the `cct_ingest`,
   `cct_csr_spy` and `cct_sort_out` netlists pass their cases inside the RTL top (rows marked
-  "final").
+  "final"). The reset gating of the register block's enables (design review row 49) came after
+  all of them, and no `cct_csr_spy` netlist with it has been run.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores misses the half-hour aim of the requirements by a wide margin. `.ci/run` on a
@@ -449,12 +451,9 @@ Each line is an open item of this release, with its reason.
   mutant copies of the sweep, cluster, queue and front-end units go ahead of the others, so that
   short copies end the run. `queue_copies_large` took 467 s of its 600 s limit in one run on two
   cores shared with a mutant run, so a heavily loaded machine can bring it close to a time-out.
-- A review of the RTL against the coding rules left these open. The register block's write and
-  read enables are not gated by reset, so a master that holds `AWVALID` and `WVALID` during reset
-  pulses table-write and command enables inside the block. The ready outputs are low then, so no
-  transfer is accepted, and every receiver is held in the same reset, so nothing changes today.
-  The properties finalize starts the odd bank first when both banks are ready in one cycle,
-  which the 90-cycle event spacing never allows and an order assertion would catch.
+- A review of the RTL against the coding rules left one point open. The properties finalize
+  starts the odd bank first when both banks are ready in one cycle, which the 90-cycle event
+  spacing never allows and an order assertion would catch.
 - Some meeting points are specified but driven by no case: a `SPY_EVENT` read beside a
   `SPY_CTRL` command, and a reset that catches a write whose address was accepted without its
   data. The specification does not say which header is the wrong one when the crossing IDs in a
