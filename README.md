@@ -173,9 +173,10 @@ because every pop reads and writes a 3x3 neighbourhood in nine banks each cycle 
 and every tower reads its ring's table every cycle (see the architecture notes). Timing covers
 data pins only. The reset, the paths from its synchronizer and the recovery and removal checks
 are left to layout, because the synchronized reset is one unbuffered net of about 20,000 loads
-until the reset tree is built. Its slew still passes through any gate that combines it with data,
-so the reset reaches logic only through the asynchronous pins of flops and, in the register unit,
-the three ready outputs.
+until the reset tree is built. The reset reaches logic only through the asynchronous pins of
+flops and, in the register unit, the three ready terms, which also gate the unit's write, read,
+table and command enables (design review row 49). Layout times those paths once the reset tree
+is in place.
 
 `make pnr` lays out every unit in `PNR_UNITS` with the stock OpenROAD flow from one config and
 one SDC (`syn/pnr`), at 2.5 ns with a maximum external delay of 500 ps and a minimum of 125 ps on
