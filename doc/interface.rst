@@ -133,8 +133,10 @@ Lock
   Otherwise the attempt is discarded in the cycle in which its first failure shows, and the
   search goes on. A failure shows in the cycle of the word that breaks a rule. This is the header
   for a wrong or further header, the first cycle with ``lane_valid_i`` low for a gap, the trailer
-  for a bad CRC, and ``h0+16`` for a missing header. A header in the next cycle can already open
-  the next window, and one in the failing cycle cannot. A failed attempt increments no counter
+  for a bad CRC, and ``h0+16`` for a missing header. The headers in ``h0`` set the crossing ID
+  of the attempt, and a later header that carries another one is a wrong header. When the headers
+  in ``h0`` already differ, the attempt fails in ``h0``. A header in the next cycle can already
+  open the next window, and one in the failing cycle cannot. A failed attempt increments no counter
   and sets no status bit. The quiet count runs over all headers on enabled lanes since reset and
   is not restarted by a discarded attempt or a resync, so a header right after a discard may open
   the next window if the 32 quiet cycles have already passed. The lane-enable register is read when

@@ -522,6 +522,28 @@ model.
      - small
      - 12
      - ``BCID_STEP`` 4000 at ``ORBIT_LEN`` 100, and steps of 1000 and 4095 at ``ORBIT_LEN`` 0
+   * - ``small_spy_event_commands``
+     - small
+     - 18
+     - ``SPY_EVENT`` read in the cycle before, the cycle of and the cycle after ``DISARM`` two
+       cycles after the spy event's T0, a second ``ARM`` one cycle after it, ``READ_IN``,
+       ``READ_OUT``, ``ARM`` in a T0 that it does not take, ``DISARM`` in the spy event's T0
+       and ``ARM`` in the cycle before a T0
+   * - ``small_reset_cut_write``
+     - small
+     - 14
+     - resets that catch a write with AW taken alone (``SEED_THR``, ``MASK_LO``, a commit in
+       traffic) or W taken alone (``LANE_ENABLE``), each followed in the first cycle after the
+       internal reset by a write with W first, AW first or both together and a read of the cut
+       write's register
+   * - ``small_lock_crossing``, ``lock_crossing``
+     - small, large
+     - 10, 10
+     - lock attempts whose crossing IDs differ: one lane apart in the opening cycle, the last
+       lane apart in the last window cycle, lane 0 changing its ID three cycles into the window,
+       and a lone opening header against the ID of every later one. The next frame set comes 33
+       cycles after the last header, so it opens a window only if the attempt before it was
+       discarded at the wrong header
    * - ``sort_keys``, ``small_sort_keys``
      - large, small
      - 7, 7
@@ -1225,13 +1247,11 @@ depends on the clearing cycle. A paired ``COMMIT`` must be repeated in every cyc
 first one in which the last commit is surely clear. Exactly one of the chain is then accepted,
 and the model knows its applying T0 but not its cycle, so ``STATUS`` is masked over the chain.
 
-Two open details are not refused, so the case builders keep clear of them by hand. A read and a
-write of different addresses accepted in one cycle, where the write changes the value read
-(``CTRL.SNAPSHOT`` beside a counter read, ``SPY_CTRL`` beside ``SPY_STATUS``), get the value
-before the write from the model, while the specification defines only the same address. A
-write or read response that still waits for its ``READY`` when ``rst_n`` falls is still
-expected by the testbench after the reset, while the specification does not say whether a
-reset drops it.
+A read and a write of different addresses accepted in one cycle, where the write changes the
+value read (``CTRL.SNAPSHOT`` beside a counter read, ``SPY_CTRL`` beside ``SPY_STATUS`` or
+``SPY_EVENT``), get the value before the write, as the specification gives it under AXI4-Lite
+rules. A write or read response that still waits for its ``READY`` when ``rst_n`` falls is
+withdrawn, and the testbench expects none after the reset.
 
 A register bit that is defined only after a window is read with that bit masked. The stimulus
 then carries ``value/mask`` in place of the data, and the testbench compares the masked bits.
@@ -1269,7 +1289,17 @@ The model follows the specification at these corners, and the cases drive them:
 * a failed lock attempt is discarded in the cycle of the word that breaks it, so a header in the
   next cycle opens the next window and one in that cycle does not (``small_lock_discard``);
 * ``DISARM`` keeps ``OUT_DROPPED`` (``small_disarm_dropped``);
-* every crossing-ID prediction keeps its low 12 bits (``small_crossing_wrap``).
+* every crossing-ID prediction keeps its low 12 bits (``small_crossing_wrap``);
+* a ``SPY_EVENT`` read in the cycle before, the cycle of or the cycle after a ``SPY_CTRL``
+  command returns the spy event alone, which no command changes. An ``ARM`` in a T0 leaves that
+  slot, and an ``ARM`` or ``DISARM`` in the spy event's T0 leaves the event in ``SPY_EVENT``
+  (``small_spy_event_commands``);
+* a reset that comes after one channel of a write has been taken ends the write with no effect,
+  and an access presented in the first cycle after the internal reset completes normally, with W
+  first, AW first or both together (``small_reset_cut_write``);
+* the headers in the cycle that opens a lock window set the crossing ID of the attempt, and the
+  attempt fails in the cycle of the first header with another ID, or in the opening cycle when
+  its own headers differ (``small_lock_crossing``, ``lock_crossing``).
 
 Independent check
 ~~~~~~~~~~~~~~~~~
@@ -1568,6 +1598,10 @@ Stimulus
   edge in reset is dropped, and the access expects none.
 * A ``W`` line whose response is ``p`` is paired with the ``STATUS`` read of its cycle, and
   expects ``SLVERR`` exactly when that read returns COMMIT_PENDING set.
+* A ``W`` line whose response is ``c`` is cut by a reset. It needs a lead, and only its earlier
+  channel is presented. A reset must start after that channel is taken and no later than the
+  line's cycle, where the other channel would have come. The write expects no response and the
+  model gives it no effect.
 * An ``F`` line in ``expect.txt`` may carry a third number, the beats of a frame sent before a
   reset cuts it.
 
@@ -1584,7 +1618,9 @@ Any failed check prints one message, then ``TEST FAILED``, and ends the simulati
      - fails when
    * - AXI acceptance
      - ``AWREADY``, ``WREADY`` or ``ARREADY`` is low in the cycle its channel is due to be taken,
-       or high earlier while a response waits
+       or high earlier while a response waits. While a write that a reset will cut has one
+       channel taken, that channel's ready is high or the other one's low, or the write is still
+       open at its line's cycle
    * - AXI response
      - ``BVALID`` or ``RVALID`` does not rise exactly one cycle after the access takes effect or
        falls before its ``READY``, the response changes while ``READY`` is low, ``BRESP``,

@@ -13,8 +13,8 @@ from .event import QUEUE_BUFFERS, frame_beats, process_event
 from .link import build_timelines, crc32_words, header_fields, towers_from_words
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, SpyAmbiguity, \
     SpyModel
-from .stimulus import (PAIRED, UNCHECKED, Backpressure, Deposit, End, ExpectedFrame, Read, Reset,
-                       Slot, SpyBackpressure, Write)
+from .stimulus import (CUT, PAIRED, UNCHECKED, Backpressure, Deposit, End, ExpectedFrame, Read,
+                       Reset, Slot, SpyBackpressure, Write)
 
 SEARCH = "search"
 ATTEMPT = "attempt"
@@ -195,6 +195,15 @@ class BlockModel:
                                             " waiting")
                 accepted = r.cycle
                 done = r.cycle + 1 + r.stall
+                if kind is Write and r.resp == CUT:
+                    # Only the first channel is presented, and a reset must come before the other
+                    taken = r.cycle - lead
+                    if not lead or r.stall or r.early or self.in_reset[taken] \
+                            or not any(self.in_reset[taken + 1:r.cycle + 1]):
+                        raise ValueError(f"write cut at {r.cycle} needs one channel taken and a"
+                                         " reset after it")
+                    self.presented.update(range(first, taken + 1))
+                    continue
                 table[r.cycle] = r
                 self.presented.update(range(first, r.cycle + 1))
 
@@ -408,11 +417,11 @@ class BlockModel:
             headers[k] = h
             failures.append(frame_failure(timeline, h, segment))
 
-        # The first header whose crossing ID differs from an earlier or simultaneous one
-        seen = set()
+        # The opening headers set the crossing ID of the attempt, and the first header with
+        # another ID is the wrong one
+        expected = bcids[h0]
         for h in sorted(bcids):
-            seen |= bcids[h]
-            if len(seen) > 1:
+            if len(expected) > 1 or bcids[h] != expected:
                 failures.append(h)
                 break
         failures = [f for f in failures if f is not None]
@@ -420,7 +429,7 @@ class BlockModel:
             attempt = Attempt(h0, False, min(failures))
         else:
             attempt = Attempt(h0, True, max(headers.values()) + FRAME_WORDS,
-                              next(iter(seen)), headers)
+                              next(iter(expected)), headers)
         self.attempts.append(attempt)
         self.attempt = attempt
         self.state = ATTEMPT

@@ -1,9 +1,11 @@
 from . import registers as reg
-from .build import COMMIT_LATEST, FRAME_WORDS, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
+from .build import (COMMIT_LATEST, FRAME_BEATS, FRAME_WORDS, QUIET_CYCLES, RESET_SYNC_CYCLES,
+                    SLOT_CYCLES, WINDOW_CYCLES)
 from .events import showers_event
-from .link import MODE_CRC, MODE_DROP, MODE_GAP
-from .spy import ADDR_SPY_CTRL, ADDR_SPY_STATUS, ARM, DISARM, READ_IN
-from .stimulus import Backpressure, LaneMod, Reset
+from .link import MODE_CRC, MODE_DROP, MODE_GAP, MODE_SILENT
+from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
+                  READ_IN, READ_OUT)
+from .stimulus import CUT, Backpressure, LaneMod, Reset, Write
 
 
 def run_slots(sc, hcycles, bcids, first_h, slots, bcid):
@@ -355,6 +357,180 @@ def reset_transfer_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# SPY_EVENT READS BESIDE SPY COMMANDS
+
+def spy_event_commands_case(sc, count):
+    """SPY_EVENT read in the cycle before, the cycle of and the cycle after a SPY_CTRL command:
+    DISARM two cycles after the spy event's T0, a second ARM one cycle after it, READ_IN and
+    READ_OUT once the buffers are captured, ARM in a T0 that it does not take, DISARM in the spy
+    event's T0 and ARM in the cycle before a T0. No command changes SPY_EVENT, which follows the
+    spy events alone."""
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1300))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    if count < 18:
+        raise ValueError("the spy event case needs at least 18 slots")
+
+    def beside(bits, at, later=()):
+        sc.write(ADDR_SPY_CTRL, bits, at=at)
+        for n in (at - 1, at, at + 1, *later):
+            sc.read(ADDR_SPY_EVENT, at=n)
+
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 5)
+    beside(DISARM, t0s[1] + 2)
+
+    # The second ARM takes slot 4, whose input and output buffers are read out later
+    sc.write(ADDR_SPY_CTRL, ARM, at=t0s[3] - 5)
+    beside(ARM, t0s[3] + 1)
+    sc.read(ADDR_SPY_EVENT, at=t0s[4] + 2)
+    beside(READ_IN, t0s[5] + 10)
+    sc.read(ADDR_SPY_STATUS, at=t0s[5] + 14)
+    out_ready = t0s[4] + latency + FRAME_BEATS
+    beside(READ_OUT, out_ready + 5)
+    sc.read(ADDR_SPY_STATUS, at=out_ready + 9)
+
+    # Slot 13 is not taken by the ARM in its T0, slot 14 is, and DISARM in its T0 keeps it
+    beside(ARM, t0s[13], (t0s[13] + 2, t0s[13] + 3))
+    beside(DISARM, t0s[14], (t0s[14] + 2, t0s[14] + 3))
+    sc.read(ADDR_SPY_STATUS, at=t0s[14] + 6)
+    beside(ARM, t0s[16] - 1, (t0s[16] + 2,))
+    sc.finish(t0s[-1])
+
+
+# RESET BETWEEN THE TWO CHANNELS OF A WRITE
+
+def reset_cut_write_case(sc, count):
+    """Resets that catch a write with AW taken and W not yet presented, or W taken alone, three
+    before the first lock and one in traffic. The write has no effect, and the first access
+    presented in the first cycle after the internal reset completes normally: a write with W
+    first, one with AW first and one with both together, each beside a register read. A design
+    that kept the taken channel would pair it with the next write's other channel, complete that
+    write early and write the wrong register."""
+    length = 4
+    seed = reg.SETTING_ADDR["seed_thr"]
+    nbr = reg.SETTING_ADDR["nbr_thr"]
+    jet = reg.SETTING_ADDR["jet_thr"]
+    mask = reg.mask_addr(10, False)
+
+    def cut(addr, data, lead, at):
+        sc.records.append(Write(at, addr, data, 0xF, CUT, lead=lead))
+
+    def reset(at):
+        sc.records.append(Reset(at, length))
+        free = at + length + RESET_SYNC_CYCLES
+        sc.write_free = max(sc.write_free, free)
+        sc.read_free = max(sc.read_free, free)
+        return free
+
+    # Before the first lock
+    start = sc.write_free + 20
+    cut(seed, 4000, 3, start)
+    free = reset(start)
+    sc.write(nbr, 11, at=free + 2, lead=-2)
+    sc.read(seed, at=free)
+    sc.read(nbr, at=free + 4)
+
+    start = free + 20
+    cut(reg.ADDR_LANE_ENABLE, 0x1, -4, start)
+    free = reset(start)
+    sc.write(jet, 150, at=free + 3, lead=3)
+    sc.read(reg.ADDR_LANE_ENABLE, at=free)
+    sc.read(jet, at=free + 5)
+
+    start = free + 20
+    cut(mask, 0xFFFFFFFF, 1, start)
+    free = reset(start)
+    sc.write(ADDR_SPY_MATCH, 0x10123, at=free)
+    sc.read(mask, at=free)
+    sc.read(ADDR_SPY_MATCH, at=free + 2)
+
+    first_h = sc.setup(sc.options)
+    bcid = sc.options.get("lock_bcid", 1400)
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 1)]
+    for i, h in enumerate(hcycles):
+        sc.frame(h, sc.next_bcid(bcid, i))
+        sc.intended[h + 1] = 0
+
+    # In traffic, AW of a commit taken alone two cycles before the reset. The seed threshold
+    # written after the reset is committed before the new lock.
+    middle = hcycles[count // 2] + 60
+    cut(reg.ADDR_CTRL, reg.CTRL_COMMIT, 2, middle)
+    free = reset(middle)
+    sc.write(seed, 45, at=free + 1, lead=-1)
+    sc.read(seed, at=free)
+    sc.read(reg.ADDR_STATUS, at=free + 1)
+    sc.read(seed, at=free + 3)
+    sc.commit(at=free + 10)
+    relock = next(h for h in hcycles if h - free >= QUIET_CYCLES)
+    if len([h for h in hcycles if h > relock]) < 4:
+        raise ValueError("the cut write case needs more slots after the reset in traffic")
+    sc.locks = [first_h, relock]
+    sc.finish(hcycles[-1] + 1)
+
+
+# CROSSING IDS THAT DIFFER IN A LOCK WINDOW
+
+def lock_crossing_case(sc, count):
+    """Lock attempts whose headers carry different crossing IDs: one lane apart in the opening
+    cycle, the last lane apart in the last cycle of the window, a lane whose ID changes inside
+    the window, and a lone opening header against the ID of every later one. Each attempt fails
+    in the cycle of the wrong header. The lanes stop in the cycle before the next frame set,
+    whose header comes 33 cycles after the last one, so that set opens its window only if the
+    attempt before it has already been discarded."""
+    nl = sc.build.num_lanes
+    everyone = range(nl)
+    first_h = sc.setup(sc.options)
+    bcid = sc.options.get("lock_bcid", 500)
+    attempts = []
+
+    def lanes(h, crossing, which, stop, skew=0):
+        """Frames on the given lanes from h, skewed by skew and cut before cycle stop."""
+        mods = [LaneMod(k, skew, MODE_DROP, stop - h - skew) if k in which
+                else LaneMod(k, 0, MODE_SILENT, 0) for k in everyone]
+        sc.frame(h, crossing, mods=mods)
+
+    # One lane apart in the opening cycle
+    h = first_h
+    following = h + QUIET_CYCLES + 1
+    lanes(h, bcid, [k for k in everyone if k != 1], following)
+    lanes(h, bcid + 1, [1], following)
+    attempts.append((h, False))
+
+    # The last lane apart in the last window cycle
+    h = following
+    following = h + WINDOW_CYCLES - 1 + QUIET_CYCLES + 1
+    lanes(h, bcid + 2, range(nl - 1), following)
+    lanes(h, bcid + 3, [nl - 1], following, skew=WINDOW_CYCLES - 1)
+    attempts.append((h, False))
+
+    # Lane 0 changes its ID three cycles into the window
+    h = following
+    following = h + 3 + QUIET_CYCLES + 1
+    lanes(h, bcid + 4, [0], h + 3)
+    lanes(h + 3, bcid + 5, everyone, following)
+    attempts.append((h, False))
+
+    # Lane 0 opens the window alone, and the others agree with each other five cycles later
+    h = following
+    following = h + 5 + QUIET_CYCLES + 1
+    lanes(h, bcid + 6, [0], following)
+    lanes(h + 5, bcid + 7, range(1, nl), following)
+    attempts.append((h, False))
+
+    # The set that locks, then the slots
+    bcid += 8
+    hcycles = [following + SLOT_CYCLES * i for i in range(count + 1)]
+    for i, h in enumerate(hcycles):
+        sc.frame(h, sc.next_bcid(bcid, i))
+        sc.intended[h + 1] = 0
+    attempts.append((following, True))
+    sc.attempts = attempts
+    sc.locks = [following]
+    sc.finish(hcycles[-1] + 1)
+
+
 MEETING_CASES = {
     "read_before_write": read_before_write_case,
     "verdict_access": verdict_access_case,
@@ -364,4 +540,7 @@ MEETING_CASES = {
     "crossing_wrap": crossing_wrap_case,
     "pending_pairs": pending_pairs_case,
     "reset_transfer": reset_transfer_case,
+    "spy_event_commands": spy_event_commands_case,
+    "reset_cut_write": reset_cut_write_case,
+    "lock_crossing": lock_crossing_case,
 }

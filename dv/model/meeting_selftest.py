@@ -3,8 +3,8 @@ import numpy as np
 from . import registers as reg
 from .block import BlockModel, predict_bcid
 from .build import BUILDS, NUM_PHI
-from .link import MODE_CRC, MODE_DROP, MODE_LANE_NUMBER
-from .stimulus import PAIRED, Backpressure, End, LaneMod, Read, Reset, Slot, Write
+from .link import MODE_BCID, MODE_CRC, MODE_DROP, MODE_LANE_NUMBER, MODE_SILENT
+from .stimulus import CUT, PAIRED, Backpressure, End, LaneMod, Read, Reset, Slot, Write
 
 SMALL = BUILDS["small"]
 LATENCY = SMALL.latency
@@ -70,6 +70,44 @@ def test_failed_attempt_opens_next_cycle():
     model, _ = run(records, 600)
     assert [(a.h0, a.success, a.when) for a in model.attempts][:2] == \
         [(100, False, 100), (174, True, 248)]
+
+
+def test_crossing_ids_in_lock_window():
+    def attempts(mods, later=()):
+        records = [Reset(0, 10)] + upstream([100], 0x100, {100: mods})
+        records += list(later) + upstream([300 + 90 * i for i in range(3)], 0x300)
+        model, _ = run(records, 700)
+        return [(a.h0, a.success, a.when) for a in model.attempts]
+
+    # Apart in the opening cycle, and in the last cycle of the window
+    assert attempts([LaneMod(2, 0, MODE_BCID, 0x1)])[0] == (100, False, 100)
+    assert attempts([LaneMod(3, 16, MODE_BCID, 0x1)])[0] == (100, False, 116)
+
+    # A lone opening header sets the ID, so the three that agree later are the wrong ones
+    alone = [LaneMod(0, 0, MODE_SILENT)]
+    first = [LaneMod(k, 0, MODE_SILENT) for k in range(1, 4)]
+    first += [LaneMod(0, 0, MODE_DROP, 30)]
+    later = upstream([95], 0x101, {95: first})
+    mods = alone + [LaneMod(k, 0, 0) for k in range(1, 4)]
+    assert attempts(mods, later)[0] == (95, False, 100)
+    assert attempts(mods, later)[-1][1]
+
+
+def test_cut_write_has_no_effect():
+    seed = reg.SETTING_ADDR["seed_thr"]
+    records = [Reset(0, 10), Write(30, seed, 90, 0xF, CUT, lead=2), Reset(30, 4),
+               Write(38, seed, 70, lead=-2), Read(36, seed), Read(40, seed)]
+    run(records, 100)
+    assert [r.data for r in records if isinstance(r, Read)] == [40, 70]
+    assert records[1].resp == CUT
+
+    # The reset must start after the taken channel and by the write's cycle
+    for start in (28, 31):
+        try:
+            run([Reset(0, 10), Write(30, seed, 90, 0xF, CUT, lead=2), Reset(start, 4)], 100)
+        except ValueError:
+            continue
+        raise AssertionError(f"cut write accepted with a reset at {start}")
 
 
 def test_crossing_id_keeps_12_bits():

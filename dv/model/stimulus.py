@@ -6,6 +6,7 @@ from .build import BUILDS, FRAME_BEATS, NUM_PHI
 
 UNCHECKED = "x"
 PAIRED = "p"  # SLVERR exactly when the STATUS read of the same cycle shows COMMIT_PENDING
+CUT = "c"  # the channel due at the write's cycle never comes, and a reset ends the write first
 
 
 @dataclass
@@ -46,7 +47,7 @@ class Write:
     addr: int
     data: int
     strb: int = 0xF
-    resp: object = None  # int or PAIRED
+    resp: object = None  # int, PAIRED or CUT
     lead: int = 0  # AW this many cycles before W, or W before AW when negative
     stall: int = 0  # cycles BREADY stays low after BVALID
     early: int = 0  # cycles presented before acceptance while the last response waits
@@ -231,7 +232,7 @@ def _stim_line(fields, records, slot, build):
         records.append(slot)
     elif kind == "W":
         timing = [int(v) for v in fields[6:9]] or [0, 0]
-        resp = PAIRED if fields[5] == PAIRED else int(fields[5])
+        resp = fields[5] if fields[5] in (PAIRED, CUT) else int(fields[5])
         records.append(Write(int(fields[1]), int(fields[2], 16), int(fields[3], 16),
                              int(fields[4], 16), resp, *timing))
     elif kind == "R":

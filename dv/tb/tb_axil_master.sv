@@ -38,6 +38,7 @@ module tb_axil_master
     logic [31:0] check_mask;  // RDATA bits that are compared
     logic [1:0]  resp;
     bit          paired;      // SLVERR exactly when the STATUS read of its cycle shows pending
+    bit          cut;         // second channel never presented, a reset must end the write
     int          line;
   } access_t;
 
@@ -58,19 +59,25 @@ module tb_axil_master
   longint withdrawn = 0;
   longint paired_refused = 0;
   longint paired_accepted = 0;
+  longint cut_writes = 0;
   bit status_pending[longint];  // COMMIT_PENDING returned by the STATUS read of each cycle
 
   // LOADING
-  // A positive lead presents AW that many cycles before W, a negative one W before AW.
+  // A positive lead presents AW that many cycles before W, a negative one W before AW. A cut
+  // write never presents the channel due at its cycle, and a reset must come first.
   function automatic void add_write(input longint at, input logic [15:0] addr,
                                     input logic [31:0] data, input logic [3:0] strb,
-                                    input logic [1:0] resp, input bit paired, input longint lead,
-                                    input longint stall, input longint early, input int line);
+                                    input logic [1:0] resp, input bit paired, input bit cut,
+                                    input longint lead, input longint stall, input longint early,
+                                    input int line);
     longint aw_at, w_at, first, done;
     aw_at = (lead > 0) ? at - lead : at;
     w_at  = (lead < 0) ? at + lead : at;
     first = (aw_at < w_at ? aw_at : w_at) - early;
     if (stall < 0 || early < 0) fail($sformatf("stim line %0d: negative stall or wait", line));
+    if (cut && (lead == 0 || stall != 0 || paired)) begin
+      fail($sformatf("stim line %0d: a cut write needs a lead and no stall", line));
+    end
     if (writes.size() > 0) begin
       done = writes[$].at + 1 + writes[$].stall;
       if (!(first > done || (lead == 0 && at == done && first > writes[$].at))) begin
@@ -79,7 +86,7 @@ module tb_axil_master
     end
     writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, stall: stall, early: early,
                      is_write: 1'b1, addr: addr, data: data, strb: strb, check_mask: 32'h0,
-                     resp: resp, paired: paired, line: line});
+                     resp: resp, paired: paired, cut: cut, line: line});
   endfunction
 
   function automatic void add_read(input longint at, input logic [15:0] addr,
@@ -96,7 +103,7 @@ module tb_axil_master
     end
     reads.push_back('{at: at, aw_at: at, w_at: at, stall: stall, early: early, is_write: 1'b0,
                     addr: addr, data: data, strb: 4'h0, check_mask: check_mask, resp: resp,
-                    paired: 1'b0, line: line});
+                    paired: 1'b0, cut: 1'b0, line: line});
   endfunction
 
   // REPORTING
@@ -177,8 +184,10 @@ module tb_axil_master
       end
     end
 
-    show_aw = write_active && !aw_taken && at >= write_shown.aw_at - write_shown.early;
-    show_w  = write_active && !w_taken && at >= write_shown.w_at - write_shown.early;
+    show_aw = write_active && !aw_taken && at >= write_shown.aw_at - write_shown.early
+              && !(write_shown.cut && write_shown.aw_at == write_shown.at);
+    show_w  = write_active && !w_taken && at >= write_shown.w_at - write_shown.early
+              && !(write_shown.cut && write_shown.w_at == write_shown.at);
     awvalid <= show_aw;
     awaddr  <= show_aw ? write_shown.addr : 16'($urandom());
     wvalid  <= show_w;
@@ -265,6 +274,24 @@ module tb_axil_master
       check_write_response();
     end
 
+    // CUT WRITES
+    // Reset forgets a write with one channel taken. Until then the taken channel's ready stays
+    // low and the other one's high.
+    if (write_active && write_shown.cut) begin
+      if (in_reset) begin
+        write_active = 1'b0;
+        cut_writes++;
+      end else if (cycle >= write_shown.at) begin
+        fail({describe(write_shown), $sformatf(" was not cut by a reset at cycle %0d", cycle)});
+      end else if (check_enable && aw_taken && (awready || !wready)) begin
+        fail({describe(write_shown), $sformatf(
+             " with AW taken alone: awready %0d wready %0d at cycle %0d", awready, wready, cycle)});
+      end else if (check_enable && w_taken && (wready || !awready)) begin
+        fail({describe(write_shown), $sformatf(
+             " with W taken alone: awready %0d wready %0d at cycle %0d", awready, wready, cycle)});
+      end
+    end
+
     // A channel presented while a response waits is held off until the response is taken
     if (awvalid && cycle < write_shown.aw_at) begin
       if (awready)
@@ -321,6 +348,7 @@ module tb_axil_master
              writes_done, split_writes, reads_done, stalled_responses,
              "responses held by READY low");
     if (withdrawn > 0) $display("AXI4-Lite: %0d responses withdrawn by reset", withdrawn);
+    if (cut_writes > 0) $display("AXI4-Lite: %0d writes cut by reset after one channel", cut_writes);
     if (paired_refused + paired_accepted > 0) begin
       $display("AXI4-Lite: %0d writes paired with a STATUS read, %0d refused and %0d accepted",
                paired_refused + paired_accepted, paired_refused, paired_accepted);

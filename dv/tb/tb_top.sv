@@ -325,6 +325,7 @@ module tb_top
     logic [31:0] data;
     logic [3:0] strobe;
     bit paired;
+    bit cut;
     while (record_pending && record_key <= limit) begin
       case (tokens[0])
         "S": load_slot();
@@ -336,7 +337,8 @@ module tb_top
         "W": begin
           if (!(tokens.size() inside {6, 8, 9})) bad_line();
           paired = tokens[5] == "p";
-          value  = paired ? 0 : dec_field(5);
+          cut    = tokens[5] == "c";
+          value  = (paired || cut) ? 0 : dec_field(5);
           if (value < 0 || value > 3) bad_line();
           address = 16'(hex_field(2, 16));
           data = 32'(hex_field(3, 32));
@@ -347,8 +349,8 @@ module tb_top
           if (lead < -MaxLead || lead > MaxLead || stall < 0 || early < 0 || early > MaxLead) begin
             bad_line();
           end
-          u_axil.add_write(record_key, address, data, strobe, 2'(value), paired, lead, stall, early,
-                           stim_line);
+          u_axil.add_write(record_key, address, data, strobe, 2'(value), paired, cut, lead, stall,
+                           early, stim_line);
           accept(read_line());
         end
         "R": begin
