@@ -90,7 +90,9 @@ and 149 frames, and took 44 seconds together one after the other on one core, ex
 included, on the builds without coverage counters. The nine cases of the meeting points, from
 ``small_read_before_write`` to ``small_crossing_wrap`` in the table, add 23,600 cycles and took
 40 CPU seconds together on two cores, expansion included, on the small build without coverage
-counters.
+counters. The four later ones, from ``small_spy_event_commands`` to ``lock_crossing``, add 9,100
+cycles and took 17 CPU seconds together one after the other, expansion included, on the builds
+of ``make tb-build``. They have not yet run on the instrumented builds of ``make test-top``.
 
 The control-path cases from ``small_reset_tables`` to ``small_resync_tables`` in the table are
 kept to the small build where they can be. The ten of them in CI took 54 CPU seconds together
@@ -531,7 +533,7 @@ model.
        and ``ARM`` in the cycle before a T0
    * - ``small_reset_cut_write``
      - small
-     - 14
+     - 20
      - resets that catch a write with AW taken alone (``SEED_THR``, ``MASK_LO``, a commit in
        traffic) or W taken alone (``LANE_ENABLE``), each followed in the first cycle after the
        internal reset by a write with W first, AW first or both together and a read of the cut

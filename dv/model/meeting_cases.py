@@ -431,6 +431,7 @@ def reset_cut_write_case(sc, count):
     sc.write(nbr, 11, at=free + 2, lead=-2)
     sc.read(seed, at=free)
     sc.read(nbr, at=free + 4)
+    sc.read(seed, at=free + 6)
 
     start = free + 20
     cut(reg.ADDR_LANE_ENABLE, 0x1, -4, start)
@@ -445,6 +446,7 @@ def reset_cut_write_case(sc, count):
     sc.write(ADDR_SPY_MATCH, 0x10123, at=free)
     sc.read(mask, at=free)
     sc.read(ADDR_SPY_MATCH, at=free + 2)
+    sc.read(mask, at=free + 4)
 
     first_h = sc.setup(sc.options)
     bcid = sc.options.get("lock_bcid", 1400)
@@ -453,9 +455,11 @@ def reset_cut_write_case(sc, count):
         sc.frame(h, sc.next_bcid(bcid, i))
         sc.intended[h + 1] = 0
 
-    # In traffic, AW of a commit taken alone two cycles before the reset. The seed threshold
-    # written after the reset is committed before the new lock.
-    middle = hcycles[count // 2] + 60
+    # In traffic, AW of a commit taken alone two cycles before the reset, after the release of
+    # three frames. The seed threshold written after the reset is committed before the new lock.
+    if count < 16:
+        raise ValueError("the cut write case needs at least 16 slots")
+    middle = hcycles[10] + 60
     cut(reg.ADDR_CTRL, reg.CTRL_COMMIT, 2, middle)
     free = reset(middle)
     sc.write(seed, 45, at=free + 1, lead=-1)
@@ -464,8 +468,6 @@ def reset_cut_write_case(sc, count):
     sc.read(seed, at=free + 3)
     sc.commit(at=free + 10)
     relock = next(h for h in hcycles if h - free >= QUIET_CYCLES)
-    if len([h for h in hcycles if h > relock]) < 4:
-        raise ValueError("the cut write case needs more slots after the reset in traffic")
     sc.locks = [first_h, relock]
     sc.finish(hcycles[-1] + 1)
 

@@ -101,15 +101,17 @@ this release unless the row says otherwise. Targets are the requirements' figure
 pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` come from one
-`.ci/run` on a clean clone of the final RTL. The long runs (`make test-latency`,
-`make test-showers` and `make test-convergence`) ran on the RTL before the last fixes of this
-release (design review rows 46 to 48: the spy's watch of the frame reports, the reset of the
-deskew valid bits and the bank clear of the output unit) and the named widths, and have not been
-run again.
+`.ci/run` on a clean clone of the final RTL, with 127 top-level CI cases. Four meeting-point
+cases joined the CI list after that run (131 cases now) and were run alone, in a row of their
+own below. The long runs (`make test-latency`, `make test-showers` and `make test-convergence`)
+ran on the RTL before the last fixes of this release (design review rows 46 to 48: the spy's
+watch of the frame reports, the reset of the deskew valid bits and the bank clear of the output
+unit) and the named widths, and have not been run again.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
 | latency | at most 640, no variation | L = 630 in both builds on every frame of the 127 CI cases, variation 0 in each. Of the 5,662 frames 5,605 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
+| latency and ET, cases added after the CI run | as above | L = 630, variation 0, on every frame of the four meeting-point cases `small_spy_event_commands`, `small_reset_cut_write`, `small_lock_crossing` and `lock_crossing`, all 49 frames bit-exact (18, 11, 10 and 10), with every register read and spy packet as the model gives them | `dv/tb/run_top.sh meeting <cases>` on the builds of `make tb-build` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
@@ -425,7 +427,9 @@ Each line is an open item of this release, with its reason.
   took 8,468 s of wall time and 9,762 s of processor time. Both machines were loaded, which
   inflates processor time as well, so these are upper figures. The release before last took
   2,189 s on two cores with 48 top-level CI cases and 70 mutant rows, against 127 cases and 84
-  rows now.
+  rows in the run above. Four meeting-point cases have joined the CI list since (131 cases), and
+  took 17 CPU seconds together one after the other on builds without coverage counters
+  (`dv/tb/run_top.sh`).
 
   | target | wall, four cores | processor |
   | --- | --- | --- |
@@ -458,10 +462,19 @@ Each line is an open item of this release, with its reason.
   are still literals (the table address, phase and lane skew of the register block and the top
   level, and the cluster count of the output unit), and about half of the comment blocks are
   bare labels rather than the three quarters the house style asks for.
-- Some meeting points are specified but driven by no case: a `SPY_EVENT` read beside a
-  `SPY_CTRL` command, and a reset that catches a write whose address was accepted without its
-  data. The specification does not say which header is the wrong one when the crossing IDs in a
-  lock window differ, and the model takes the first cycle in which two IDs have been seen.
+- The meeting points of a `SPY_EVENT` read beside a `SPY_CTRL` command, a reset that catches a
+  write after one of its channels and differing crossing IDs in a lock window are driven by
+  `small_spy_event_commands`, `small_reset_cut_write`, `small_lock_crossing` and `lock_crossing`,
+  which pass (`dv/tb/run_top.sh`, table above). Some limits remain. The cycle in which an
+  attempt with differing crossing IDs is discarded is not seen exactly at the ports, because the
+  quiet count keeps the next window shut for 32 cycles after the last header, so the cases show
+  only that the discard comes no later than that. The first two cases are in CI on the small
+  build only, because the specification gives their rules alike for both builds. Expanded once
+  for the large build with the same generators and seeds (`python3 -m dv.model.make_case` and
+  the binary of `make tb-build`), both passed, though there the 741-word input readout was still
+  running at the later `READ_OUT` and `ARM`, which were refused as specified. The testbench
+  checks the ready levels of a write with one channel taken only for writes that a reset cuts,
+  and not for the other split writes.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
