@@ -65,11 +65,10 @@ module tb_axil_master
   // LOADING
   // A positive lead presents AW that many cycles before W, a negative one W before AW. A cut
   // write never presents the channel due at its cycle, and a reset must come first.
-  function automatic void add_write(input longint at, input logic [15:0] addr,
-                                    input logic [31:0] data, input logic [3:0] strb,
-                                    input logic [1:0] resp, input bit paired, input bit cut,
-                                    input longint lead, input longint stall, input longint early,
-                                    input int line);
+  function automatic void add_write(
+      input longint at, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+      input logic [1:0] resp, input bit paired, input bit cut, input longint lead,
+      input longint stall, input longint early, input int line);
     longint aw_at, w_at, first, done;
     aw_at = (lead > 0) ? at - lead : at;
     w_at  = (lead < 0) ? at + lead : at;
@@ -173,7 +172,7 @@ module tb_axil_master
         write_active = 1'b1;
         aw_taken     = 1'b0;
         w_taken      = 1'b0;
-        if (write_shown.aw_at != write_shown.w_at) split_writes++;
+        if (write_shown.aw_at != write_shown.w_at && !write_shown.cut) split_writes++;
       end
     end
     if (!read_active && reads.size() > 0) begin
@@ -283,12 +282,13 @@ module tb_axil_master
         cut_writes++;
       end else if (cycle >= write_shown.at) begin
         fail({describe(write_shown), $sformatf(" was not cut by a reset at cycle %0d", cycle)});
-      end else if (check_enable && aw_taken && (awready || !wready)) begin
-        fail({describe(write_shown), $sformatf(
-             " with AW taken alone: awready %0d wready %0d at cycle %0d", awready, wready, cycle)});
-      end else if (check_enable && w_taken && (wready || !awready)) begin
-        fail({describe(write_shown), $sformatf(
-             " with W taken alone: awready %0d wready %0d at cycle %0d", awready, wready, cycle)});
+      end else if (check_enable && (aw_taken || w_taken)
+                   && (aw_taken ? (awready || !wready) : (wready || !awready))) begin
+        fail({
+             describe(write_shown),
+             aw_taken ? " with AW" : " with W",
+             $sformatf(" taken alone: awready %0d wready %0d at cycle %0d", awready, wready, cycle)
+             });
       end
     end
 
@@ -348,7 +348,8 @@ module tb_axil_master
              writes_done, split_writes, reads_done, stalled_responses,
              "responses held by READY low");
     if (withdrawn > 0) $display("AXI4-Lite: %0d responses withdrawn by reset", withdrawn);
-    if (cut_writes > 0) $display("AXI4-Lite: %0d writes cut by reset after one channel", cut_writes);
+    if (cut_writes > 0)
+      $display("AXI4-Lite: %0d writes cut by reset after one channel", cut_writes);
     if (paired_refused + paired_accepted > 0) begin
       $display("AXI4-Lite: %0d writes paired with a STATUS read, %0d refused and %0d accepted",
                paired_refused + paired_accepted, paired_refused, paired_accepted);
