@@ -536,8 +536,7 @@ model.
      - 20
      - resets that catch a write with AW taken alone (``SEED_THR``, ``MASK_LO``, a commit in
        traffic) or W taken alone (``LANE_ENABLE``), each followed in the first cycle after the
-       internal reset by a write with W first, AW first or both together and a read of the cut
-       write's register
+       internal reset by a write with W first, AW first or both together and by register reads
    * - ``small_lock_crossing``, ``lock_crossing``
      - small, large
      - 10, 10
@@ -545,7 +544,7 @@ model.
        lane apart in the last window cycle, lane 0 changing its ID three cycles into the window,
        and a lone opening header against the ID of every later one. The next frame set comes 33
        cycles after the last header, so it opens a window only if the attempt before it was
-       discarded at the wrong header
+       discarded by then, and not at the cut that ends its frames
    * - ``sort_keys``, ``small_sort_keys``
      - large, small
      - 7, 7
@@ -1301,7 +1300,8 @@ The model follows the specification at these corners, and the cases drive them:
   first, AW first or both together (``small_reset_cut_write``);
 * the headers in the cycle that opens a lock window set the crossing ID of the attempt, and the
   attempt fails in the cycle of the first header with another ID, or in the opening cycle when
-  its own headers differ (``small_lock_crossing``, ``lock_crossing``).
+  its own headers differ (``small_lock_crossing``, ``lock_crossing``). The ports show this cycle
+  only as a discard that comes before the quiet count lets the next window open.
 
 Independent check
 ~~~~~~~~~~~~~~~~~
