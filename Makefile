@@ -299,8 +299,8 @@ pnr-unit:
 # GATE LEVEL
 # Netlists are reset from X in Icarus with the platform's cell models, and run top-level cases
 # in Verilator against the same scoreboard and model expectations as the RTL. The parts on the
-# whole small-build netlist run under a limit of GATE_MEM_GB of address space, so that a run too
-# large for the machine fails on its own.
+# whole small-build netlist run under a limit of GATE_MEM_GB of address space for each process, so
+# that a run too large for the machine fails on its own.
 GATE_DIR := $(BUILD)/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACROS := dv/gate/gate_regfile.v dv/gate/fakeregfile_32x46.v dv/gate/fakeregfile_64x64.v \
@@ -311,6 +311,19 @@ GATE_VL_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_C
 GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
 GATE_COMB_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_CELLS)/*RVT*.v))
 GATE_WHOLE := $(GATE_DIR)/whole/netlist.v
+GATE_INLINE_DIR := $(GATE_DIR)/inline
+
+# Netlist form: plain as the flow writes it, or inline with combinational cells as assignments
+GATE_FORM ?= plain
+ifeq ($(filter plain inline,$(GATE_FORM)),)
+$(error GATE_FORM must be plain or inline, not $(GATE_FORM))
+endif
+GATE_INLINE := $(filter inline,$(GATE_FORM))
+
+# Hierarchical verilation: every kept unit of a netlist in a Verilator process of its own. A block
+# cannot be reached by a hierarchical name, and under CCT_GATE the testbench uses none.
+GATE_HIER ?= 1
+GATE_HIER_FLAGS = $(if $(filter 1,$(GATE_HIER)),--hierarchical dv/gate/hier.vlt)
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
@@ -345,6 +358,7 @@ GATE_PART_jet := cct_jet u_top.u_jet
 GATE_PART_sums := cct_sums u_top.u_sums
 GATE_PART_sort_out := cct_sort_out u_top.u_sort_out
 GATE_PART_DIR := $(BUILD)/synth/small_parts
+GATE_PART_NETLIST = $(if $(GATE_INLINE),$(GATE_INLINE_DIR),$(GATE_PART_DIR))/$(1)/netlist.v
 
 # The sweep passes are left out of gate-top-unit, because its stand-in would replace all four
 # instances of cct_sweep by the netlist of one.
@@ -422,9 +436,9 @@ gate-units: $(addprefix $(BUILD)/synth/,$(addsuffix /netlist.v,$(GATE_UNITS)))
 	exit $$status
 
 # Each kept unit with the kept units below it, which cct_queue has.
-gate-small-units: $(addprefix $(GATE_PART_DIR)/,$(addsuffix /netlist.v,$(GATE_PARTS)))
+gate-small-units: $(foreach part,$(GATE_PARTS),$(call GATE_PART_NETLIST,$(part)))
 	status=0; \
-	$(foreach part,$(GATE_PARTS),$(GATE_RESET) --netlist $(GATE_PART_DIR)/$(part)/netlist.v \
+	$(foreach part,$(GATE_PARTS),$(GATE_RESET) --netlist $(call GATE_PART_NETLIST,$(part)) \
 	  --top '\$(word 1,$(GATE_PART_$(part)))$$$(TOP_small).$(word 2,$(GATE_PART_$(part)))' \
 	  --units --with-top --out $(GATE_DIR)/small_units/$(part) --cycles $(GATE_CYCLES) \
 	  $(GATE_MACROS) || status=1;) \
@@ -462,6 +476,12 @@ gate-cells:
 gate-cell-check:
 	$(GATE_CELL_CHECK)
 
+# Unit netlists as assignments, for GATE_FORM=inline
+$(GATE_INLINE_DIR)/%/netlist.v: $(GATE_PART_DIR)/%/netlist.v dv/gate/inline_cells.py
+	$(MAKE) --no-print-directory gate-cell-check
+	mkdir -p $(@D)
+	python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) --netlist $< --out $@
+
 # The netlist is not a prerequisite, because the synth-unit pattern rule would take it for the
 # netlist of a unit named small. The copy is remade when it is older than the netlist or the
 # script, or was written from another netlist.
@@ -477,27 +497,70 @@ gate-whole: gate-netlist-check
 	  echo "$(abspath $(GATE_NETLIST))" >$(GATE_WHOLE).source; \
 	fi
 
-gate-small: gate-whole
+GATE_SMALL_NETLIST = $(if $(GATE_INLINE),$(GATE_WHOLE),$(GATE_NETLIST))
+
+# Verilator reads a plain netlist through -y from a folder of links, one per module and named
+# after it, so that each hierarchical block parses only its own modules. Given the netlist file,
+# every block's process would parse all of it, at about 6 KB a cell. The whole synthesis leaves
+# each kept unit in a file of its own beside the netlist.
+GATE_NETLIST_PARTS = $(wildcard $(dir $(GATE_NETLIST))parts/*/netlist.v)
+GATE_LIBRARY := $(GATE_DIR)/tb/netlist
+
+# Each step is timed into build.time. In a hierarchical build the first Verilator run only writes
+# the plan of the blocks and then starts them through the make named by MAKE, while it stays
+# resident with its parse of the whole netlist. With MAKE=true it exits after the plan, and the
+# blocks and the top are verilated here instead, JOBS at a time.
+define GATE_VERILATE
+$(GATE_LIMIT_$(2)) /usr/bin/time -o $(1)/build.time \
+  -f "$(2): Verilator $(if $(GATE_HIER_FLAGS),plan,front end) %e s, peak %M KB" \
+  $(if $(GATE_HIER_FLAGS),env MAKE=true) \
+  verilator $(GATE_TB_FLAGS) $(GATE_HIER_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(3) \
+  $(GATE_VL_CELLS) $(GATE_MACROS) $(TB_SOURCES) --Mdir $(1) -o Vtb_top >$(1)/build.log 2>&1 \
+  || { cat $(1)/build.time; tail -n 20 $(1)/build.log; exit 1; }; \
+$(if $(GATE_HIER_FLAGS),$(call GATE_BLOCKS,$(1),$(2)))/usr/bin/time -a -o $(1)/build.time \
+  -f "$(2): C++ compile %e s, peak %M KB" \
+  make -C $(1) -f Vtb_top.mk -j $(JOBS) >>$(1)/build.log 2>&1 \
+  || { cat $(1)/build.time; tail -n 20 $(1)/build.log; exit 1; }
+endef
+
+# The peak of this step is that of its largest process, and up to JOBS blocks run side by side.
+define GATE_BLOCKS
+/usr/bin/time -a -o $(1)/build.time -f "$(2): Verilator blocks and top %e s, largest %M KB" \
+  make -C $(1) -f Vtb_top_hier.mk -j $(JOBS) hier_verilation >>$(1)/build.log 2>&1 \
+  || { cat $(1)/build.time; tail -n 20 $(1)/build.log; exit 1; }; \
+
+endef
+
+GATE_LIMIT_gate-top = ulimit -v $$(($(GATE_MEM_GB) * 1048576));
+
+define GATE_LINK
+rm -rf $(1)
+mkdir -p $(1)
+for file in $(2); do \
+  module=$$(sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $$file | head -n 1); \
+  [ -n "$$module" ] || { echo "gate: $$file defines no module" >&2; exit 1; }; \
+  ln -s "$$(realpath $$file)" "$(1)/$$module.v"; \
+done
+endef
+
+gate-small: $(if $(GATE_INLINE),gate-whole,gate-netlist-check)
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	$(GATE_RESET) --netlist $(GATE_WHOLE) --top cct_top_small --out $(GATE_DIR)/small \
+	$(GATE_RESET) --netlist $(GATE_SMALL_NETLIST) --top cct_top_small --out $(GATE_DIR)/small \
 	  --cycles $(GATE_TOP_CYCLES) $(GATE_MACROS)
 
 # The testbench reads the netlist in place of the RTL. CCT_GATE turns counter deposits, which
 # name RTL registers, into a test failure.
-gate-top: gate-whole
+gate-top: $(if $(GATE_INLINE),gate-whole,gate-netlist-check)
 	@$(call need,verilator)
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small
-	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	/usr/bin/time -f "gate-top: Verilator front end %e s, peak %M KB" \
-	  -o $(GATE_DIR)/tb/small/build.time \
-	  verilator $(GATE_TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE rtl/cct_pkg.sv \
-	  $(GATE_WHOLE) $(GATE_VL_CELLS) $(GATE_MACROS) \
-	  $(TB_SOURCES) --Mdir $(GATE_DIR)/tb/small -o Vtb_top >$(GATE_DIR)/tb/small/build.log 2>&1 \
-	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }; \
-	/usr/bin/time -a -f "gate-top: C++ compile %e s, peak %M KB" -o $(GATE_DIR)/tb/small/build.time \
-	  make -C $(GATE_DIR)/tb/small -f Vtb_top.mk -j $(JOBS) >>$(GATE_DIR)/tb/small/build.log 2>&1 \
-	  || { cat $(GATE_DIR)/tb/small/build.time; tail -n 20 $(GATE_DIR)/tb/small/build.log; exit 1; }
+ifeq ($(GATE_INLINE),)
+	$(call GATE_LINK,$(GATE_LIBRARY),$(GATE_NETLIST_PARTS))
+	[ $$(ls $(GATE_LIBRARY) | wc -l) -eq $$(wc -l <$(dir $(GATE_NETLIST))parts.txt) ] \
+	  || { echo "gate: the parts beside $(GATE_NETLIST) do not match its parts.txt" >&2; exit 1; }
+endif
+	$(call GATE_VERILATE,$(GATE_DIR)/tb/small,gate-top,rtl/cct_pkg.sv \
+	  $(if $(GATE_INLINE),$(GATE_WHOLE),-y $(GATE_LIBRARY)))
 	cat $(GATE_DIR)/tb/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	  TB_DIR=$(GATE_DIR)/tb TB_CASES=$(GATE_DIR)/cases dv/tb/run_top.sh gate-top $(GATE_CASE)
@@ -511,25 +574,17 @@ GATE_RTL_FILES = $(filter-out rtl/$(GATE_UNIT_MODULE).sv,$(shell cat rtl/common.
 
 .PHONY: gate-top-unit
 
-gate-top-unit: $(GATE_PART_DIR)/$(GATE_UNIT)/netlist.v
+gate-top-unit: $(call GATE_PART_NETLIST,$(GATE_UNIT))
 	@$(call need,verilator)
 	@[[ " $(GATE_TOP_PARTS) " == *" $(GATE_UNIT) "* ]] \
 	  || { echo "gate-top-unit: $(GATE_UNIT) is not in GATE_TOP_PARTS" >&2; exit 1; }
 	rm -rf $(GATE_UNIT_DIR)
 	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT_MODULE) \
 	  --rtl rtl/$(GATE_UNIT_MODULE).sv --out $(GATE_UNIT_DIR)
+	$(call GATE_LINK,$(GATE_UNIT_DIR)/netlist,$$(tail -n +2 $(GATE_UNIT_DIR)/files.f))
 	mkdir -p $(GATE_UNIT_DIR)/small
-	/usr/bin/time -f "gate-top-unit: Verilator front end %e s, peak %M KB" \
-	  -o $(GATE_UNIT_DIR)/small/build.time \
-	  verilator $(GATE_TB_FLAGS) -j $(JOBS) $(SPLIT) -DCCT_SMALL -DCCT_GATE $(GATE_RTL_FILES) \
-	  -f $(GATE_UNIT_DIR)/files.f $(GATE_VL_CELLS) $(GATE_MACROS) $(TB_SOURCES) \
-	  --Mdir $(GATE_UNIT_DIR)/small \
-	  -o Vtb_top >$(GATE_UNIT_DIR)/small/build.log 2>&1 \
-	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
-	/usr/bin/time -a -f "gate-top-unit: C++ compile %e s, peak %M KB" \
-	  -o $(GATE_UNIT_DIR)/small/build.time \
-	  make -C $(GATE_UNIT_DIR)/small -f Vtb_top.mk -j $(JOBS) >>$(GATE_UNIT_DIR)/small/build.log 2>&1 \
-	  || { tail -n 20 $(GATE_UNIT_DIR)/small/build.log; exit 1; }
+	$(call GATE_VERILATE,$(GATE_UNIT_DIR)/small,gate-top-unit,$(GATE_RTL_FILES) \
+	  $$(head -n 1 $(GATE_UNIT_DIR)/files.f) -y $(GATE_UNIT_DIR)/netlist)
 	cat $(GATE_UNIT_DIR)/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	  TB_DIR=$(GATE_UNIT_DIR) TB_CASES=$(GATE_DIR)/cases \
