@@ -324,6 +324,9 @@ GATE_INLINE := $(filter inline,$(GATE_FORM))
 # cannot be reached by a hierarchical name, and under CCT_GATE the testbench uses none.
 GATE_HIER ?= 1
 GATE_HIER_FLAGS = $(if $(filter 1,$(GATE_HIER)),--hierarchical dv/gate/hier.vlt)
+# Blocks verilated side by side. The largest block of the whole netlist, cct_props, needs several
+# GB on its own, so this stays apart from JOBS.
+GATE_BLOCK_JOBS ?= 2
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
@@ -509,7 +512,7 @@ GATE_LIBRARY := $(GATE_DIR)/tb/netlist
 # Each step is timed into build.time. In a hierarchical build the first Verilator run only writes
 # the plan of the blocks and then starts them through the make named by MAKE, while it stays
 # resident with its parse of the whole netlist. With MAKE=true it exits after the plan, and the
-# blocks and the top are verilated here instead, JOBS at a time.
+# blocks and the top are verilated here instead.
 define GATE_VERILATE
 $(GATE_LIMIT_$(2)) /usr/bin/time -o $(1)/build.time \
   -f "$(2): Verilator $(if $(GATE_HIER_FLAGS),plan,front end) %e s, peak %M KB" \
@@ -523,10 +526,10 @@ $(if $(GATE_HIER_FLAGS),$(call GATE_BLOCKS,$(1),$(2)))/usr/bin/time -a -o $(1)/b
   || { cat $(1)/build.time; tail -n 20 $(1)/build.log; exit 1; }
 endef
 
-# The peak of this step is that of its largest process, and up to JOBS blocks run side by side.
+# The peak of this step is that of its largest process, while GATE_BLOCK_JOBS run side by side.
 define GATE_BLOCKS
 /usr/bin/time -a -o $(1)/build.time -f "$(2): Verilator blocks and top %e s, largest %M KB" \
-  make -C $(1) -f Vtb_top_hier.mk -j $(JOBS) hier_verilation >>$(1)/build.log 2>&1 \
+  make -C $(1) -f Vtb_top_hier.mk -j $(GATE_BLOCK_JOBS) hier_verilation >>$(1)/build.log 2>&1 \
   || { cat $(1)/build.time; tail -n 20 $(1)/build.log; exit 1; }; \
 
 endef
