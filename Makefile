@@ -327,6 +327,7 @@ GATE_HIER_FLAGS = $(if $(filter 1,$(GATE_HIER)),--hierarchical dv/gate/hier.vlt)
 # Blocks verilated side by side. The largest block of the whole netlist, cct_props, needs several
 # GB on its own, so this stays apart from JOBS.
 GATE_BLOCK_JOBS ?= 2
+
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
@@ -502,10 +503,10 @@ gate-whole: gate-netlist-check
 
 GATE_SMALL_NETLIST = $(if $(GATE_INLINE),$(GATE_WHOLE),$(GATE_NETLIST))
 
-# Verilator reads a plain netlist through -y from a folder of links, one per module and named
-# after it, so that each hierarchical block parses only its own modules. Given the netlist file,
-# every block's process would parse all of it, at about 6 KB a cell. The whole synthesis leaves
-# each kept unit in a file of its own beside the netlist.
+# Verilator reads a netlist through -y from a folder with one file per module, named after it, so
+# that each hierarchical block parses only its own modules. Given the netlist file, every block's
+# process would parse all of it, at about 6 KB a cell. The whole synthesis leaves each kept unit
+# in a file of its own beside the netlist.
 GATE_NETLIST_PARTS = $(wildcard $(dir $(GATE_NETLIST))parts/*/netlist.v)
 GATE_LIBRARY := $(GATE_DIR)/tb/netlist
 
@@ -536,14 +537,22 @@ endef
 
 GATE_LIMIT_gate-top = ulimit -v $$(($(GATE_MEM_GB) * 1048576));
 
-define GATE_LINK
+# Verilator 5.052 builds a block with an escaped module name (cct_sums$cct_top_small.u_top.u_sums)
+# but then flattens the same netlist into the top instead of using it. The folder therefore holds
+# a copy of every module under a plain name, with every non-word character of the escaped name
+# replaced by an underscore, and only those names are changed.
+define GATE_MODULES
 rm -rf $(1)
 mkdir -p $(1)
-for file in $(2); do \
-  module=$$(sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $$file | head -n 1); \
-  [ -n "$$module" ] || { echo "gate: $$file defines no module" >&2; exit 1; }; \
-  ln -s "$$(realpath $$file)" "$(1)/$$module.v"; \
-done
+perl -e 'my ($$dir, @files) = @ARGV; my (%plain, %seen); \
+  for my $$file (@files) { open(my $$in, "<", $$file) or die "$$file: $$!\n"; \
+    while (<$$in>) { next unless /^module \\(\S+)/; my $$name = $$1; \
+      $$plain{$$name} = $$name =~ s/\W/_/gr; } } \
+  for (values %plain) { die "gate: two modules map to $$_\n" if $$seen{$$_}++; } \
+  for my $$file (@files) { open(my $$in, "<", $$file) or die "$$file: $$!\n"; my $$out; \
+    while (<$$in>) { s/\\(\S+)/exists $$plain{$$1} ? $$plain{$$1} : "\\$$1"/ge; \
+      if (/^module (\w+)/) { open($$out, ">", "$$dir/$$1.v") or die "$$dir/$$1.v: $$!\n"; } \
+      print $$out $$_ if $$out; } }' $(1) $(2)
 endef
 
 gate-small: $(if $(GATE_INLINE),gate-whole,gate-netlist-check)
@@ -557,13 +566,10 @@ gate-top: $(if $(GATE_INLINE),gate-whole,gate-netlist-check)
 	@$(call need,verilator)
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small
-ifeq ($(GATE_INLINE),)
-	$(call GATE_LINK,$(GATE_LIBRARY),$(GATE_NETLIST_PARTS))
+	$(call GATE_MODULES,$(GATE_LIBRARY),$(if $(GATE_INLINE),$(GATE_WHOLE),$(GATE_NETLIST_PARTS)))
 	[ $$(ls $(GATE_LIBRARY) | wc -l) -eq $$(wc -l <$(dir $(GATE_NETLIST))parts.txt) ] \
-	  || { echo "gate: the parts beside $(GATE_NETLIST) do not match its parts.txt" >&2; exit 1; }
-endif
-	$(call GATE_VERILATE,$(GATE_DIR)/tb/small,gate-top,rtl/cct_pkg.sv \
-	  $(if $(GATE_INLINE),$(GATE_WHOLE),-y $(GATE_LIBRARY)))
+	  || { echo "gate: the modules of $(GATE_NETLIST) do not match its parts.txt" >&2; exit 1; }
+	$(call GATE_VERILATE,$(GATE_DIR)/tb/small,gate-top,rtl/cct_pkg.sv -y $(GATE_LIBRARY))
 	cat $(GATE_DIR)/tb/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	  TB_DIR=$(GATE_DIR)/tb TB_CASES=$(GATE_DIR)/cases dv/tb/run_top.sh gate-top $(GATE_CASE)
@@ -584,10 +590,10 @@ gate-top-unit: $(call GATE_PART_NETLIST,$(GATE_UNIT))
 	rm -rf $(GATE_UNIT_DIR)
 	python3 dv/gate/unit_shim.py --netlist $< --unit $(GATE_UNIT_MODULE) \
 	  --rtl rtl/$(GATE_UNIT_MODULE).sv --out $(GATE_UNIT_DIR)
-	$(call GATE_LINK,$(GATE_UNIT_DIR)/netlist,$$(tail -n +2 $(GATE_UNIT_DIR)/files.f))
+	$(call GATE_MODULES,$(GATE_UNIT_DIR)/netlist,$$(cat $(GATE_UNIT_DIR)/files.f))
 	mkdir -p $(GATE_UNIT_DIR)/small
 	$(call GATE_VERILATE,$(GATE_UNIT_DIR)/small,gate-top-unit,$(GATE_RTL_FILES) \
-	  $$(head -n 1 $(GATE_UNIT_DIR)/files.f) -y $(GATE_UNIT_DIR)/netlist)
+	  $(GATE_UNIT_DIR)/netlist/$(GATE_UNIT_MODULE).v -y $(GATE_UNIT_DIR)/netlist)
 	cat $(GATE_UNIT_DIR)/small/build.time
 	TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	  TB_DIR=$(GATE_UNIT_DIR) TB_CASES=$(GATE_DIR)/cases \

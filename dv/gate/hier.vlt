@@ -1,4 +1,4 @@
 `verilator_config
 
-// Kept units of the small build
-hier_block -module "cct_*$cct_top_small.*"
+// Kept units of the small build, under their plain names
+hier_block -module "cct_*_cct_top_small_*"
