@@ -2559,10 +2559,10 @@ whole netlist, but they have not been compared with them. Most take 2 to 12 minu
      - one of them (``GATE_UNIT``, default ``sums``) inside the RTL top
      - ``small_registers`` (``GATE_CASE``) through ``dv/tb/run_top.sh`` in Verilator
    * - ``gate-small``
-     - the whole small build, combinational cells as assignments
+     - the whole small build
      - the reset check, for 700 cycles
    * - ``gate-top``
-     - the whole small build, combinational cells as assignments
+     - the whole small build, each kept unit verilated on its own
      - ``small_registers`` as for ``gate-top-unit``
 
 ``make gate`` runs every target but ``gate-top-unit`` on its own, each one even after an earlier
@@ -2571,7 +2571,10 @@ because the release check is on the whole netlist and the unit runs do not repla
 never start the synthesis themselves. When ``build/synth/small/netlist.v`` is missing or older
 than any RTL file, ``gate-small`` and ``gate-top`` fail with a message that names
 ``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (8) GB
-of address space, so a run too large for the machine stops on its own. The other targets stay
+of address space for each process, so a run too large for the machine stops on its own. The
+netlists are read as the flow writes them. ``GATE_FORM=inline`` reads them with the combinational
+cells as assignments instead (below), in these two targets and in ``gate-small-units`` and
+``gate-top-unit``. The other targets stay
 under 2 GB, except the reset checks of the largest unit netlists and the Verilator builds of
 ``gate-top-unit`` (see Runs below).
 
@@ -2631,9 +2634,12 @@ Combinational cells as assignments
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole small-build netlist holds about 1.4 million cells, 1.2 million of them combinational.
-Both simulators need several kilobytes for each cell instance, so ``gate-small`` and ``gate-top``
-read a copy with fewer instances, ``build/gate/whole/netlist.v``, written by
-``dv/gate/inline_cells.py``. In the copy every combinational cell instance is replaced by one
+Both simulators need several kilobytes for each cell instance. With ``GATE_FORM=inline`` the runs
+read a copy with fewer instances, written by ``dv/gate/inline_cells.py``
+(``build/gate/whole/netlist.v`` for the whole netlist and ``build/gate/inline/<name>`` for the
+kept units). It saves about a quarter of the memory in Icarus and half in a Verilator block
+(Whole-netlist build below), and the default is the plain netlist. In the copy every
+combinational cell instance is replaced by one
 continuous assignment per output, built from the ``and``, ``or``, ``not`` and ``buf`` primitives
 of the cell's own model, with the cell's connections in place of its pins. Flops and macros stay
 instances of their models. The copy is remade when it is older than the netlist or the script,
@@ -2711,6 +2717,183 @@ parameters, and the stand-in connects every port by name to the netlist module. 
 case and checks are those of ``gate-top``. The sweeps are left out, because the four passes are
 one module type with different parameters and the stand-in would give all four the netlist of
 one pass. Their netlists are covered by the reset check only.
+
+Hierarchical verilation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``gate-top`` and ``gate-top-unit`` verilate hierarchically (``GATE_HIER=1``, the default).
+``dv/gate/hier.vlt`` marks every kept unit of a netlist as a hierarchical block, so Verilator
+builds each kept unit into a library in a process of its own, and builds the top against small
+wrappers of them. The engines, frame and readout inside ``cct_queue`` are blocks of their own. A
+block cannot be reached by a hierarchical name, and under ``CCT_GATE`` the testbench uses none.
+``GATE_HIER=0`` builds the design in one process.
+
+.. list-table:: Steps of a hierarchical gate build, one line each in ``build.time``
+   :header-rows: 1
+
+   * - step
+     - what it reads
+     - processes
+   * - Verilator plan
+     - the whole design, to find the blocks
+     - one
+   * - Verilator blocks and top
+     - each block with the modules of its own unit, then the top with the blocks as wrappers
+     - ``GATE_BLOCK_JOBS`` (2) blocks side by side, then the top
+   * - C++ compile
+     - the C++ of the blocks and of the top
+     - ``JOBS`` compile jobs
+
+The kept units have escaped module names (``\cct_sums$cct_top_small.u_top.u_sums``). Verilator
+5.052 builds a block of such a name, but the top then flattens the same netlist in place of the
+block's wrapper, so the build costs more than a flat one. We found this in the generated top,
+which held the netlist's own nets, and in a small test design, whose top used the wrapper once
+the module had a plain name. Verilator therefore reads a folder (``build/gate/tb/netlist`` or
+``build/gate/mixed/<name>/netlist``) that holds a copy of every netlist module under a plain name,
+made from the escaped one by replacing each character other than a letter, digit or underscore
+with an underscore (``cct_sums_cct_top_small_u_top_u_sums``). Only the names of the netlist's own
+modules change, and the build stops if two of them would get the same name.
+
+The folder is read through ``-y``, one file per module and named after it, so that a block's
+process parses only its own unit. Given the netlist as one file, every block's process would
+parse all of it, at about 6 KB a cell. For ``gate-top`` the copies are made from the part
+netlists that ``make synth-small`` leaves beside the netlist (``parts/<name>/netlist.v``, one
+kept unit each, listed in ``parts.txt``), and the build fails when the two lists differ. For
+``gate-top-unit`` they are made from the modules of the unit netlist and the stand-in. The plan
+still parses the whole design, while the top reads only its own modules and the wrappers.
+
+Verilator starts the blocks through the make named by ``MAKE`` and keeps the plan run resident,
+with its parse of the whole design, until they are done. The Makefile runs the plan with
+``MAKE=true``, so that it exits once the plan is written, and then starts the blocks and the top
+itself. In a first ``cct_sums`` run the plan stayed resident at 0.36 GB beside the top.
+``GATE_MEM_GB`` limits each process on its own, so a ``gate-top`` run needs the larger of the
+plan and two blocks side by side, not their sum.
+
+Whole-netlist build
+~~~~~~~~~~~~~~~~~~~
+
+We measured both forms of kept units of this release's RTL on a machine shared with other runs
+(load about 16 on 8 cores), so the times are long and vary between runs. The reset checks kept 14
+(``cct_ingest``) and 17 (``cct_csr_spy``) outputs known for 200 cycles, and every top-level build
+that finished passed ``small_registers`` with all 8 frames exact and L = 630. Peaks of single
+steps come from ``build.time``, and those of a block or of a whole run from samples of the
+processes taken every 2 s.
+
+.. list-table:: Reset check in Icarus, plain and as assignments
+   :header-rows: 1
+
+   * - netlist
+     - form
+     - compile
+     - run
+     - make target
+   * - ``cct_ingest`` (29,829 cells)
+     - plain
+     - 12 s, 330 MB
+     - 22 s, 119 MB
+     - ``make gate-small-units GATE_PARTS="ingest csr_spy"``
+   * - ``cct_ingest``
+     - assignments
+     - 10 s, 253 MB
+     - 19 s, 80 MB
+     - ``make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline``
+   * - ``cct_csr_spy`` (34,321 cells)
+     - plain
+     - 17 s, 409 MB
+     - 39 s, 151 MB
+     - ``make gate-small-units GATE_PARTS="ingest csr_spy"``
+   * - ``cct_csr_spy``
+     - assignments
+     - 12 s, 325 MB
+     - 19 s, 109 MB
+     - ``make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline``
+
+.. list-table:: Unit netlist inside the RTL top in Verilator
+   :header-rows: 1
+
+   * - netlist
+     - build
+     - plan
+     - block
+     - top
+     - C++ compile
+     - make target
+   * - ``cct_sums`` (26,746 cells)
+     - flat
+     - front end 165 s, 0.83 GB
+     -
+     -
+     - 349 s, 0.87 GB, 2 jobs
+     - ``make gate-top-unit GATE_UNIT=sums GATE_HIER=0 JOBS=2``
+   * - ``cct_ingest`` (29,829 cells)
+     - hierarchical, escaped names
+     - 10 s, 0.36 GB
+     - 48 s, 0.60 GB
+     - 117 s, 0.82 GB, netlist flattened
+     - 525 s, 0.38 GB, 2 jobs
+     - ``make gate-top-unit GATE_UNIT=ingest JOBS=2``, before the plain names
+   * - ``cct_ingest``
+     - as above, cells as assignments
+     - 10 s, 0.29 GB
+     - 31 s, 0.33 GB
+     - 76 s, 0.66 GB, netlist flattened
+     - 377 s, 0.38 GB, 2 jobs
+     - the same with ``GATE_FORM=inline``
+   * - ``cct_ingest``
+     - hierarchical, plain names
+     - 10 s, 0.36 GB
+     - 52 s, 0.60 GB
+     - 47 s, 0.51 GB
+     - 572 s, 0.35 GB, 1 job
+     - ``make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1``
+   * - ``cct_calib`` (118,262 cells)
+     - hierarchical, escaped names
+     - 29 s, 1.16 GB
+     - 520 s, 2.26 GB
+     - stopped at 2.4 GB, netlist flattened
+     - not run
+     - ``make gate-top-unit GATE_UNIT=calib JOBS=1 GATE_BLOCK_JOBS=1``, before the plain names
+
+The runs with escaped names built each block and then flattened the same netlist into the top
+(previous section), so their top figures are those of a flat build, and their blocks went unused.
+The block and plan figures do not depend on the names. We stopped the ``cct_calib`` build
+ourselves when it passed the 2.5 GB these runs were allowed. Inside the RTL top, the RTL itself
+takes most of the top's time and memory (0.51 GB beside the ``cct_ingest`` block), so a small unit
+gains little from its own process. What hierarchical verilation buys is a bound on each process
+for the whole netlist.
+
+``cct_queue``, the one kept unit with kept units below it, has not been built hierarchically. Its
+frame (199,565 cells) alone would need about 3.8 GB as a block by the figures below, more than
+these runs were allowed. Nested blocks, the ``MAKE=true`` plan and ``-y`` files with escaped
+module names were tried together only on small test designs, one with two nested modules, which
+gave the same outputs as their flat builds. Those tests compared outputs only, and a later look
+at the one with a single block showed that its top had flattened the escaped block as well.
+
+The whole netlist has not been run in either form. The figures below are extrapolated per cell
+from the runs above and the earlier unit runs to 1.43 million cells, so they are estimates, not
+measurements.
+
+* ``gate-small``, plain: Icarus needs 11 to 12 KB a cell to compile these units and 10.5 to
+  10.9 KB the earlier ``cct_sort_out``, ``cct_queue`` and ``cct_props`` netlists, so 14 to 17 GB,
+  and 3.9 to 4.5 KB a cell to run, so 5 to 6 GB. As assignments it is 12 to 13 GB and about
+  4 GB. The compile took 0.4 to 0.5 ms a cell here and 1.7 ms on ``cct_props``, so 10 to 40
+  minutes.
+* ``gate-top``, plan: 9.6 KB a cell between the ``cct_ingest`` and ``cct_calib`` plans, so about
+  13 GB and 6 minutes. As assignments it is 7.2 KB a cell, about 10 GB. The top reads only the
+  top part of the netlist and the wrappers, so we expect it to be small.
+* ``gate-top``, blocks: 19 KB a cell in both the ``cct_ingest`` and ``cct_calib`` blocks, so
+  about 8.4 GB for ``cct_props`` (449,142 cells), the largest block, and about 12.3 GB with
+  ``cct_sort_out`` (209,097 cells) beside it. As assignments a block needs 9 KB a cell, about
+  6 GB for the two. The time per cell grows with the block, 1.6 ms for ``cct_ingest`` and 4.4 ms
+  for ``cct_calib``, so ``cct_props`` alone may take from half an hour to about an hour and a
+  half.
+* Flat, the same Verilator work in one process comes to about 40 GB. The earlier flat build of the
+  copy as assignments was stopped at 9.4 GB after 23 minutes, before it had written any code.
+
+With about 20 GB free, the plain netlist fits both targets by these estimates, so it is the
+default, and ``GATE_MEM_GB`` must be raised from 8 to about 20 for them. The cells as assignments
+would save about a quarter in Icarus and in the plan and half in the blocks, but they need our
+own rewrite of the netlist's logic, while the plain build changes only module names.
 
 Runs
 ~~~~

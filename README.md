@@ -294,8 +294,12 @@ runs it stopped are listed as not passed. Runs of earlier releases were limited 
 process, and the runs on the whole netlist to 5 GB. The verification notes describe the checks.
 
 Every netlist is checked as the flow writes it. The fan-in cone cut of `cct_sort_out` is gone
-now that its whole large-parameter netlist passes the reset check. The whole-netlist runs still
-write every combinational cell as an assignment, and that rewrite stays until they run plainly.
+now that its whole large-parameter netlist passes the reset check. The whole-netlist runs now
+read the netlist as written too, and `make gate-top` verilates each kept unit in a Verilator
+process of its own, under plain module names because Verilator 5.052 flattens a block with an
+escaped name into the top. The rewrite of the combinational cells as assignments is kept behind
+`GATE_FORM=inline` for comparison. The rows marked "final" with a form compare the two on unit
+netlists, and the verification notes (Whole-netlist build) extrapolate them to the whole netlist.
 
 Rows marked "this release" ran on the RTL of this release, with their netlists made again from
 it, before its last three fixes. These are the spy's watch of the frame reports (`cct_csr_spy`),
@@ -343,8 +347,17 @@ than those of the earlier release (209,277 and 270,480 cells), which passed the 
 | `cct_sort_out` (small build, 209,241 cells) with the bank clear fix, in the RTL top | `small_registers`, `small_release_held` | pass, 8 and 13 frames, L = 630, every frame exact except the 5 of `small_release_held` that the case checks for order only (front end 1,940 s and 4.4 GB, C++ compile 322 s and 1.6 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sort_out GATE_CASE="small_registers small_release_held" JOBS=2` |
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
 | `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
-| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
-| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | earlier | `make gate-top GATE_MEM_GB=5` |
+| `cct_ingest` (small build, 29,829 cells), plain | reset from X | pass, 14 outputs known for 200 cycles (Icarus 12 s and 330 MB to compile, 22 s and 119 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
+| `cct_ingest` (small build), cells as assignments | reset from X | pass, 14 outputs known for 200 cycles (Icarus 10 s and 253 MB to compile, 19 s and 80 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline` |
+| `cct_csr_spy` (small build, 34,321 cells), plain | reset from X | pass, 17 outputs known for 200 cycles (Icarus 17 s and 409 MB to compile, 39 s and 151 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
+| `cct_csr_spy` (small build), cells as assignments | reset from X | pass, 17 outputs known for 200 cycles (Icarus 12 s and 325 MB to compile, 19 s and 109 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline` |
+| `cct_sums` (small build, 26,746 cells) in the RTL top, flat | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 165 s and 0.83 GB, C++ compile 349 s and 0.87 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sums GATE_HIER=0 JOBS=2` |
+| `cct_ingest` (small build) in the RTL top, hierarchical with escaped module names, so the top flattened the netlist | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.36 GB, block 48 s and 0.60 GB, top 117 s and 0.82 GB, C++ compile 525 s and 0.38 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest JOBS=2`, before the plain names |
+| `cct_ingest` (small build) in the RTL top, as above, cells as assignments | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.29 GB, block 31 s and 0.33 GB, top 76 s and 0.66 GB, C++ compile 377 s and 0.38 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest GATE_FORM=inline JOBS=2`, before the plain names |
+| `cct_ingest` (small build) in the RTL top, hierarchical with plain module names | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.36 GB, block 52 s and 0.60 GB, top 47 s and 0.51 GB, C++ compile 572 s and 0.35 GB with 1 job, 0.63 GB for the whole run) | final | `make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1` |
+| `cct_calib` (small build, 118,262 cells) in the RTL top, hierarchical with escaped module names | `small_registers` | not run, the build was stopped at the 2.5 GB limit of these runs while the top flattened the netlist (plan 29 s and 1.16 GB, block 520 s and 2.26 GB) | final | `make gate-top-unit GATE_UNIT=calib JOBS=1 GATE_BLOCK_JOBS=1`, before the plain names |
+| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots, cells as assignments, now `GATE_FORM=inline`) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots, cells as assignments, now `GATE_FORM=inline`) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | earlier | `make gate-top GATE_MEM_GB=5` |
 
 ## Known issues
 
@@ -404,7 +417,11 @@ Each line is an open item of this release, with its reason.
   stopped at that limit (table above), Icarus while compiling and Verilator before it had written
   any code. A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist held 9.4 GB in
   Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
-  These runs need the machine to themselves, and this release's heavy runs were layouts. Every
+  These runs need the machine to themselves, and this release's heavy runs were layouts. Both
+  targets now read the plain netlist, and `make gate-top` verilates each kept unit in a process
+  of its own. Extrapolated per cell from unit runs, `make gate-small` needs 14 to 17 GB to compile
+  and `make gate-top` about 13 GB at its largest step, with `GATE_MEM_GB` raised to about 20
+  (verification notes, Whole-netlist build). Neither has run in this form. Every
   unit netlist of this release's RTL that finished the reset check passes it, and every one but
   `cct_queue` and `cct_props` passes `small_registers` inside the RTL top (table above). The
   reset check of the `cct_props` netlist of this release, with the layout parameters and
