@@ -94,13 +94,17 @@ check-unit-list:
 # lowers it because its copies are built once and run briefly. A copy differs from the tree in
 # one line, so its model is compiled in eight groups and ccache reuses every group that did not
 # change. With one job Verilator would make a single group, compiled in full for every copy.
+# Loops in procedural code are left rolled (UNIT_BIN_FLAGS), which nearly halves the generated
+# C++ of the cluster unit. The mutant runner runs each unit built this way on the unchanged tree
+# before it counts a kill of that unit.
 UNIT_OPT ?=
 UNIT_GROUPS ?= 8
+UNIT_BIN_FLAGS ?= --unroll-count 1
 $(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 	@$(call need,verilator)
 	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
 	mkdir -p $(BUILD)/unit/$*
-	verilator $(UNIT_FLAGS) \
+	verilator $(UNIT_FLAGS) $(UNIT_BIN_FLAGS) \
 	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
 	  --output-groups $(UNIT_GROUPS) \
 	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \

@@ -82,22 +82,36 @@ make_copy() {
 }
 
 # WARM-UP
-# A copy differs from the tree in one line, and most of its compiled groups are the tree's. An
-# unchanged copy of the tree builds each unit testbench of the table once, with the flags of the
-# copies, so that the compiler cache holds those groups before the faulted copies of the unit are
-# built. Without it, the first copies of a unit, built side by side, each compile the whole model.
-# A warm-up that fails only costs time, because each copy is built and judged on its own.
+# An unchanged copy of the tree builds each unit testbench of the table once, with the flags of
+# the copies, and runs it. The copies are built differently from make test, so a kill in a unit
+# counts only if this run passes. The build also fills the compiler cache. A copy differs from
+# the tree in one line, and a fault that leaves the generated headers alone finds most of its
+# compiled groups there. Without it, the first copies of a unit, built side by side, would each
+# compile the whole model.
 warm_one() {
   local unit=$1
   local copy=$work/warm-$unit
-  local start=$SECONDS
-  rm -rf "$copy"
+  local log=$work/warm-$unit.log
+  local start=$SECONDS built status=0
+  rm -rf "$copy" "$work/warm-$unit.result"
   mkdir -p "$copy"
   tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory "unit-bin-$unit" \
-    JOBS=1 UNIT_OPT=-O0 >"$work/warm-$unit.build.log" 2>&1 ||
-    echo "mutants: the unchanged $unit testbench did not build (log in $work/warm-$unit.build.log)" >&2
-  printf 'warm-%s\t%s\twarm-up\t%d\t0\n' "$unit" "test-unit-$unit" $((SECONDS - start)) >>"$times"
+  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" --no-print-directory "unit-bin-$unit" \
+    JOBS=1 UNIT_OPT=-O0 >"$work/warm-$unit.build.log" 2>&1; then
+    built=$SECONDS
+    echo "did not build (log in $work/warm-$unit.build.log)" >"$work/warm-$unit.result"
+  else
+    built=$SECONDS
+    timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" +outdir="$(pwd)/$build/unit/$unit/out" >"$log" 2>&1 || status=$?
+    if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+      echo passed >"$work/warm-$unit.result"
+    else
+      echo "failed with status $status (log in $log)" >"$work/warm-$unit.result"
+    fi
+  fi
+  printf 'warm-%s\t%s\twarm-up\t%d\t%d\n' "$unit" "test-unit-$unit" $((built - start)) \
+    $((SECONDS - built)) >>"$times"
   rm -rf "$copy"
 }
 
@@ -254,13 +268,11 @@ rows() {
   done
 }
 {
-  if [ -n "${OBJCACHE:-}" ]; then
-    rows | cut -f8 | awk '!seen[$0]++' | sed -n 's/^test-unit-//p' | while read -r unit; do
-      if [ -d "dv/unit/$unit" ]; then
-        printf 'warm-%s\0\0\0\0\0warm-up\0\0' "$unit"
-      fi
-    done
-  fi
+  rows | cut -f8 | awk '!seen[$0]++' | sed -n 's/^test-unit-//p' | while read -r unit; do
+    if [ -d "dv/unit/$unit" ]; then
+      printf 'warm-%s\0\0\0\0\0warm-up\0\0' "$unit"
+    fi
+  done
   rows | while IFS=$'\t' read -r id unit class file line old new test waiver; do
     line=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$locations")
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}"
@@ -268,7 +280,20 @@ rows() {
 } | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 # REPORT
-sort -n -o "$results" "$results"
+# A row of a unit whose unchanged testbench did not pass in the warm-up is not run, whatever its
+# copy did.
+judged=$work/results.judged
+while IFS=$'\x1f' read -r id test verdict waiver detail; do
+  unit=${test#test-unit-}
+  if [[ "$test" == test-unit-* ]] && [ -d "dv/unit/$unit" ] &&
+    [ "$(cat "$work/warm-$unit.result" 2>/dev/null)" != passed ]; then
+    verdict=error
+    detail=$(cat "$work/warm-$unit.result" 2>/dev/null || echo "has no warm-up result")
+    detail="the unchanged $unit testbench, built as the copies are, $detail"
+  fi
+  printf '%s\x1f%s\x1f%s\x1f%s\x1f%s\n' "$id" "$test" "$verdict" "$waiver" "$detail"
+done <"$results" >"$judged"
+sort -n "$judged" >"$results"
 while IFS=$'\x1f' read -r id test verdict waiver detail; do
   case $verdict in
     killed) echo "mutant $id ($test): caught: ${detail:0:120}" ;;
