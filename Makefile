@@ -73,9 +73,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # TESTS
 # A unit passes only if its simulation exits 0 and prints TEST PASSED. Splitting the generated
-# code cuts the compile time of wide datapaths by about two thirds.
+# code cuts the compile time of wide datapaths by about two thirds. Procedural loops are left
+# rolled in the unit builds, which more than halves their build time. The logs and the coverage
+# points hit are those of unrolled loops, but a loop that Verilator would fold to a constant now
+# runs, and counts its lines, in every cycle.
 SPLIT := --output-split 5000 --output-split-cfuncs 500
-UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
+UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+  --unroll-count 1
 
 # The units with the longest builds go first, so that none of them is left running alone at the
 # end of make test
@@ -94,17 +98,15 @@ check-unit-list:
 # lowers it because its copies are built once and run briefly. A copy differs from the tree in
 # one line, so its model is compiled in eight groups and ccache reuses every group that did not
 # change. With one job Verilator would make a single group, compiled in full for every copy.
-# Loops in procedural code are left rolled (UNIT_BIN_FLAGS), which nearly halves the generated
-# C++ of the cluster unit. The mutant runner runs each unit built this way on the unchanged tree
-# before it counts a kill of that unit.
+# The mutant runner runs each unit built this way on the unchanged tree before it counts a kill
+# of that unit.
 UNIT_OPT ?=
 UNIT_GROUPS ?= 8
-UNIT_BIN_FLAGS ?= --unroll-count 1
 $(addprefix unit-bin-,$(UNITS)): unit-bin-%:
 	@$(call need,verilator)
 	@test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
 	mkdir -p $(BUILD)/unit/$*
-	verilator $(UNIT_FLAGS) $(UNIT_BIN_FLAGS) \
+	verilator $(UNIT_FLAGS) \
 	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -j $(JOBS) $(SPLIT) \
 	  --output-groups $(UNIT_GROUPS) \
 	  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)") \
@@ -225,8 +227,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal-tools
 # Deliberate test bugs: every row of dv/mutants/mutants.tsv is applied to a copy of the tree and
 # must be caught by the unit testbench named in its row. The runner first makes sure that each
 # of these tests passes on the unmodified tree, which also gives the mutants their stimulus. It
-# then builds each of those testbenches once from an unchanged copy, so that the faulted copies
-# find their unchanged compiled groups in the compiler cache.
+# then builds and runs each of those testbenches once from an unchanged copy, with the flags of
+# the faulted copies, which then find their unchanged compiled groups in the compiler cache.
 .PHONY: mutants mutants-relocate
 mutants:
 	JOBS=$(JOBS) SEED=$(SEED) BUILD=$(BUILD) dv/mutants/run.sh
