@@ -1814,13 +1814,36 @@ A unit testbench lives in ``dv/unit/<unit>`` and is listed in ``UNITS`` in the `
 repository root) and ``tb_<unit>.sv``, and may hold ``gen.py``, which is run first as
 ``python3 dv/unit/<unit>/gen.py build/unit/<unit>/out``. The simulation is built in
 ``build/coverage/unit/<unit>`` with
-``verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique``
-and the coverage counters (Coverage below), and run with ``+verilator+rand+reset+2
+``verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
+--unroll-count 1`` and the coverage counters (Coverage below), and run with ``+verilator+rand+reset+2
 +verilator+seed+1 +outdir=build/unit/<unit>/out``. The log goes to ``build/unit/<unit>/run.log``.
 Verilator warnings do not stop the build, so ``make lint`` is the warning check. The runs take
 seconds, so the generated C++ is compiled at ``-O1`` (``TEST_OPT``) rather than Verilator's
 ``-Os``, and the start-up code is left unoptimized as usual. ``make unit-bin-<unit>`` builds
 the same testbench without counters in ``build/unit/<unit>/obj`` for the mutants.
+
+Procedural loops are left rolled (``--unroll-count 1``), which more than halves the time of the
+unit builds. We ran all eight unit tests both ways. Their logs are the same apart from the
+run times, and their data files hold the same line, branch and cover points with the same points
+hit, so the coverage report on these files is the same. Only the counts of a few line points
+differ, because a loop that Verilator would fold to a constant now runs in every cycle.
+
+.. list-table:: Unit tests with unrolled and rolled loops (two shared cores, ``taskset -c 6,7``)
+   :header-rows: 1
+
+   * - make target
+     - unrolled
+     - rolled
+   * - ``make -j1 JOBS=2 test-unit-cluster test-unit-jet test-unit-sums test-unit-sort_out
+       test-unit-front``
+     - 537 s processor, 402 s wall
+     - 286 s processor, 185 s wall
+   * - ``make test-unit-sweep``, Verilator's front end (``cvt`` in its build log)
+     - 140 s
+     - 2 s
+   * - ``make -j1 JOBS=2 test-units``
+     - not run
+     - 422 s processor, 281 s wall
 
 A folder may also hold ``stop_cases.sh``, which runs the same binary again for cases that the
 specification ends with an assertion, and passes only if the run stops on that assertion before
@@ -2089,12 +2112,49 @@ register and spy files, ``test-unit-cluster`` for the splitter, the delay line a
 ``make mutants`` (``dv/mutants/run.sh``) first checks that the unit tests pass on the unchanged
 tree, taking the log of ``make test`` where it is newer than the sources, then applies every row
 to a copy of the tree, never to the product, builds only the unit testbench named in the row
-(through ccache, at a lower C++ optimization level) and runs it until its first failed check. The
-copy's model is compiled in eight groups of files, so ccache recompiles only the groups that hold
-the changed line. A failed check, an assertion or the testbench's cycle watchdog counts as a kill.
+(through ccache, at ``-O0``) and runs it until its first failed check.
+A failed check, an assertion or the testbench's cycle watchdog counts as a kill.
 A build error, an elaboration error or a wall-clock time-out does not, and the target fails on it.
 Only Verilator's own settle message (``DIDNOTCONVERGE``) marks a run that stopped before any
 check. It prints one line per row and fails on any survivor without a waiver. It runs in CI.
+
+The copies are built differently from ``make test``, so before any copy of a unit counts, the
+runner builds the unchanged tree the same way and runs that testbench (the warm-up). If it does
+not build or does not pass, every row of the unit is reported as not run and the target fails.
+The warm-up also fills the compiler cache. The copy's model is compiled in eight groups of files,
+and a fault that leaves the generated headers as they were recompiles only the groups that hold
+the changed line. Most faults on a loop bound, a local parameter or a width change the root
+header and renumber the functions and temporaries of every generated file, so these copies are
+compiled in full whatever the grouping.
+
+Leaving the loops rolled in the copies cuts the generated C++ of the cluster testbench from 51 MB
+to 29 MB and its build from 154 s to 91 s of processor time (``make unit-bin-cluster JOBS=1
+UNIT_OPT=-O0`` on an unchanged copy of the tree, as the runner calls it, one build each on a
+shared machine). The test of that build passes with the same log. We measured the change on 15 rows of five units
+(``make mutants IDS="85 24 72 12 31 46 60 84 48 45 64 6 63 62 70"`` with ``JOBS=2``, pinned
+with ``taskset -c 6,7`` to two cores of a shared machine, compiler cache empty at the start):
+
+.. list-table:: Mutant subset, before and after the rolled loops
+   :header-rows: 1
+
+   * - build of the copies
+     - processor time
+     - wall time
+     - rows caught
+   * - loops unrolled, warm-up builds only
+     - 1,056 s
+     - 698 s
+     - 15 of 15
+   * - loops rolled, warm-up builds and runs
+     - 677 s
+     - 383 s
+     - 15 of 15
+
+Every row was caught by the test named in its row in both runs. In the first run a cluster copy
+took 185 to 210 s when compiled in full and 55 s when its groups came from the cache, and in the
+second 94 to 98 s and 25 s. A whole ``make mutants`` run with the rolled loops, on the same two
+cores, took 3,011 s of processor time and 1,568 s of wall time, and gave 80 rows caught, each by
+the test of its row, 2 proved equivalent, 2 waived and no survivor. All eight warm-ups passed.
 
 A row whose test is ``eqy`` is closed by equivalence proofs instead of a test. Its configurations
 in ``dv/mutants/eqy`` read the tree as gold and the faulted copy as gate with hierarchy kept, and
@@ -2131,8 +2191,8 @@ equivalent, and row 26, whose fault leaves a combinational sum unassigned so tha
 settle the model before any check runs and ``make elab`` rejects the latch. Both reasons are in
 the table.
 
-In the last full run, inside ``.ci/run`` on four cores on the final RTL, the 84 rows gave 80
-caught, 2 proved equivalent, 2 waived and no survivor. The 4 rows of the ingest unit (7, 10, 20
+In the last ``.ci/run``, on four cores on the final RTL before the loops were left rolled, the 84
+rows gave 80 caught, 2 proved equivalent, 2 waived and no survivor. The 4 rows of the ingest unit (7, 10, 20
 and 29) were counted as caught there by the lane check's summary line, which named its count of
 mismatches even when it was zero and so matched the runner's pattern of a failed check. The line
 now names the count as errors, and those 4 rows were run again on their own

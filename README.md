@@ -436,19 +436,50 @@ Each line is an open item of this release, with its reason.
   | `make coverage` | 9 s | 9 s |
   | `make mutants` | 1,744 s | 5,572 s |
 
-  `make mutants` and `make test` take 90 % of the processor time. In the two-core run the cluster
-  testbench's warm-up and 18 mutant copies spent 3,011 s of the 7,791 s of copy and build time in
-  `build/mutants/times.tsv`. Most of its faults change a loop bound, a local parameter or a
-  constant, which changes headers that every compile includes, so those copies are compiled
-  nearly in full (46 s of processor time for a copy whose fault leaves the headers alone, against
-  about 150 s for most others, checked by hand on one copy). Over the four-core run ccache hit
-  2,083 of 3,272 compiles (64 %). In `make test` the simulations of the top-level CI cases take
-  about 600 s, most of it on the large build, and the rest goes to the instrumented top-level and
-  unit builds and to the model's expansion of the cases (181 s for `showers_ci` alone, measured
-  by hand). The proofs run two side by side (`make -j2 formal`), the longest first, and the
-  mutant copies of the sweep, cluster, queue and front-end units go ahead of the others, so that
-  short copies end the run. `queue_copies_large` took 467 s of its 600 s limit in one run on two
-  cores shared with a mutant run, so a heavily loaded machine can bring it close to a time-out.
+  `make mutants` and `make test` took 90 % of the processor time in that run. Since then the unit
+  builds, both the unit tests and the mutant copies, leave procedural loops rolled
+  (`--unroll-count 1`), and the mutant runner runs every unit built as its copies are on the
+  unchanged tree before it counts a kill there. We measured the change on two cores of the shared
+  machine (`taskset -c 6,7`, `JOBS=2`, compiler cache empty at the start of each run):
+
+  | make target | before | after |
+  | --- | --- | --- |
+  | `make mutants IDS="85 24 72 12 31 46 60 84 48 45 64 6 63 62 70"` (15 rows of five units) | 1,056 s processor, 698 s wall, 15 caught | 677 s processor, 383 s wall, 15 caught |
+  | `make mutants` (all 84 rows) | not run on two cores | 3,011 s processor, 1,568 s wall, 80 caught, 2 proved equivalent, 2 waived |
+  | `make test-unit-cluster test-unit-jet test-unit-sums test-unit-sort_out test-unit-front` (`make -j1 JOBS=2`) | 537 s processor, 402 s wall | 286 s processor, 185 s wall |
+
+  Every row in these runs was caught by the test named in its row, and every unit test passed
+  with the same coverage points hit as before. All eight unit tests together
+  (`make -j1 JOBS=2 test-units`, clean build folder and cache) then took 422 s of processor time
+  and 281 s of wall time. The full `make mutants` run of 84 rows used less processor time than
+  the 5,572 s of the four-core `.ci/run`, but the two runs had different loads, so the saving is
+  only roughly known. Taking the other targets from the four-core run, we estimate `.ci/run` at
+  about 6,800 s of processor time, which would need about an hour on two cores of their own,
+  twice the aim. This is an estimate, because `.ci/run` has not been run with these changes.
+
+  We also checked these, which needed no change or did not pay:
+  - The copies were already built without coverage counters (`make unit-bin-<unit>`).
+  - A fault that changes a loop bound, a local parameter or a width changes the root header and
+    renumbers the functions and temporaries of every generated file, so ccache reuses nothing of
+    such a copy. In the subset, the copies compiled in full took 66 to 210 s each and those that
+    found their groups in the cache 8 to 59 s. The warm-up build therefore pays and was kept.
+  - Twenty-four groups instead of eight cut the C++ compile of a cluster copy that hits the cache
+    from 19 s to 11 s, but made a full cluster build 15 % dearer. Verilator without `-Wall` and
+    with `-fno-dfg` was no faster. Verilator's precompiled header is already used.
+  - `make test` and `make coverage` make no build twice. In `.ci/run`, `make coverage` takes the
+    data files of `make test`, so every case is expanded by the model once. Two small cases
+    expanded with one worker and with two gave the same files, and their processor times
+    differed by under a second.
+
+  In `make test` the simulations of the top-level CI cases took about 600 s in the four-core run,
+  most of it on the large build, and the rest went to the instrumented top-level and unit builds
+  and to the model's expansion of the cases (181 s for `showers_ci` alone, measured by hand). The
+  top-level builds have not been tried with rolled loops, and `make test` and `.ci/run` have not
+  been run as a whole since the change. The proofs run two side by side (`make -j2 formal`), the
+  longest first. The mutant runner starts with the warm-ups and the two eqy rows, then the
+  copies of the sweep, cluster, queue and front-end units, so that short jet and sums copies end
+  the run. `queue_copies_large` took 467 s of its 600 s limit in one run on two cores shared with
+  a mutant run, so a heavily loaded machine can bring it close to a time-out.
 - A review of the RTL against the coding rules left these open. The register block's write and
   read enables are not gated by reset, so a master that holds `AWVALID` and `WVALID` during reset
   pulses table-write and command enables inside the block. The ready outputs are low then, so no
