@@ -2121,7 +2121,9 @@ check. It prints one line per row and fails on any survivor without a waiver. It
 The copies are built differently from ``make test``, so before any copy of a unit counts, the
 runner builds the unchanged tree the same way and runs that testbench (the warm-up). If it does
 not build or does not pass, every row of the unit is reported as not run and the target fails.
-The warm-up also fills the compiler cache. The copy's model is compiled in eight groups of files,
+We checked this once by hand with ``MUTANT_TIMEOUT=1 make mutants IDS="45"``. The warm-up of the
+sums unit then timed out, and row 45, whose copy was caught within the second, was reported as
+not run. The warm-up also fills the compiler cache. The copy's model is compiled in eight groups of files,
 and a fault that leaves the generated headers as they were recompiles only the groups that hold
 the changed line. Most faults on a loop bound, a local parameter or a width change the root
 header and renumber the functions and temporaries of every generated file, so these copies are
