@@ -74,7 +74,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # TESTS
 # A unit passes only if its simulation exits 0 and prints TEST PASSED. Splitting the generated
 # code cuts the compile time of wide datapaths by about two thirds. Procedural loops are left
-# rolled in the unit builds, which more than halves their build time. The logs and the coverage
+# rolled in the unit builds, which roughly halves their build time. The logs and the coverage
 # points hit are those of unrolled loops, but a loop that Verilator would fold to a constant now
 # runs, and counts its lines, in every cycle.
 SPLIT := --output-split 5000 --output-split-cfuncs 500

@@ -1822,7 +1822,7 @@ seconds, so the generated C++ is compiled at ``-O1`` (``TEST_OPT``) rather than 
 ``-Os``, and the start-up code is left unoptimized as usual. ``make unit-bin-<unit>`` builds
 the same testbench without counters in ``build/unit/<unit>/obj`` for the mutants.
 
-Procedural loops are left rolled (``--unroll-count 1``), which more than halves the time of the
+Procedural loops are left rolled (``--unroll-count 1``), which roughly halves the time of the
 unit builds. We ran all eight unit tests both ways. Their logs are the same apart from the
 run times, and their data files hold the same line, branch and cover points with the same points
 hit, so the coverage report on these files is the same. Only the counts of a few line points
