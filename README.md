@@ -104,10 +104,10 @@ The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` c
 `.ci/run` on a clean clone of the final RTL, with 127 top-level CI cases. Four meeting-point
 cases joined the CI list after that run (131 cases now) and were run alone, in a row of their
 own below. The long runs (`make test-latency`, `make test-showers` and `make test-convergence`)
-ran on the RTL before the last fixes of this release (design review rows 46 to 49: the spy's
-watch of the frame reports, the reset of the deskew valid bits, the bank clear of the output
-unit and the reset gating of the register block's enables) and the named widths, and have not
-been run again.
+ran on this release's RTL before the reset gating of the register block's enables (design review
+row 49) and before the comment and width edits, which leave the elaborated logic unchanged (both
+builds' Yosys RTLIL identical apart from source positions). None of the long runs holds a valid
+through a reset, which is the only case row 49 changes.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -159,14 +159,15 @@ simulation see the behavioural arrays. An array more than eight tiles wide drive
 addresses through a buffer tree (`cct_ram_fanout`), because the mapper takes the tile pins for one
 small load. Without it the 65 tiles of the large build's seed row FIFO cost about 2 ns on one
 minimum-size gate. Both builds were run while other jobs shared the machine, so the wall times are
-long. They ran on the RTL before the jet peak key, the far-tower label slots and the trig table
-without a ROM, and have not been run again. Those changes were timed by unit synthesis only
-(table above): the jet unit grew from 181,472 to 356,979 cells and the properties unit from
-1,113,924 to 1,199,410 cells in `make synth-unit`.
+long. The small build ran on this release's RTL before the reset gating of the register block's
+enables (design review row 49). The large build ran on the RTL before the jet peak key, the
+far-tower label slots and the trig table without a ROM, and has not been run again. Those changes
+were timed for it by unit synthesis only (table above): the jet unit grew from 181,472 to 356,979
+cells and the properties unit from 1,113,924 to 1,199,410 cells in `make synth-unit`.
 
 | build | cells | flops | macros | worst setup slack at 2.5 ns | time and peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| small | 1,432,019 | 203,115 | 103 `fakeregfile` | +518 ps (`cct_queue_engine` FIFO write from the queue input register) | 22 min on two parts at a time, 1.8 GB per part; OpenSTA 2 min, 4.9 GB | `make synth-small` |
+| small | 1,523,783 | 211,920 | 114 `fakeregfile` | +639 ps (`cct_queue_engine` FIFO write from the queue input register) | 44 min on four parts at a time, 2.1 GB per part; OpenSTA 9 min, 5.2 GB | `make synth-small` |
 | large | 2,673,870 | 365,008 | 213 `fakeregfile` (135 32x46, 76 128x64, 2 64x64) | +574 ps (`cct_queue_engine` FIFO write from the queue input register) | 35 min on four parts at a time, 2.8 GB per part; OpenSTA 5 min, 9.1 GB | `make synth-large` |
 
 The two largest flop arrays are the queue frame (27,648 flops in the small build, 69,120 in the
