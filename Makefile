@@ -262,12 +262,13 @@ coverage-report: coverage-top coverage-units
 
 # LAYOUT
 # The stock OpenROAD flow lays out each unit on its own, from one config and one SDC, in the small
-# build's configuration. Units past 40,000 cells go at a reduced configuration where one brings
-# them under that size. The cluster properties go as their four parts, and the output unit at 16
-# clusters beside its sorting network and output FIFO, some of them at reduced sizes of their own
-# parameters. The other large units are left out (see the README). PNR_PARAMS_<unit> adds
-# top-level parameters as name and value pairs, and a Cfg among them replaces the small build's.
-# The runs take hours, so this target stays outside CI. The units go smallest first.
+# build's configuration. A unit goes at a reduced configuration where the small build is well past
+# about 30,000 cells after the flow's synthesis, the size that routes in about an hour. The cluster
+# properties go as their four parts, and the output unit at a reduced cluster count beside its
+# sorting network and output FIFO, some of them at reduced sizes of their own parameters. The
+# other large units are left out (see the README). PNR_PARAMS_<unit> adds top-level parameters as
+# name and value pairs, and a Cfg among them replaces the small build's. The runs take hours, so
+# this target stays outside CI. The units go smallest first.
 PNR_UNITS := cct_sort_out_fifo cct_queue_readout cct_seed cct_split_delay cct_sweep cct_jet \
 	cct_props_gather cct_split cct_pileup cct_sums cct_ingest cct_calib cct_props_far \
 	cct_props_seeds cct_props_final cct_queue_engine cct_sort_out_bitonic cct_csr_spy cct_sort_out

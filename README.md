@@ -218,34 +218,55 @@ the logic.
 | `cct_sums` | small build | 31,568 | 3,091 | 0 | 9,888 um<sup>2</sup> | 43 % | +335 ps / +1,420 ps | +47 ps / +20 ps | 0 | 126 min, 9.6 GB | `make pnr-unit UNIT=cct_sums` |
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
 
-The units below have no passing layout. The cell counts are from the flow's own synthesis stage,
-before buffering and the clock tree. The states are those of earlier releases.
+The units below have no passing layout. Each was taken through the flow's synthesis and floorplan,
+with macro placement, tap cells and the power grid, on the RTL of this release and in the
+configuration that its layout run will use. The cells are counted after the flow's synthesis,
+before the tie cells, buffers and clock tree of the later stages. Utilization is that of the
+floorplan. Time is the wall time of the whole run beside other jobs, and memory is
+the peak of its largest stage.
 
-| unit | configuration | cells after the flow's synthesis | state | make target |
-| --- | --- | --- | --- | --- |
-| `cct_jet` | 4 eta, 1 lane | 38,977 | global routing done with the peak key; detailed routing stopped in its first iteration to keep the machine's memory for two other runs | `make pnr-unit UNIT=cct_jet` |
-| `cct_csr_spy` | 8 eta, 2 lanes | 38,531 | stopped in global routing in an earlier release, and its spy capture has changed twice since | `make pnr-unit UNIT=cct_csr_spy` |
-| `cct_ingest` | small build | 30,943 (earlier RTL) | not run since its lock search and deskew valid bits changed | `make pnr-unit UNIT=cct_ingest` |
-| `cct_calib` | 4 eta, 1 lane | 32,812 (earlier run) | not run | `make pnr-unit UNIT=cct_calib` |
-| `cct_queue_engine` | small build | 36,084 (earlier run) | not run | `make pnr-unit UNIT=cct_queue_engine` |
-| `cct_props_gather` | 4 eta, 1 lane | 23,865 | floorplan only | `make pnr-unit UNIT=cct_props_gather` |
-| `cct_props_far` | 8 eta, 2 lanes, 8 labels | 33,280 | floorplan only | `make pnr-unit UNIT=cct_props_far` |
-| `cct_props_seeds` | small build | 34,345 | floorplan only | `make pnr-unit UNIT=cct_props_seeds` |
-| `cct_props_final` | small build, 1 lane, 16 labels | 34,841 | floorplan only | `make pnr-unit UNIT=cct_props_final` |
-| `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 36,737 | floorplan only | `make pnr-unit UNIT=cct_sort_out_bitonic` |
-| `cct_sort_out` | small build, 16 clusters | 38,787 | floorplan only | `make pnr-unit UNIT=cct_sort_out` |
+| unit | configuration | cells after the flow's synthesis | macros | core area | utilization | floorplan | time, peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cct_props_gather` | 4 eta, 1 lane | 23,865 | 0 | 9,198 um<sup>2</sup> | 40 % | pass | 5 min, 0.4 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_props_gather` |
+| `cct_ingest` | small build | 30,431 | 0 | 10,929 um<sup>2</sup> | 40 % | pass | 4 min, 0.4 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_ingest` |
+| `cct_calib` | 4 eta, 1 lane | 32,812 | 0 | 11,403 um<sup>2</sup> | 42 % | pass | 5 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_calib` |
+| `cct_props_far` | 8 eta, 2 lanes, 8 labels | 33,280 | 0 | 11,397 um<sup>2</sup> | 40 % | pass | 7 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_props_far` |
+| `cct_props_seeds` | small build | 34,345 | 43 (32x46) | 22,747 um<sup>2</sup> | 41 % | pass | 10 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_props_seeds` |
+| `cct_props_final` | small build, 1 lane, 16 labels | 34,841 | 0 | 12,111 um<sup>2</sup> | 40 % | pass | 4 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_props_final` |
+| `cct_queue_engine` | small build | 36,084 | 0 | 11,271 um<sup>2</sup> | 40 % | pass | 6 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_queue_engine` |
+| `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 36,737 | 0 | 11,810 um<sup>2</sup> | 40 % | pass | 4 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_sort_out_bitonic` |
+| `cct_jet` | 4 eta, 1 lane | 38,977 | 0 | 14,216 um<sup>2</sup> | 40 % | pass | 5 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_jet` |
+| `cct_csr_spy` | 8 eta, 2 lanes | 39,051 | 2 (128x64) | 15,198 um<sup>2</sup> | 41 % | pass | 12 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_csr_spy` |
+| `cct_sort_out` | small build, 16 clusters | 39,449 | 28 (26 32x46, 2 64x64) | 20,354 um<sup>2</sup> | 41 % | pass | 10 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_sort_out` |
+
+In earlier releases `cct_jet` reached detailed routing with the peak key and was stopped in its
+first iteration to keep the machine's memory for two other runs, and `cct_csr_spy` was stopped in
+global routing before its spy capture changed twice. Neither has been routed since.
+
+Macro placement passes on every unit with macros. On `cct_props_seeds` and `cct_sort_out` it
+warns that it found no solution at its target utilization of 0.6 and raised it to 0.67, and it
+then places every macro. The 43 tiles of `cct_props_seeds` and their halos cover 63 % of its core,
+against 48 % in `cct_sort_out`, so it is the unit most likely to need a lower utilization of its
+own if placement finds it too dense. The floorplan adds a tie cell for the unused set or reset pin
+of every flop with an asynchronous reset, 4,677 of them in `cct_calib`, which brings its
+utilization to 42 %. The floorplan's setup repair finds negative slack only in `cct_calib`
+(-12.3 ns at a set pin of the tables) and `cct_csr_spy` (-3.3 ns at the AXI4-Lite ready outputs),
+both on the reset net, which stays unbuffered until placement builds its tree.
 
 We keep the small build wherever a unit comes to about 30,000 cells after the flow's synthesis,
 which routes in about an hour, and reduce the eta and lane counts (or a unit's own size
-parameter) where it is past 40,000.
+parameter) where it is well past that. The smallest configuration the package allows is 4 eta
+and 1 lane, because the eta count must be four times the lane count.
 
 - `cct_sweep` is laid out as pass 2 of the schedule (`Forward 0 BreakRow 30 NextBreak 66`), one
   of the four instances of the small build.
 - `cct_pileup` goes at 8 eta and 2 lanes, because the small build is 49,205 cells.
 - `cct_csr_spy` goes at 8 eta and 2 lanes, because the small build is 40,686 cells. Its registers,
   counters and spy frame do not depend on the lane count, so two lanes bring it only to 38,531.
-- `cct_split`, `cct_calib` and `cct_jet` go at 4 eta and 1 lane, as chosen for the earlier runs.
-  Their small-build sizes in the flow were not measured here.
+- `cct_split`, `cct_calib` and `cct_jet` go at 4 eta and 1 lane, the smallest configuration.
+  Their small-build sizes in the flow were not measured here. `cct_jet` has no size parameter of
+  its own, so it goes at 38,977 cells, and it is expected to route for longer than an hour.
+- `cct_ingest` and `cct_queue_engine` go in the small build.
 - `cct_split_delay` is laid out in the small build. Its row types default to those of the cluster
   unit, so that it can be the flow's top level.
 - `cct_sums` is laid out in the small build. Its cosine and sine table is generated as one select
