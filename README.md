@@ -222,8 +222,8 @@ The units below have no passing layout. Each was taken through the flow's synthe
 with macro placement, tap cells and the power grid, on the RTL of this release and in the
 configuration that its layout run will use. The cells are counted after the flow's synthesis,
 before the tie cells, buffers and clock tree of the later stages. Utilization is that of the
-floorplan. Time is the wall time of the whole run beside other jobs, and memory is
-the peak of its largest stage.
+floorplan. Time is the wall time of the whole run beside other jobs, and memory is the peak of
+its largest stage.
 
 | unit | configuration | cells after the flow's synthesis | macros | core area | utilization | floorplan | time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -261,8 +261,9 @@ and 1 lane, because the eta count must be four times the lane count.
 - `cct_sweep` is laid out as pass 2 of the schedule (`Forward 0 BreakRow 30 NextBreak 66`), one
   of the four instances of the small build.
 - `cct_pileup` goes at 8 eta and 2 lanes, because the small build is 49,205 cells.
-- `cct_csr_spy` goes at 8 eta and 2 lanes, because the small build is 40,686 cells. Its registers,
-  counters and spy frame do not depend on the lane count, so two lanes bring it only to 38,531.
+- `cct_csr_spy` goes at 8 eta and 2 lanes, because the small build was 40,686 cells in an earlier
+  release. Its registers, counters and spy frame do not depend on the lane count, so two lanes
+  bring it only to 39,051 in this release, and it is expected to route for longer than an hour.
 - `cct_split`, `cct_calib` and `cct_jet` go at 4 eta and 1 lane, the smallest configuration.
   Their small-build sizes in the flow were not measured here. `cct_jet` has no size parameter of
   its own, so it goes at 38,977 cells, and it is expected to route for longer than an hour.
@@ -408,13 +409,13 @@ Each line is an open item of this release, with its reason.
   `cct_sweep`, `cct_sort_out_fifo`, `cct_split_delay`, `cct_split` and `cct_pileup`: every net
   routed, no DRC violation, no negative setup or hold slack at either corner), `cct_sweep` with
   the 2 um macro halo of the config before this release's change, and all but `cct_pileup`
-  before the 20 ps hold margin. The others have no result in this release (layout
-  tables above): `cct_jet` was stopped in detailed routing for memory in an earlier release,
-  `cct_csr_spy` and `cct_ingest` have changed since their last runs were planned, `cct_calib` and
-  `cct_queue_engine` were not run, and the six parts of `cct_props` and `cct_sort_out` other
-  than the output FIFO have been taken only to floorplan. Detailed routing is the long stage (up
-  to 10.4 GB and one to three hours per unit here, on four threads), and only two fit the
-  machine's memory at a time. Its early iterations show mostly M2 end-of-line violations, and
+  before the 20 ps hold margin. The other eleven units have been taken only to floorplan in this
+  release, which each of them passes (layout tables above), and `cct_jet` was stopped in detailed
+  routing for memory in an earlier release. `cct_jet`, `cct_csr_spy` and `cct_sort_out` are about
+  39,000 cells after the flow's synthesis, well past the 30,000 that routes in about an hour, and
+  `cct_jet` is at the smallest configuration already. Detailed routing is the long stage (up to
+  10.4 GB and one to three hours per unit here, on four threads), and only two fit the machine's
+  memory at a time. Its early iterations show mostly M2 end-of-line violations, and
   lower placement density or cell padding may shorten it, which has not been tried because it
   would change the units laid out so far. Most hold buffers sit on paths from input ports (4,380
   of 5,255 in an earlier `cct_split_delay` run), because the SDC's minimum input delay of 125 ps
