@@ -224,8 +224,8 @@ the logic.
 | `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 1,697 | 2 | 7,484 um<sup>2</sup> | 42 % | +1,350 ps / +1,635 ps | +18 ps / +17 ps | 0 | 176 min, 8.3 GB | `make pnr-unit UNIT=cct_sweep` |
 
 The units below have no passing layout. Each was taken through the flow's synthesis and floorplan,
-with macro placement, tap cells and the power grid, on the RTL of this release and in the
-configuration that its layout run will use. The cells are counted after the flow's synthesis,
+with macro placement, tap cells and the power grid, on the RTL of this release before the reset
+gating of the register block's enables, and in the configuration that its layout run will use. The cells are counted after the flow's synthesis,
 before the tie cells, buffers and clock tree of the later stages. Utilization is that of the
 floorplan. Time is the wall time of the whole run beside other jobs, and memory is the peak of
 its largest stage.
