@@ -101,9 +101,7 @@ this release unless the row says otherwise. Targets are the requirements' figure
 pre-layout (Yosys and OpenSTA, ASAP7 RVT slow corner, data pins only).
 
 The rows of `make test-top`, `make coverage`, `make formal` and `make mutants` come from one
-`.ci/run` on a clean clone of the final RTL, with 127 top-level CI cases. Four meeting-point
-cases joined the CI list after that run (131 cases now) and were run alone, in a row of their
-own below. The long runs (`make test-latency`, `make test-showers` and `make test-convergence`)
+`.ci/run` on a clean clone of the final RTL, with 131 top-level CI cases. The long runs (`make test-latency`, `make test-showers` and `make test-convergence`)
 ran on this release's RTL before the reset gating of the register block's enables (design review
 row 49) and before the comment and width edits, which leave the elaborated logic unchanged (both
 builds' Yosys RTLIL identical apart from source positions). None of the long runs holds a valid
@@ -111,12 +109,11 @@ through a reset, which is the only case row 49 changes.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640, no variation | L = 630 in both builds on every frame of the 127 CI cases, variation 0 in each. Of the 5,662 frames 5,605 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
-| latency and ET, cases added after the CI run | as above | L = 630, variation 0, on every frame of the four meeting-point cases `small_spy_event_commands`, `small_reset_cut_write`, `small_lock_crossing` and `lock_crossing`, all 49 frames bit-exact (18, 11, 10 and 10), with every register read and spy packet as the model gives them | `dv/tb/run_top.sh meeting <cases>` on the builds of `make tb-build` |
+| latency | at most 640, no variation | L = 630 in both builds on every frame of the 131 CI cases, variation 0 in each. Of the 5,711 frames 5,654 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, on a mix of empty, high-occupancy and shower events with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,605 exact frames of the 127 CI cases bit-exact, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,654 exact frames of the 131 CI cases bit-exact, both builds | `make test-top` |
 | convergence | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
 | far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy events (8,028 with the earlier three records per row), 0 of 20,000 shower events and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) against a float split of the shares, and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
@@ -124,8 +121,8 @@ through a reset, which is the only case row 49 changes.
 | missing-ET accuracy | 2 LSB, one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) over 10,000 high-occupancy events, and 0.501 counts and 0.585 units over 20,000 shower events, none beyond either target, against NumPy float sums with exact cosines | `make test-showers`, `make test-convergence` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs 1 to 8 apart, hot towers beside single counts, patterns repeating around phi, seam, eta edges, plateaus, saturation, more than 12 candidates, failed lanes, random), both builds | `make test-unit-jet` |
 | coverage | 90 % of lines and branches, cover points hit | 98.8 % of lines (737 of 746) and 98.7 % of branches (995 of 1,008), all 9 cover points hit, with five exclusions (assertion and cover code, and the functions that run only at elaboration in four files) | `make coverage` |
-| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26), 606 s of proof time run two at a time: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
-| mutants | every row caught or waived with a reason | 84 rows: 80 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived. The 4 rows of the ingest unit were counted as caught there by a summary line of the ingest unit test, which is now worded so that it cannot, and were run again alone, all 4 caught by a failed check (`IDS="7 10 20 29" make mutants`) | `make mutants` |
+| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26), 270 s of proof time run two at a time: event order at a fixed offset through the ingest, calibration, pile-up, seed, the four sweeps, the cluster delay line, jets and sums, the queue budget, deadline and ownership at eta 4 and at the sizes of both builds, and the fixed release | `make formal` |
+| mutants | every row caught or waived with a reason | 84 rows: 80 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
@@ -463,78 +460,49 @@ Each line is an open item of this release, with its reason.
   all of them, and no `cct_csr_spy` netlist with it has been run.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
-- CI on two cores misses the half-hour aim of the requirements by a wide margin. `.ci/run` on a
-  clean clone of the final RTL, pinned to four cores (`taskset -c 0-3`) beside a layout run and
-  gate-level runs, took 3,671 s of wall time and 10,105 s of processor time (user and system),
-  with every target passing. Half the processor time, about 5,050 s (84 minutes), is what two
-  cores of their own would need at best. An earlier run of the same kind on two shared cores
-  took 8,468 s of wall time and 9,762 s of processor time. Both machines were loaded, which
-  inflates processor time as well, so these are upper figures. The release before last took
-  2,189 s on two cores with 48 top-level CI cases and 70 mutant rows, against 127 cases and 84
-  rows in the run above. Four meeting-point cases have joined the CI list since (131 cases), and
-  took 17 CPU seconds together one after the other on builds without coverage counters
-  (`dv/tb/run_top.sh`).
+- CI on two cores is estimated at about 37 minutes, above the half-hour aim of the requirements.
+  `.ci/run` on a clean clone of the final RTL, pinned to four cores (`taskset -c 4-7`) beside a
+  gate-level build on the other cores, took 1,283 s of wall time and 4,432 s of processor time
+  (user and system), with every target passing. Half the processor time, about 2,216 s, is what
+  two cores of their own would need at best, which is an estimate and not a two-core run. The
+  run before the changes below took 3,671 s of wall time and 10,105 s of processor time on four
+  more heavily loaded cores, with 127 cases.
 
   | target | wall, four cores | processor |
   | --- | --- | --- |
-  | `make lint` | 42 s | 78 s |
-  | `make elab` | 222 s | 283 s |
-  | `make test` | 1,470 s | 3,591 s |
-  | `make formal` | 183 s | 572 s |
-  | `make coverage` | 9 s | 9 s |
-  | `make mutants` | 1,744 s | 5,572 s |
+  | `make lint` | 32 s | 64 s |
+  | `make elab` | 177 s | 224 s |
+  | `make test` | 466 s | 1,815 s |
+  | `make formal` | 87 s | 313 s |
+  | `make coverage` | 5 s | 5 s |
+  | `make mutants` | 516 s | 2,011 s |
 
-  `make mutants` and `make test` took 90 % of the processor time in that run. Since then the unit
-  builds, both the unit tests and the mutant copies, leave procedural loops rolled
+  The unit builds, both the unit tests and the mutant copies, leave procedural loops rolled
   (`--unroll-count 1`), and the mutant runner runs every unit built as its copies are on the
-  unchanged tree before it counts a kill there. We measured the change on two cores of the shared
-  machine (`taskset -c 6,7`, `JOBS=2`, compiler cache empty at the start of each run):
+  unchanged tree before it counts a kill there. On two cores of the shared machine
+  (`taskset -c 6,7`, `JOBS=2`, compiler cache empty) this took 15 mutant rows of five units from
+  1,056 s to 677 s of processor time (`make mutants IDS="85 24 72 12 31 46 60 84 48 45 64 6 63 62
+  70"`), and five unit tests from 537 s to 286 s. These did not pay or needed no change:
+  - The copies were already built without coverage counters.
+  - A fault in a loop bound, a local parameter or a width renumbers every generated file, so
+    ccache reuses nothing of such a copy (66 to 210 s each, against 8 to 59 s for a copy that
+    hits the cache).
+  - Twenty-four compile groups instead of eight made a full cluster build 15 % dearer, and
+    Verilator without `-Wall` or with `-fno-dfg` was no faster.
+  - `make test` and `make coverage` build nothing twice.
 
-  | make target | before | after |
-  | --- | --- | --- |
-  | `make mutants IDS="85 24 72 12 31 46 60 84 48 45 64 6 63 62 70"` (15 rows of five units) | 1,056 s processor, 698 s wall, 15 caught | 677 s processor, 383 s wall, 15 caught |
-  | `make mutants` (all 84 rows) | not run on two cores | 3,011 s processor, 1,568 s wall, 80 caught, 2 proved equivalent, 2 waived |
-  | `make test-unit-cluster test-unit-jet test-unit-sums test-unit-sort_out test-unit-front` (`make -j1 JOBS=2`) | 537 s processor, 402 s wall | 286 s processor, 185 s wall |
-
-  Every row in these runs was caught by the test named in its row, and every unit test passed
-  with the same coverage points hit as before. All eight unit tests together
-  (`make -j1 JOBS=2 test-units`, clean build folder and cache) then took 422 s of processor time
-  and 281 s of wall time. The full `make mutants` run of 84 rows used less processor time than
-  the 5,572 s of the four-core `.ci/run`, but the two runs had different loads, so the saving is
-  only roughly known. Taking the other targets from the four-core run, we estimate `.ci/run` at
-  about 6,800 s of processor time, which would need about an hour on two cores of their own,
-  twice the aim. This is an estimate, because `.ci/run` has not been run with these changes.
-
-  We also checked these, which needed no change or did not pay:
-  - The copies were already built without coverage counters (`make unit-bin-<unit>`).
-  - A fault that changes a loop bound, a local parameter or a width changes the root header and
-    renumbers the functions and temporaries of every generated file, so ccache reuses nothing of
-    such a copy. In the subset, the copies compiled in full took 66 to 210 s each and those that
-    found their groups in the cache 8 to 59 s. The warm-up build therefore pays and was kept.
-  - Twenty-four groups instead of eight cut the C++ compile of a cluster copy that hits the cache
-    from 19 s to 11 s, but made a full cluster build 15 % dearer. Verilator without `-Wall` and
-    with `-fno-dfg` was no faster. Verilator's precompiled header is already used.
-  - `make test` and `make coverage` make no build twice. In `.ci/run`, `make coverage` takes the
-    data files of `make test`, so every case is expanded by the model once. Two small cases
-    expanded with one worker and with two gave the same files, and their processor times
-    differed by under a second.
-
-  In `make test` the simulations of the top-level CI cases took about 600 s in the four-core run,
-  most of it on the large build, and the rest went to the instrumented top-level and unit builds
-  and to the model's expansion of the cases (181 s for `showers_ci` alone, measured by hand). The
-  top-level builds have not been tried with rolled loops, and `make test` and `.ci/run` have not
-  been run as a whole since the change. The proofs run two side by side (`make -j2 formal`), the
-  longest first. The mutant runner starts with the warm-ups and the two eqy rows, then the
-  copies of the sweep, cluster, queue and front-end units, so that short jet and sums copies end
-  the run. `queue_copies_large` took 467 s of its 600 s limit in one run on two cores shared with
-  a mutant run, so a heavily loaded machine can bring it close to a time-out.
+  The top-level builds have not been tried with rolled loops. The proofs run two side by side
+  (`make -j2 formal`), the longest first, and the mutant runner starts with the warm-ups, the
+  eqy rows and the heavy units, so that short copies end the run. `queue_copies_large` took
+  467 s of its 600 s limit in an earlier run on two cores shared with a mutant run, so a heavily
+  loaded machine can bring it close to a time-out.
 - A review of the RTL against the coding rules left one point open. The properties finalize
   starts the odd bank first when both banks are ready in one cycle, which the 90-cycle event
   spacing never allows and an order assertion would catch.
 - The meeting points of a `SPY_EVENT` read beside a `SPY_CTRL` command, a reset that catches a
   write after one of its channels and differing crossing IDs in a lock window are driven by
   `small_spy_event_commands`, `small_reset_cut_write`, `small_lock_crossing` and `lock_crossing`,
-  which pass (`dv/tb/run_top.sh`, table above). Some limits remain. The cycle in which an
+  which pass in CI (`make test-top`). Some limits remain. The cycle in which an
   attempt with differing crossing IDs is discarded is not seen exactly at the ports, because the
   quiet count keeps the next window shut for 32 cycles after the last header, so the cases show
   only that the discard comes no later than that. The first two cases are in CI on the small
