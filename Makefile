@@ -338,7 +338,7 @@ GATE_BLOCK_JOBS ?= 2
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200
 GATE_TOP_CYCLES ?= 700
-GATE_MEM_GB ?= 8
+GATE_MEM_GB ?= 20
 # Verilator only writes the C++ here, and make compiles it in a second step. With --binary the
 # front end stays resident through the whole compile, which adds its peak to that of the compiler.
 GATE_TB_FLAGS = $(filter-out --binary,$(TB_FLAGS)) --main --exe

@@ -2670,7 +2670,7 @@ one failed, and fails if any of them fails. The whole-netlist parts stay in ``ma
 because the release check is on the whole netlist and the unit runs do not replace it. They
 never start the synthesis themselves. When ``build/synth/small/netlist.v`` is missing or older
 than any RTL file, ``gate-small`` and ``gate-top`` fail with a message that names
-``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (8) GB
+``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (20) GB
 of address space for each process, so a run too large for the machine stops on its own. The
 netlists are read as the flow writes them. ``GATE_FORM=inline`` reads them with the combinational
 cells as assignments instead (below), in these two targets and in ``gate-small-units`` and
@@ -2855,8 +2855,10 @@ with an underscore (``cct_sums_cct_top_small_u_top_u_sums``). Only the names of 
 modules change, and the build stops if two of them would get the same name.
 
 The folder is read through ``-y``, one file per module and named after it, so that a block's
-process parses only its own unit. Given the netlist as one file, every block's process would
-parse all of it, at about 6 KB a cell. For ``gate-top`` the copies are made from the part
+process need parse only its own unit. On unit netlists inside the RTL top this holds. In the
+whole-netlist build, however, Verilator's log gives every block at 197 MB of sources or more,
+about the size of the whole netlist, and every block process took 9.4 GB or more whatever the
+size of its unit, so the split bounds the memory of a process but not to its own unit. For ``gate-top`` the copies are made from the part
 netlists that ``make synth-small`` leaves beside the netlist (``parts/<name>/netlist.v``, one
 kept unit each, listed in ``parts.txt``), and the build fails when the two lists differ. For
 ``gate-top-unit`` they are made from the modules of the unit netlist and the stand-in. The plan
@@ -2872,128 +2874,45 @@ plan and two blocks side by side, not their sum.
 Whole-netlist build
 ~~~~~~~~~~~~~~~~~~~
 
-We measured both forms of kept units of this release's RTL on a machine shared with other runs
-(load about 16 on 8 cores), so the times are long and vary between runs. The reset checks kept 14
-(``cct_ingest``) and 17 (``cct_csr_spy``) outputs known for 200 cycles, and every top-level build
-that finished passed ``small_registers`` with all 8 frames exact and L = 630. Peaks of single
-steps come from ``build.time``, and those of a block or of a whole run from samples of the
-processes taken every 2 s.
+The whole small-build netlist of ``make synth-small`` holds 1,523,783 cells in 21 kept units. Its
+reset check passed in Icarus with the combinational cells as assignments, which was the only form
+when it ran. The plain form has not been run on the whole netlist. On unit netlists the plain
+form needs about a quarter more memory in Icarus (``cct_ingest`` 330 MB against 253 MB and
+``cct_csr_spy`` 409 MB against 325 MB to compile, ``make gate-small-units
+GATE_PARTS="ingest csr_spy"`` with and without ``GATE_FORM=inline``), so we expect about 15 GB
+for the whole netlist. ``gate-top`` read the plain netlist, hierarchically.
 
-.. list-table:: Reset check in Icarus, plain and as assignments
+.. list-table:: Whole small-build netlist
    :header-rows: 1
 
-   * - netlist
-     - form
-     - compile
-     - run
+   * - step
+     - time
+     - peak memory
      - make target
-   * - ``cct_ingest`` (29,829 cells)
-     - plain
-     - 12 s, 330 MB
-     - 22 s, 119 MB
-     - ``make gate-small-units GATE_PARTS="ingest csr_spy"``
-   * - ``cct_ingest``
-     - assignments
-     - 10 s, 253 MB
-     - 19 s, 80 MB
-     - ``make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline``
-   * - ``cct_csr_spy`` (34,321 cells)
-     - plain
-     - 17 s, 409 MB
-     - 39 s, 151 MB
-     - ``make gate-small-units GATE_PARTS="ingest csr_spy"``
-   * - ``cct_csr_spy``
-     - assignments
-     - 12 s, 325 MB
-     - 19 s, 109 MB
-     - ``make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline``
+   * - Icarus compile, cells as assignments
+     - 1,370 s
+     - 12.0 GB
+     - ``make gate-small GATE_MEM_GB=20 GATE_FORM=inline``
+   * - Icarus reset check, 700 cycles
+     - 404 s
+     - 3.7 GB
+     - the same
+   * - Verilator plan
+     - 257 s
+     - 14.0 GB
+     - ``make gate-top GATE_MEM_GB=20 JOBS=4 GATE_BLOCK_JOBS=2``
+   * - Verilator blocks, one process each
+     - GATE_TOP_BLOCKS
+     - 9.4 to 11.5 GB each, ``cct_props`` the largest
+     - the same
+   * - Verilator top and C++ compile
+     - GATE_TOP_COMPILE
+     - GATE_TOP_COMPILE_MEM
+     - the same
 
-.. list-table:: Unit netlist inside the RTL top in Verilator
-   :header-rows: 1
-
-   * - netlist
-     - build
-     - plan
-     - block
-     - top
-     - C++ compile
-     - make target
-   * - ``cct_sums`` (26,746 cells)
-     - flat
-     - front end 165 s, 0.83 GB
-     -
-     -
-     - 349 s, 0.87 GB, 2 jobs
-     - ``make gate-top-unit GATE_UNIT=sums GATE_HIER=0 JOBS=2``
-   * - ``cct_ingest`` (29,829 cells)
-     - hierarchical, escaped names
-     - 10 s, 0.36 GB
-     - 48 s, 0.60 GB
-     - 117 s, 0.82 GB, netlist flattened
-     - 525 s, 0.38 GB, 2 jobs
-     - ``make gate-top-unit GATE_UNIT=ingest JOBS=2``, before the plain names
-   * - ``cct_ingest``
-     - as above, cells as assignments
-     - 10 s, 0.29 GB
-     - 31 s, 0.33 GB
-     - 76 s, 0.66 GB, netlist flattened
-     - 377 s, 0.38 GB, 2 jobs
-     - the same with ``GATE_FORM=inline``
-   * - ``cct_ingest``
-     - hierarchical, plain names
-     - 10 s, 0.36 GB
-     - 52 s, 0.60 GB
-     - 47 s, 0.51 GB
-     - 572 s, 0.35 GB, 1 job
-     - ``make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1``
-   * - ``cct_calib`` (118,262 cells)
-     - hierarchical, escaped names
-     - 29 s, 1.16 GB
-     - 520 s, 2.26 GB
-     - stopped at 2.4 GB, netlist flattened
-     - not run
-     - ``make gate-top-unit GATE_UNIT=calib JOBS=1 GATE_BLOCK_JOBS=1``, before the plain names
-
-The runs with escaped names built each block and then flattened the same netlist into the top
-(previous section), so their top figures are those of a flat build, and their blocks went unused.
-The block and plan figures do not depend on the names. We stopped the ``cct_calib`` build
-ourselves when it passed the 2.5 GB these runs were allowed. Inside the RTL top, the RTL itself
-takes most of the top's time and memory (0.51 GB beside the ``cct_ingest`` block), so a small unit
-gains little from its own process. What hierarchical verilation buys is a bound on each process
-for the whole netlist.
-
-``cct_queue``, the one kept unit with kept units below it, has not been built hierarchically. Its
-frame (199,565 cells) alone would need about 3.8 GB as a block by the figures below, more than
-these runs were allowed. Nested blocks, the ``MAKE=true`` plan and ``-y`` files with escaped
-module names were tried together only on small test designs, one with two nested modules, which
-gave the same outputs as their flat builds. Those tests compared outputs only, and a later look
-at the one with a single block showed that its top had flattened the escaped block as well.
-
-The whole netlist has not been run in either form. The figures below are extrapolated per cell
-from the runs above and the earlier unit runs to 1.43 million cells, so they are estimates, not
-measurements.
-
-* ``gate-small``, plain: Icarus needs 11 to 12 KB a cell to compile these units and 10.5 to
-  10.9 KB the earlier ``cct_sort_out``, ``cct_queue`` and ``cct_props`` netlists, so 14 to 17 GB,
-  and 3.9 to 4.5 KB a cell to run, so 5 to 6 GB. As assignments it is 12 to 13 GB and about
-  4 GB. The compile took 0.4 to 0.5 ms a cell here and 1.7 ms on ``cct_props``, so 10 to 40
-  minutes.
-* ``gate-top``, plan: 9.6 KB a cell between the ``cct_ingest`` and ``cct_calib`` plans, so about
-  13 GB and 6 minutes. As assignments it is 7.2 KB a cell, about 10 GB. The top reads only the
-  top part of the netlist and the wrappers, so we expect it to be small.
-* ``gate-top``, blocks: 19 KB a cell in both the ``cct_ingest`` and ``cct_calib`` blocks, so
-  about 8.4 GB for ``cct_props`` (449,142 cells), the largest block, and about 12.3 GB with
-  ``cct_sort_out`` (209,097 cells) beside it. As assignments a block needs 9 KB a cell, about
-  6 GB for the two. The time per cell grows with the block, 1.6 ms for ``cct_ingest`` and 4.4 ms
-  for ``cct_calib``, so ``cct_props`` alone may take from half an hour to about an hour and a
-  half.
-* Flat, the same Verilator work in one process comes to about 40 GB. The earlier flat build of the
-  copy as assignments was stopped at 9.4 GB after 23 minutes, before it had written any code.
-
-With about 20 GB free, the plain netlist fits both targets by these estimates, so it is the
-default, and ``GATE_MEM_GB`` must be raised from 8 to about 20 for them. The cells as assignments
-would save about a quarter in Icarus and in the plan and half in the blocks, but they need our
-own rewrite of the netlist's logic, while the plain build changes only module names.
+The blocks ran two at a time at first. Two of them came to 21 GB together, so for the rest of the
+run a watch outside the build stopped any block that started beside another until that one was
+done, and the blocks ran one at a time. The build was not changed by this.
 
 Runs
 ~~~~
@@ -3014,23 +2933,12 @@ for 200 cycles (``make gate-units GATE_UNITS=cct_sort_out``), with 3.0 GB for Ic
 it, and it is in ``GATE_UNITS`` with the other ``synth-unit`` netlists. The small-build netlist
 of this release's RTL (209,097 cells) passes it too (``make gate-small-units
 GATE_PARTS="sort_out queue"``).
-``cct_top_small`` lists ``out_tlast_o`` in the same way, and ``gate-small`` has not been run
-since.
+``cct_top_small`` lists ``out_tlast_o`` in the same way, and the whole netlist passes the reset
+check with it.
 Every unit run through ``gate-top-unit`` passed ``small_registers`` with all 8 frames exact.
 
-The whole-netlist parts ran on the ``make synth-small`` netlist of the RTL before the jet peak
-key and the far-tower slots, with ``GATE_MEM_GB=5``, and neither finished, so ``make gate`` has
-not passed:
-
-* ``gate-small`` stopped when Icarus reached the limit while compiling, after 62 s.
-* ``gate-top`` stopped when the Verilator build reached the limit after 24 s, before it had
-  written any code.
-
-Both read the netlist with its combinational cells as assignments. On the netlist of the RTL
-before the latest ``cct_csr_spy_regs`` and ``cct_props_seeds`` changes they stopped in the same
-way, and the same commands on the cell instances reached the limit sooner, after 43 s in Icarus
-and 22 s in Verilator. No choice of case changes this, because both stop before the simulation
-starts.
+The whole-netlist runs of this release are in Whole-netlist build above. Earlier releases ran
+them with ``GATE_MEM_GB=5``, where both stopped at the limit before any simulation.
 
 Earlier unit runs were limited to 2.5 GB per process, which the largest netlists did not fit.
 The runs of this release have no limit of their own. Because layouts share the machine, each

@@ -305,41 +305,33 @@ and 1 lane, because the eta count must be four times the lane count.
   laid out as its engine and readout, because its three frame copies alone are 27,648 flops in
   the small build.
 
-The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops)
-and the kept units of the small build, each synthesized alone with its macros by the commands of
-`make synth` (`build/synth/small_parts`). The reset check starts every flop and macro word at X,
-holds the inputs idle and requires every control output of `dv/gate/units.txt` to be known for
-200 cycles after reset. The top-level case is `small_registers` (8 events with 27 clusters and 29
-jets, 41 register writes), checked against the model as on the RTL. The runs of this release had
-no memory limit of their own and shared the machine with two layouts. The first of them were
-stopped when the machine's available memory fell under 3 GB. The later ones were left to run,
-with a raised out-of-memory score so that the kernel would stop them before a layout, and the
-runs it stopped are listed as not passed. Runs of earlier releases were limited to 2.5 GB per
-process, and the runs on the whole netlist to 5 GB. The verification notes describe the checks.
+The gate-level runs below use the `synth-unit` netlists (large-build parameters, RAMs as flops),
+the kept units of the small build, each synthesized alone with its macros by the commands of
+`make synth` (`build/synth/small_parts`), and the whole small-build netlist of
+`make synth-small`. The reset check starts every flop and macro word at X, holds the inputs idle
+and requires every control output of `dv/gate/units.txt` to be known for 200 cycles after reset
+(700 on the whole netlist). The top-level case is `small_registers` (8 events with 27 clusters
+and 29 jets, 41 register writes), checked against the model as on the RTL. The verification
+notes describe the checks.
 
-Every netlist is checked as the flow writes it. The fan-in cone cut of `cct_sort_out` is gone
-now that its whole large-parameter netlist passes the reset check. The whole-netlist runs now
-read the netlist as written too, and `make gate-top` verilates each kept unit in a Verilator
-process of its own, under plain module names because Verilator 5.052 flattens a block with an
-escaped name into the top. The rewrite of the combinational cells as assignments is kept behind
-`GATE_FORM=inline` for comparison. The rows marked "final" with a form compare the two on unit
-netlists, and the verification notes (Whole-netlist build) extrapolate them to the whole netlist.
+Every netlist is read as the flow writes it, except in the reset check of the whole netlist,
+which read it with every combinational cell written as one assignment (`GATE_FORM=inline`, the
+only form when it ran). `make gate-top` and `make gate-top-unit` verilate each kept unit in a
+Verilator process of its own, under plain module names, because Verilator 5.052 flattens a block
+with an escaped name into the top. The whole-netlist runs had up to 20 GB and shared the machine
+with simulations and unit runs under 3 GB only, while the earlier unit runs of this release
+shared it with layouts.
 
-Rows marked "this release" ran on the RTL of this release, with their netlists made again from
-it, before its last three fixes. These are the spy's watch of the frame reports (`cct_csr_spy`),
-the reset of the deskew valid bits (`cct_ingest`) and the bank clear of `cct_sort_out` (design
-review rows 46 to 48), and the named widths, which change no logic. The netlists of those three
-units have been checked with the fixes only in the rows marked "final" and in the
-large-parameter `cct_ingest` netlist, which passes the reset check with 14 outputs known (run by
-`dv/gate/reset_check.py` directly). Every `cct_csr_spy` row predates the reset gating of its
-enables (design review row 49). Rows
-marked "earlier" were measured on the RTL of an earlier release and have not been run again. The
-`cct_ingest` and `cct_csr_spy` rows are from the RTL with the resync search from the write cycle
-and the spy event at T0 beside a command. The `cct_jet` rows are from the RTL with
-the peak key, and the earlier `cct_props` (small build) row from the RTL with the far-tower
-slots, before its parts gained their layout parameters and default types. The small-build
-netlists of `cct_sort_out` and `cct_queue` made for this release are 180 and 163 cells smaller
-than those of the earlier release (209,277 and 270,480 cells), which passed the reset check too.
+The RTL column gives the RTL of each row. "final" is the RTL of this release. "final before row
+49" is the same RTL before the reset gating of the register block's enables (design review row
+49), which changes `cct_csr_spy` alone. The comment and width edits of this release leave the
+elaborated logic of both builds unchanged. "this release" rows ran before design review rows 46
+to 48, which change `cct_csr_spy`, `cct_ingest` and `cct_sort_out`, and rows marked "earlier" on
+the RTL of an earlier release, and neither has been run again. The earlier `cct_ingest` and
+`cct_csr_spy` rows are from the RTL with the resync search from the write cycle and the spy event
+at T0 beside a command, the `cct_jet` rows from the RTL with the peak key, and the earlier
+`cct_props` row from the RTL with the far-tower slots, before its parts gained their layout
+parameters and default types.
 
 | unit | check | result | RTL | make target |
 | --- | --- | --- | --- | --- |
@@ -359,7 +351,7 @@ than those of the earlier release (209,277 and 270,480 cells), which passed the 
 | `cct_queue` with its frame (small build, 270,317 cells) | reset from X | pass, 3 outputs known for 200 cycles (Icarus 87 s and 2.8 GB to compile, 63 s and 1.0 GB to run), on the second run. The first was killed by the kernel for memory at 2.7 GB after 92 s of compiling (`make gate-small-units GATE_PARTS="sort_out queue"`), beside layouts that held about 17 GB | this release | `make gate-small-units GATE_PARTS=queue` |
 | both `cct_queue_engine` instances and `cct_queue_readout` inside the `cct_queue` netlist above | reset from X | pass, 4, 4 and 5 outputs known for 200 cycles (Icarus under 7 s and 0.4 GB each) | this release | `make gate-small-units GATE_PARTS=queue` |
 | `cct_props` (small build, 449,384 cells) with the far-tower slots | reset from X | pass, 4 outputs known for 200 cycles (Icarus 779 s and 4.6 GB to compile, 54 s and 1.7 GB to run) | earlier | `make gate-small-units GATE_PARTS=props` |
-| `cct_props` (small build, 449,142 cells) with the layout parameters and default types | reset from X | not passed, the kernel killed Icarus for memory at 3.2 GB after 487 s of compiling, beside layouts that left under 0.1 GB available | this release | `make gate-small-units GATE_PARTS=props` |
+| `cct_props` (small build, 449,981 cells) with the layout parameters and default types | reset from X | pass, 4 outputs known for 200 cycles (Icarus 1,082 s and 4.6 GB to compile, 157 s and 1.7 GB to run) | final | `make gate-small-units GATE_PARTS=props` |
 | `cct_queue_frame` (small build) | reset from X | nothing to check, data outputs only | earlier | `make gate-small-units` |
 | `cct_sums` (small build) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 244 s, 0.9 GB) | earlier | `make gate-top-unit GATE_UNIT=sums` |
 | `cct_jet` (small build) with the peak key in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (Verilator build 1,698 s, 2.7 GB) | earlier | `make gate-top-unit GATE_UNIT=jet` |
@@ -369,6 +361,8 @@ than those of the earlier release (209,277 and 270,480 cells), which passed the 
 | `cct_csr_spy` (small build, 34,131 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630, 41 register writes and 101 reads checked, no spy readout in this case (front end 138 s and 0.9 GB, C++ compile 310 s and 1.0 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=csr_spy JOBS=2` |
 | `cct_ingest` (small build, 29,829 cells) with the deskew valid register, in the RTL top | `small_registers`, `small_late_lock`, `small_lock_discard` | pass, 8, 11 and 16 frames, all exact, L = 630 (front end 105 s and 0.9 GB, C++ compile 175 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest GATE_CASE="small_registers small_late_lock small_lock_discard" JOBS=2` |
 | `cct_csr_spy` (small build, 34,321 cells) with the watch of the frame reports, in the RTL top | `small_registers`, `small_fifo_edges`, `small_spy_disarm_t0` | pass, 8, 22 and 10 frames, L = 630, every frame exact except the 9 of `small_fifo_edges` that the case checks for order only (front end 141 s and 0.9 GB, C++ compile 183 s and 0.9 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=csr_spy GATE_CASE="small_registers small_fifo_edges small_spy_disarm_t0" JOBS=2` |
+| `cct_csr_spy` (small build, 34,369 cells) with the reset gating of its enables | reset from X | pass, 17 outputs known for 200 cycles (Icarus 5 s and 0.4 GB to compile, 8 s and 0.2 GB to run) | final | `make gate-small-units GATE_PARTS=csr_spy` |
+| `cct_csr_spy` (small build, 34,369 cells) with the reset gating of its enables, in the RTL top, hierarchical | `small_registers`, `small_fifo_edges`, `small_spy_disarm_t0` | pass, 8, 22 and 10 frames, L = 630, every frame exact except the 9 of `small_fifo_edges` that the case checks for order only (plan 10 s and 0.4 GB, blocks and top 71 s and 0.7 GB, C++ compile 222 s and 0.4 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=csr_spy GATE_CASE="small_registers small_fifo_edges small_spy_disarm_t0" JOBS=2` |
 | `cct_sort_out` (small build, 209,241 cells) with the bank clear fix, in the RTL top | `small_registers`, `small_release_held` | pass, 8 and 13 frames, L = 630, every frame exact except the 5 of `small_release_held` that the case checks for order only (front end 1,940 s and 4.4 GB, C++ compile 322 s and 1.6 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sort_out GATE_CASE="small_registers small_release_held" JOBS=2` |
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
 | `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
@@ -381,8 +375,8 @@ than those of the earlier release (209,277 and 270,480 cells), which passed the 
 | `cct_ingest` (small build) in the RTL top, as above, cells as assignments | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.29 GB, block 31 s and 0.33 GB, top 76 s and 0.66 GB, C++ compile 377 s and 0.38 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest GATE_FORM=inline JOBS=2`, before the plain names |
 | `cct_ingest` (small build) in the RTL top, hierarchical with plain module names | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.36 GB, block 52 s and 0.60 GB, top 47 s and 0.51 GB, C++ compile 572 s and 0.35 GB with 1 job, 0.63 GB for the whole run) | final | `make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1` |
 | `cct_calib` (small build, 118,262 cells) in the RTL top, hierarchical with escaped module names | `small_registers` | not run, the build was stopped at the 2.5 GB limit of these runs while the top flattened the netlist (plan 29 s and 1.16 GB, block 520 s and 2.26 GB) | final | `make gate-top-unit GATE_UNIT=calib JOBS=1 GATE_BLOCK_JOBS=1`, before the plain names |
-| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots, cells as assignments, now `GATE_FORM=inline`) | reset from X | not passed, Icarus stopped at the 5 GB limit while compiling, after 62 s | earlier | `make gate-small GATE_MEM_GB=5` |
-| whole small build (`make synth-small` netlist of the RTL before the jet peak key and the far-tower slots, cells as assignments, now `GATE_FORM=inline`) | `small_registers` | not passed, the Verilator build stopped at the 5 GB limit after 24 s, before writing any code | earlier | `make gate-top GATE_MEM_GB=5` |
+| whole small build (`make synth-small` netlist, 1,523,783 cells), cells as assignments | reset from X | pass, 11 outputs known for 700 cycles (Icarus 1,370 s and 12.0 GB to compile, 404 s and 3.7 GB to run) | final before row 49 | `make gate-small GATE_FORM=inline` |
+GATE_TOP_ROW
 
 ## Known issues
 
