@@ -316,16 +316,6 @@ GATE_MACROS := dv/gate/gate_regfile.v dv/gate/fakeregfile_32x46.v dv/gate/fakere
 GATE_VL_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_CELLS)/*RVT*.v)) \
 	$(GATE_CELLS)/empty.v dv/gate/gate_flops.v
 GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
-GATE_COMB_CELLS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*),$(wildcard $(GATE_CELLS)/*RVT*.v))
-GATE_WHOLE := $(GATE_DIR)/whole/netlist.v
-GATE_INLINE_DIR := $(GATE_DIR)/inline
-
-# Netlist form: plain as the flow writes it, or inline with combinational cells as assignments
-GATE_FORM ?= plain
-ifeq ($(filter plain inline,$(GATE_FORM)),)
-$(error GATE_FORM must be plain or inline, not $(GATE_FORM))
-endif
-GATE_INLINE := $(filter inline,$(GATE_FORM))
 
 # Hierarchical verilation: every kept unit of a netlist in a Verilator process of its own. A block
 # cannot be reached by a hierarchical name, and under CCT_GATE the testbench uses none.
@@ -369,14 +359,14 @@ GATE_PART_jet := cct_jet u_top.u_jet
 GATE_PART_sums := cct_sums u_top.u_sums
 GATE_PART_sort_out := cct_sort_out u_top.u_sort_out
 GATE_PART_DIR := $(BUILD)/synth/small_parts
-GATE_PART_NETLIST = $(if $(GATE_INLINE),$(GATE_INLINE_DIR),$(GATE_PART_DIR))/$(1)/netlist.v
+GATE_PART_NETLIST = $(GATE_PART_DIR)/$(1)/netlist.v
 
 # The sweep passes are left out of gate-top-unit, because its stand-in would replace all four
 # instances of cct_sweep by the netlist of one.
 GATE_TOP_PARTS ?= sums jet seed split split_delay props queue pileup calib ingest sort_out csr_spy
 
-.PHONY: gate gate-flops gate-cells gate-self gate-units gate-small-units
-.PHONY: gate-top-units gate-small gate-top gate-netlist-check gate-whole
+.PHONY: gate gate-flops gate-self gate-units gate-small-units
+.PHONY: gate-top-units gate-small gate-top gate-netlist-check
 
 # Every part runs even after an earlier one failed. The summary lists each check.
 gate:
@@ -384,7 +374,7 @@ gate:
 	mkdir -p $(GATE_DIR)
 	rm -f $(GATE_DIR)/summary.txt
 	status=0; \
-	for part in gate-flops gate-cells gate-self gate-units gate-small-units gate-top-units \
+	for part in gate-flops gate-self gate-units gate-small-units gate-top-units \
 	  gate-small gate-top; do \
 	  $(MAKE) --no-print-directory $$part || { status=1; echo "FAIL  $$part" >>$(GATE_DIR)/summary.txt; }; \
 	done; \
@@ -455,61 +445,6 @@ gate-small-units: $(foreach part,$(GATE_PARTS),$(call GATE_PART_NETLIST,$(part))
 	  $(GATE_MACROS) || status=1;) \
 	exit $$status
 
-# COMBINATIONAL CELLS AS ASSIGNMENTS
-# The whole netlist is simulated with each combinational cell written out as one assignment of
-# the cell model's own gate primitives, because both simulators need several kilobytes for each
-# cell instance. gate-cells compares every such assignment with its cell model in Icarus for each
-# combination of 0, 1, X and Z on the inputs.
-define GATE_CELL_CHECK
-@$(call need,iverilog)
-rm -rf $(GATE_DIR)/cells
-mkdir -p $(GATE_DIR)/cells
-python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) \
-  --selftest $(GATE_DIR)/cells/gate_cells_tb.v
-iverilog -g2005 -o $(GATE_DIR)/cells/cells.vvp -s gate_cells_tb \
-  $(GATE_DIR)/cells/gate_cells_tb.v $(GATE_COMB_CELLS) >$(GATE_DIR)/cells/icarus.log 2>&1 \
-  || { tail -n 20 $(GATE_DIR)/cells/icarus.log; exit 1; }
-vvp -n $(GATE_DIR)/cells/cells.vvp | tee -a $(GATE_DIR)/cells/icarus.log
-grep -q "^GATE CELLS PASSED" $(GATE_DIR)/cells/icarus.log
-endef
-
-gate-cells:
-	mkdir -p $(GATE_DIR)
-	status=0; $(MAKE) --no-print-directory gate-cell-check || status=1; \
-	if [ $$status = 0 ]; then \
-	  echo "PASS  combinational cells as assignments" >>$(GATE_DIR)/summary.txt; \
-	else \
-	  echo "FAIL  combinational cells as assignments" >>$(GATE_DIR)/summary.txt; \
-	fi; \
-	exit $$status
-
-.PHONY: gate-cell-check
-gate-cell-check:
-	$(GATE_CELL_CHECK)
-
-# Unit netlists as assignments, for GATE_FORM=inline
-$(GATE_INLINE_DIR)/%/netlist.v: $(GATE_PART_DIR)/%/netlist.v dv/gate/inline_cells.py
-	$(MAKE) --no-print-directory gate-cell-check
-	mkdir -p $(@D)
-	python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) --netlist $< --out $@
-
-# The netlist is not a prerequisite, because the synth-unit pattern rule would take it for the
-# netlist of a unit named small. The copy is remade when it is older than the netlist or the
-# script, or was written from another netlist.
-gate-whole: gate-netlist-check
-	if [ ! -f $(GATE_WHOLE) ] || [ $(GATE_NETLIST) -nt $(GATE_WHOLE) ] \
-	  || [ dv/gate/inline_cells.py -nt $(GATE_WHOLE) ] \
-	  || [ "$$(cat $(GATE_WHOLE).source 2>/dev/null)" != "$(abspath $(GATE_NETLIST))" ]; then \
-	  rm -f $(GATE_WHOLE) $(GATE_WHOLE).source; \
-	  $(MAKE) --no-print-directory gate-cell-check; \
-	  mkdir -p $(dir $(GATE_WHOLE)); \
-	  python3 dv/gate/inline_cells.py --cells $(GATE_COMB_CELLS) --netlist $(GATE_NETLIST) \
-	    --out $(GATE_WHOLE); \
-	  echo "$(abspath $(GATE_NETLIST))" >$(GATE_WHOLE).source; \
-	fi
-
-GATE_SMALL_NETLIST = $(if $(GATE_INLINE),$(GATE_WHOLE),$(GATE_NETLIST))
-
 # Verilator reads a netlist through -y from a folder with one file per module, named after it, so
 # that each hierarchical block parses only its own modules. Given the netlist file, every block's
 # process would parse all of it, at about 6 KB a cell. The whole synthesis leaves each kept unit
@@ -562,18 +497,18 @@ perl -e 'my ($$dir, @files) = @ARGV; my (%plain, %seen); \
       print $$out $$_ if $$out; } }' $(1) $(2)
 endef
 
-gate-small: $(if $(GATE_INLINE),gate-whole,gate-netlist-check)
+gate-small: gate-netlist-check
 	ulimit -v $$(($(GATE_MEM_GB) * 1048576)); \
-	$(GATE_RESET) --netlist $(GATE_SMALL_NETLIST) --top cct_top_small --out $(GATE_DIR)/small \
+	$(GATE_RESET) --netlist $(GATE_NETLIST) --top cct_top_small --out $(GATE_DIR)/small \
 	  --cycles $(GATE_TOP_CYCLES) $(GATE_MACROS)
 
 # The testbench reads the netlist in place of the RTL. CCT_GATE turns counter deposits, which
 # name RTL registers, into a test failure.
-gate-top: $(if $(GATE_INLINE),gate-whole,gate-netlist-check)
+gate-top: gate-netlist-check
 	@$(call need,verilator)
 	rm -rf $(GATE_DIR)/tb/small
 	mkdir -p $(GATE_DIR)/tb/small
-	$(call GATE_MODULES,$(GATE_LIBRARY),$(if $(GATE_INLINE),$(GATE_WHOLE),$(GATE_NETLIST_PARTS)))
+	$(call GATE_MODULES,$(GATE_LIBRARY),$(GATE_NETLIST_PARTS))
 	[ $$(ls $(GATE_LIBRARY) | wc -l) -eq $$(wc -l <$(dir $(GATE_NETLIST))parts.txt) ] \
 	  || { echo "gate: the modules of $(GATE_NETLIST) do not match its parts.txt" >&2; exit 1; }
 	$(call GATE_VERILATE,$(GATE_DIR)/tb/small,gate-top,rtl/cct_pkg.sv -y $(GATE_LIBRARY))

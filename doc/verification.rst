@@ -2640,9 +2640,6 @@ whole netlist, but they have not been compared with them. Most take 2 to 12 minu
    * - ``gate-flops``
      - none
      - shift chains of the flop cells on the platform's models in Icarus and on ours in Verilator
-   * - ``gate-cells``
-     - none
-     - every combinational cell model against its assignment (below), in Icarus
    * - ``gate-self``
      - ``synth-unit`` netlist of ``cct_ingest``
      - the reset check with reset withheld, which must see X
@@ -2672,9 +2669,7 @@ never start the synthesis themselves. When ``build/synth/small/netlist.v`` is mi
 than any RTL file, ``gate-small`` and ``gate-top`` fail with a message that names
 ``make synth-small``, and so does ``make gate``. Both run under a limit of ``GATE_MEM_GB`` (20) GB
 of address space for each process, so a run too large for the machine stops on its own. The
-netlists are read as the flow writes them. ``GATE_FORM=inline`` reads them with the combinational
-cells as assignments instead (below), in these two targets and in ``gate-small-units`` and
-``gate-top-unit``. The other targets stay
+netlists are read as the flow writes them. The other targets stay
 under 2 GB, except the reset checks of the largest unit netlists and the Verilator builds of
 ``gate-top-unit`` (see Runs below).
 
@@ -2729,38 +2724,6 @@ no model, so a netlist that used one would fail to build. ``gate-flops`` runs
 every cycle. It must pass in Icarus on the platform's models and in Verilator on ours. Built in
 Verilator on the platform's models instead, it fails in 5 of its 6 checked cycles, the first
 with the new input already in two stages. The Icarus reset checks keep the platform's models.
-
-Combinational cells as assignments
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The whole small-build netlist holds about 1.4 million cells, 1.2 million of them combinational.
-Both simulators need several kilobytes for each cell instance. With ``GATE_FORM=inline`` the runs
-read a copy with fewer instances, written by ``dv/gate/inline_cells.py``
-(``build/gate/whole/netlist.v`` for the whole netlist and ``build/gate/inline/<name>`` for the
-kept units). It saves about a quarter of the memory in Icarus and half in a Verilator block
-(Whole-netlist build below), and the default is the plain netlist. In the copy every
-combinational cell instance is replaced by one
-continuous assignment per output, built from the ``and``, ``or``, ``not`` and ``buf`` primitives
-of the cell's own model, with the cell's connections in place of its pins. Flops and macros stay
-instances of their models. The copy is remade when it is older than the netlist or the script,
-or was written from another netlist.
-
-The operators ``&``, ``|`` and ``~`` have the truth tables of the ``and``, ``or`` and ``not``
-primitives for 0, 1, X and Z. A bare connection would pass Z through where a ``buf`` turns it
-into X, so a ``buf`` is written as an AND with 1. The models have no delays, so the assignment
-settles to the value of the primitives.
-
-``gate-cells`` checks the translation. For each of the 169 combinational cells of the RVT files,
-it drives the cell model and its assignment with every combination of 0, 1, X and Z on the
-inputs (2,184,022 in all) in Icarus, and fails if any output differs. The copy is written only
-after this check has passed. With the ``buf`` written without the AND, the check fails on the Z
-input of each of the 16 buffer cells, so it can fail.
-
-The two forms were also compared on whole modules cut from the small-build netlist. The reset
-check (``dv/gate/reset_check.py`` run by hand) of ``cct_seed`` and ``cct_sums`` gave the same
-verdict and the same X lines in both forms, with and without reset. ``cct_sums`` as assignments
-passed ``small_registers`` inside the RTL top with all 8 frames exact (``make gate-top-unit
-GATE_UNIT=sums`` with ``GATE_PART_DIR`` pointing at the cut module).
 
 Reset from X
 ~~~~~~~~~~~~
@@ -2874,13 +2837,8 @@ plan and two blocks side by side, not their sum.
 Whole-netlist build
 ~~~~~~~~~~~~~~~~~~~
 
-The whole small-build netlist of ``make synth-small`` holds 1,523,783 cells in 21 kept units. Its
-reset check passed in Icarus with the combinational cells as assignments, which was the only form
-when it ran. The plain form has not been run on the whole netlist. On unit netlists the plain
-form needs about a quarter more memory in Icarus (``cct_ingest`` 330 MB against 253 MB and
-``cct_csr_spy`` 409 MB against 325 MB to compile, ``make gate-small-units
-GATE_PARTS="ingest csr_spy"`` with and without ``GATE_FORM=inline``), so we expect about 15 GB
-for the whole netlist. ``gate-top`` read the plain netlist, hierarchically.
+The whole small-build netlist of ``make synth-small`` holds 1,523,783 cells in 21 kept units. Both
+runs read it as the flow writes it, Icarus in one process and Verilator hierarchically.
 
 .. list-table:: Whole small-build netlist
    :header-rows: 1
@@ -2889,30 +2847,41 @@ for the whole netlist. ``gate-top`` read the plain netlist, hierarchically.
      - time
      - peak memory
      - make target
-   * - Icarus compile, cells as assignments
-     - 1,370 s
-     - 12.0 GB
-     - ``make gate-small GATE_MEM_GB=20 GATE_FORM=inline``
+   * - Icarus compile
+     - 836 s
+     - 16.0 GB
+     - ``make gate-small``
    * - Icarus reset check, 700 cycles
-     - 404 s
-     - 3.7 GB
+     - 387 s
+     - 5.8 GB
      - the same
    * - Verilator plan
      - 257 s
      - 14.0 GB
-     - ``make gate-top GATE_MEM_GB=20 JOBS=4 GATE_BLOCK_JOBS=2``
-   * - Verilator blocks, one process each
-     - GATE_TOP_BLOCKS
-     - 9.4 to 11.5 GB each, ``cct_props`` the largest
+     - ``make gate-top JOBS=4 GATE_BLOCK_JOBS=2``
+   * - Verilator blocks and top
+     - 7,098 s
+     - 12.7 GB in the largest process
      - the same
-   * - Verilator top and C++ compile
+   * - C++ compile, 4 jobs
      - GATE_TOP_COMPILE
      - GATE_TOP_COMPILE_MEM
+     - the same
+   * - ``small_registers``
+     - GATE_TOP_RUN
+     - GATE_TOP_RUN_MEM
      - the same
 
 The blocks ran two at a time at first. Two of them came to 21 GB together, so for the rest of the
 run a watch outside the build stopped any block that started beside another until that one was
-done, and the blocks ran one at a time. The build was not changed by this.
+done, and the blocks ran one at a time. The build itself was not changed by this.
+
+An earlier form of both runs wrote every combinational cell as one assignment of its model's gate
+primitives. It passed the same reset check with 12.0 GB to compile, but it was our own rewrite of
+the netlist's logic, so it was removed once the plain netlist passed. On unit netlists inside the
+RTL top a flat build (``make gate-top-unit GATE_UNIT=sums GATE_HIER=0``) and a hierarchical one
+give the same result, and the hierarchical build of ``cct_ingest`` took 0.6 GB in its largest
+process (``make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1``).
 
 Runs
 ~~~~

@@ -314,13 +314,12 @@ and requires every control output of `dv/gate/units.txt` to be known for 200 cyc
 and 29 jets, 41 register writes), checked against the model as on the RTL. The verification
 notes describe the checks.
 
-Every netlist is read as the flow writes it, except in the reset check of the whole netlist,
-which read it with every combinational cell written as one assignment (`GATE_FORM=inline`, the
-only form when it ran). `make gate-top` and `make gate-top-unit` verilate each kept unit in a
-Verilator process of its own, under plain module names, because Verilator 5.052 flattens a block
-with an escaped name into the top. The whole-netlist runs had up to 20 GB and shared the machine
-with simulations and unit runs under 3 GB only, while the earlier unit runs of this release
-shared it with layouts.
+Every netlist is read as the flow writes it. `make gate-top` and `make gate-top-unit` verilate
+each kept unit in a Verilator process of its own, under plain module names, because Verilator
+5.052 flattens a block with an escaped name into the top. The rewrite of the combinational cells
+as assignments was removed once the whole netlist passed the reset check without it. The
+whole-netlist runs had up to 20 GB and shared the machine with simulations and unit runs under
+3 GB only, while the earlier unit runs of this release shared it with layouts.
 
 The RTL column gives the RTL of each row. "final" is the RTL of this release. "final before row
 49" is the same RTL before the reset gating of the register block's enables (design review row
@@ -367,15 +366,10 @@ parameters and default types.
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
 | `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
 | `cct_ingest` (small build, 29,829 cells), plain | reset from X | pass, 14 outputs known for 200 cycles (Icarus 12 s and 330 MB to compile, 22 s and 119 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
-| `cct_ingest` (small build), cells as assignments | reset from X | pass, 14 outputs known for 200 cycles (Icarus 10 s and 253 MB to compile, 19 s and 80 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline` |
 | `cct_csr_spy` (small build, 34,321 cells), plain | reset from X | pass, 17 outputs known for 200 cycles (Icarus 17 s and 409 MB to compile, 39 s and 151 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
-| `cct_csr_spy` (small build), cells as assignments | reset from X | pass, 17 outputs known for 200 cycles (Icarus 12 s and 325 MB to compile, 19 s and 109 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy" GATE_FORM=inline` |
 | `cct_sums` (small build, 26,746 cells) in the RTL top, flat | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 165 s and 0.83 GB, C++ compile 349 s and 0.87 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sums GATE_HIER=0 JOBS=2` |
-| `cct_ingest` (small build) in the RTL top, hierarchical with escaped module names, so the top flattened the netlist | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.36 GB, block 48 s and 0.60 GB, top 117 s and 0.82 GB, C++ compile 525 s and 0.38 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest JOBS=2`, before the plain names |
-| `cct_ingest` (small build) in the RTL top, as above, cells as assignments | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.29 GB, block 31 s and 0.33 GB, top 76 s and 0.66 GB, C++ compile 377 s and 0.38 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=ingest GATE_FORM=inline JOBS=2`, before the plain names |
 | `cct_ingest` (small build) in the RTL top, hierarchical with plain module names | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.36 GB, block 52 s and 0.60 GB, top 47 s and 0.51 GB, C++ compile 572 s and 0.35 GB with 1 job, 0.63 GB for the whole run) | final | `make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1` |
-| `cct_calib` (small build, 118,262 cells) in the RTL top, hierarchical with escaped module names | `small_registers` | not run, the build was stopped at the 2.5 GB limit of these runs while the top flattened the netlist (plan 29 s and 1.16 GB, block 520 s and 2.26 GB) | final | `make gate-top-unit GATE_UNIT=calib JOBS=1 GATE_BLOCK_JOBS=1`, before the plain names |
-| whole small build (`make synth-small` netlist, 1,523,783 cells), cells as assignments | reset from X | pass, 11 outputs known for 700 cycles (Icarus 1,370 s and 12.0 GB to compile, 404 s and 3.7 GB to run) | final before row 49 | `make gate-small GATE_FORM=inline` |
+| whole small build (`make synth-small` netlist, 1,523,783 cells) | reset from X | pass, 11 outputs known for 700 cycles (Icarus 836 s and 16.0 GB to compile, 387 s and 5.8 GB to run). With the combinational cells as assignments, a form since removed, it passed too (1,370 s and 12.0 GB, 404 s and 3.7 GB) | final before row 49 | `make gate-small` |
 GATE_TOP_ROW
 
 ## Known issues
