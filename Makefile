@@ -321,9 +321,9 @@ GATE_NETLIST ?= $(BUILD)/synth/small/netlist.v
 # cannot be reached by a hierarchical name, and under CCT_GATE the testbench uses none.
 GATE_HIER ?= 1
 GATE_HIER_FLAGS = $(if $(filter 1,$(GATE_HIER)),--hierarchical dv/gate/hier.vlt)
-# Blocks verilated side by side. The largest block of the whole netlist, cct_props, needs several
-# GB on its own, so this stays apart from JOBS.
-GATE_BLOCK_JOBS ?= 2
+# Blocks verilated side by side. Every block of the whole netlist takes 9.4 to 12.7 GB, because
+# each process reads the whole netlist, so one runs at a time unless the machine has more memory.
+GATE_BLOCK_JOBS ?= 1
 
 GATE_CASE ?= small_registers
 GATE_CYCLES ?= 200

@@ -2802,7 +2802,7 @@ block cannot be reached by a hierarchical name, and under ``CCT_GATE`` the testb
      - one
    * - Verilator blocks and top
      - each block with the modules of its own unit, then the top with the blocks as wrappers
-     - ``GATE_BLOCK_JOBS`` (2) blocks side by side, then the top
+     - ``GATE_BLOCK_JOBS`` (1) blocks side by side, then the top
    * - C++ compile
      - the C++ of the blocks and of the top
      - ``JOBS`` compile jobs
@@ -2832,13 +2832,14 @@ with its parse of the whole design, until they are done. The Makefile runs the p
 ``MAKE=true``, so that it exits once the plan is written, and then starts the blocks and the top
 itself. In a first ``cct_sums`` run the plan stayed resident at 0.36 GB beside the top.
 ``GATE_MEM_GB`` limits each process on its own, so a ``gate-top`` run needs the larger of the
-plan and two blocks side by side, not their sum.
+plan and the blocks side by side, not their sum.
 
 Whole-netlist build
 ~~~~~~~~~~~~~~~~~~~
 
 The whole small-build netlist of ``make synth-small`` holds 1,523,783 cells in 21 kept units. Both
-runs read it as the flow writes it, Icarus in one process and Verilator hierarchically.
+runs read it as the flow writes it, Icarus in one process and Verilator hierarchically, and both
+pass. The ``gate-top`` run took 2 h 25 min of wall time in all.
 
 .. list-table:: Whole small-build netlist
    :header-rows: 1
@@ -2858,23 +2859,24 @@ runs read it as the flow writes it, Icarus in one process and Verilator hierarch
    * - Verilator plan
      - 257 s
      - 14.0 GB
-     - ``make gate-top JOBS=4 GATE_BLOCK_JOBS=2``
+     - ``make gate-top JOBS=4``
    * - Verilator blocks and top
      - 7,098 s
      - 12.7 GB in the largest process
      - the same
    * - C++ compile, 4 jobs
-     - GATE_TOP_COMPILE
-     - GATE_TOP_COMPILE_MEM
+     - 1,308 s
+     - 2.3 GB
      - the same
-   * - ``small_registers``
-     - GATE_TOP_RUN
-     - GATE_TOP_RUN_MEM
+   * - ``small_registers``, 8 frames exact, L = 630
+     - 12 s
+     - under 1 GB
      - the same
 
-The blocks ran two at a time at first. Two of them came to 21 GB together, so for the rest of the
-run a watch outside the build stopped any block that started beside another until that one was
-done, and the blocks ran one at a time. The build itself was not changed by this.
+The blocks ran two at a time at first (``GATE_BLOCK_JOBS=2``). Two of them came to 21 GB together,
+so for the rest of the run a watch outside the build stopped any block that started beside
+another until that one was done, and the blocks ran one at a time. The build itself was not
+changed by this, and ``GATE_BLOCK_JOBS`` is now 1.
 
 An earlier form of both runs wrote every combinational cell as one assignment of its model's gate
 primitives. It passed the same reset check with 12.0 GB to compile, but it was our own rewrite of

@@ -364,15 +364,19 @@ parameters and default types.
 | `cct_csr_spy` (small build, 34,369 cells) with the reset gating of its enables, in the RTL top, hierarchical | `small_registers`, `small_fifo_edges`, `small_spy_disarm_t0` | pass, 8, 22 and 10 frames, L = 630, every frame exact except the 9 of `small_fifo_edges` that the case checks for order only (plan 10 s and 0.4 GB, blocks and top 71 s and 0.7 GB, C++ compile 222 s and 0.4 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=csr_spy GATE_CASE="small_registers small_fifo_edges small_spy_disarm_t0" JOBS=2` |
 | `cct_sort_out` (small build, 209,241 cells) with the bank clear fix, in the RTL top | `small_registers`, `small_release_held` | pass, 8 and 13 frames, L = 630, every frame exact except the 5 of `small_release_held` that the case checks for order only (front end 1,940 s and 4.4 GB, C++ compile 322 s and 1.6 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sort_out GATE_CASE="small_registers small_release_held" JOBS=2` |
 | `cct_sort_out` (small build, 209,097 cells) in the RTL top | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 2,443 s and 4.4 GB, C++ compile 601 s and 1.6 GB with 2 jobs) | this release | `make gate-top-unit GATE_UNIT=sort_out JOBS=2` |
-| `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run, under 6 GB of memory was available beside the layouts in detailed routing | this release | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
+| `cct_queue`, `cct_props` (small build) in the RTL top | `small_registers` | not run on their own. Both are inside the whole netlist that passes the case (last row) | final | `make gate-top-unit GATE_UNIT=<name> JOBS=2` |
 | `cct_ingest` (small build, 29,829 cells), plain | reset from X | pass, 14 outputs known for 200 cycles (Icarus 12 s and 330 MB to compile, 22 s and 119 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
-| `cct_csr_spy` (small build, 34,321 cells), plain | reset from X | pass, 17 outputs known for 200 cycles (Icarus 17 s and 409 MB to compile, 39 s and 151 MB to run) | final | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
+| `cct_csr_spy` (small build, 34,321 cells), plain | reset from X | pass, 17 outputs known for 200 cycles (Icarus 17 s and 409 MB to compile, 39 s and 151 MB to run) | final before row 49 | `make gate-small-units GATE_PARTS="ingest csr_spy"` |
 | `cct_sums` (small build, 26,746 cells) in the RTL top, flat | `small_registers` | pass, 8 of 8 frames exact, L = 630 (front end 165 s and 0.83 GB, C++ compile 349 s and 0.87 GB with 2 jobs) | final | `make gate-top-unit GATE_UNIT=sums GATE_HIER=0 JOBS=2` |
 | `cct_ingest` (small build) in the RTL top, hierarchical with plain module names | `small_registers` | pass, 8 of 8 frames exact, L = 630 (plan 10 s and 0.36 GB, block 52 s and 0.60 GB, top 47 s and 0.51 GB, C++ compile 572 s and 0.35 GB with 1 job, 0.63 GB for the whole run) | final | `make gate-top-unit GATE_UNIT=ingest JOBS=1 GATE_BLOCK_JOBS=1` |
 | whole small build (`make synth-small` netlist, 1,523,783 cells) | reset from X | pass, 11 outputs known for 700 cycles (Icarus 836 s and 16.0 GB to compile, 387 s and 5.8 GB to run). With the combinational cells as assignments, a form since removed, it passed too (1,370 s and 12.0 GB, 404 s and 3.7 GB) | final before row 49 | `make gate-small` |
-GATE_TOP_ROW
+| whole small build (`make synth-small` netlist, 1,523,783 cells), hierarchical with plain module names | `small_registers` | pass, 8 of 8 frames exact, L = 630, variation 0 (plan 257 s and 14.0 GB, blocks and top 7,098 s and 12.7 GB in the largest process, C++ compile 1,308 s and 2.3 GB with 4 jobs, 2 h 25 min in all) | final before row 49 | `make gate-top JOBS=4` |
 
 ## Known issues
+
+This version is not marked as release 1.0. The release still needs the layouts of eleven units
+and of `cct_sweep` with the present halo (`make pnr`), `make gate` run as one target on the final
+RTL, and the convergence target, each in a line below.
 
 Each line is an open item of this release, with its reason.
 
@@ -424,28 +428,19 @@ Each line is an open item of this release, with its reason.
   would change the units laid out so far. Most hold buffers sit on paths from input ports (4,380
   of 5,255 in an earlier `cct_split_delay` run), because the SDC's minimum input delay of 125 ps
   is below the clock insertion delay at the fast corner (about 230 to 250 ps).
-- The gate-level release checks on the whole small-build netlist (`make gate-small`,
-  `make gate-top`) have not passed, so `make gate` fails. Both ran on the `make synth-small`
-  netlist of the RTL before the jet peak key and the far-tower slots, with a limit of 5 GB, and
-  stopped at that limit (table above), Icarus while compiling and Verilator before it had written
-  any code. A second `make gate-top GATE_MEM_GB=16 JOBS=4` on the same netlist held 9.4 GB in
-  Verilator's front end for 23 minutes without writing code and was stopped for lack of time.
-  These runs need the machine to themselves, and this release's heavy runs were layouts. Both
-  targets now read the plain netlist, and `make gate-top` verilates each kept unit in a process
-  of its own. Extrapolated per cell from unit runs, `make gate-small` needs 14 to 17 GB to compile
-  and `make gate-top` about 13 GB at its largest step, with `GATE_MEM_GB` raised to about 20
-  (verification notes, Whole-netlist build). Neither has run in this form. Every
-  unit netlist of this release's RTL that finished the reset check passes it, and every one but
-  `cct_queue` and `cct_props` passes `small_registers` inside the RTL top (table above). The
-  reset check of the `cct_props` netlist of this release, with the layout parameters and
-  default types of its parts, was killed for memory while Icarus compiled it, so its last pass
-  is on the netlist before that change. `cct_queue` and `cct_props` have not been run inside the
-  RTL top. The `cct_sort_out` build inside the RTL top needed 4.4 GB and 41 minutes in
-  Verilator's front end, and these two are larger. The last three fixes of this release (design
-  review rows 46 to 48) came after most of these runs. With them, the `cct_ingest`,
-  `cct_csr_spy` and `cct_sort_out` netlists pass their cases inside the RTL top (rows marked
-  "final"). The reset gating of the register block's enables (design review row 49) came after
-  all of them, and no `cct_csr_spy` netlist with it has been run.
+- `make gate` has not been run as one target. Its release checks pass on the whole small-build
+  netlist of this release's RTL before the reset gating of the register block's enables (design
+  review row 49): reset from X in Icarus with all 11 control outputs known (`make gate-small`,
+  16.0 GB) and `small_registers` with every frame exact (`make gate-top`, 14.0 GB at its
+  largest step, 2 h 25 min). The `cct_csr_spy` netlist with row 49 passes the reset check and
+  three cases inside the RTL top (rows marked "final"). The unit rows marked "this release" or
+  "earlier" have not been run again on the final RTL, and `cct_queue` and `cct_props` have not
+  been run inside the RTL top on their own. `make gate-top` names each kept unit by a copy of the
+  netlist's modules under plain names, a substitution on module names only, because Verilator
+  5.052 flattens a hierarchical block whose name is escaped. Synthesis could write plain names
+  instead, which would drop that copy, and has not been changed. In the whole-netlist build every
+  block process read the whole netlist (9.4 GB or more each), so two blocks side by side need
+  about 21 GB, and the run kept them to one at a time.
   `cct_sort_out` masks `out_tlast_o` with `out_tvalid_o`, because the output data register of its
   FIFO has no reset.
 - CI on two cores is estimated at about 37 minutes, above the half-hour aim of the requirements.
