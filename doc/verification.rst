@@ -2818,14 +2818,14 @@ with an underscore (``cct_sums_cct_top_small_u_top_u_sums``). Only the names of 
 modules change, and the build stops if two of them would get the same name.
 
 The folder is read through ``-y``, one file per module and named after it, so that a block's
-process need parse only its own unit. On unit netlists inside the RTL top this holds. In the
-whole-netlist build, however, Verilator's log gives every block at 197 MB of sources or more,
-about the size of the whole netlist, and every block process took 9.4 GB or more whatever the
-size of its unit, so the split bounds the memory of a process but not to its own unit. For ``gate-top`` the copies are made from the part
+process need parse only its own unit. For ``gate-top`` the copies are made from the part
 netlists that ``make synth-small`` leaves beside the netlist (``parts/<name>/netlist.v``, one
 kept unit each, listed in ``parts.txt``), and the build fails when the two lists differ. For
 ``gate-top-unit`` they are made from the modules of the unit netlist and the stand-in. The plan
-still parses the whole design, while the top reads only its own modules and the wrappers.
+still parses the whole design, while the top reads only its own modules and the wrappers. In the
+whole-netlist build, however, Verilator's log gives every block 197 MB of sources or more, about
+the size of the whole netlist, and every block process took 9.4 GB or more whatever the size of
+its unit. The split therefore bounds each process, but not to the size of its own unit.
 
 Verilator starts the blocks through the make named by ``MAKE`` and keeps the plan run resident,
 with its parse of the whole design, until they are done. The Makefile runs the plan with
