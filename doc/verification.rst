@@ -1856,8 +1856,8 @@ repository root) and ``tb_<unit>.sv``, and may hold ``gen.py``, which is run fir
 --unroll-count 1`` and the coverage counters (Coverage below), and run with ``+verilator+rand+reset+2
 +verilator+seed+1 +outdir=build/unit/<unit>/out``. The log goes to ``build/unit/<unit>/run.log``.
 Verilator warnings do not stop the build, so ``make lint`` is the warning check. The runs take
-seconds, so the generated C++ is compiled at ``-O1`` (``TEST_OPT``) rather than Verilator's
-``-Os``, and the start-up code is left unoptimized as usual. ``make unit-bin-<unit>`` builds
+seconds, so the per-cycle C++ is compiled at ``-O0``, and at ``-O1`` (``TEST_OPT``) for the jet
+and queue units (``UNIT_OPTIMIZED``), whose runs are longer, rather than at Verilator's ``-Os``. ``make unit-bin-<unit>`` builds
 the same testbench without counters in ``build/unit/<unit>/obj`` for the mutants.
 
 Procedural loops are left rolled (``--unroll-count 1``), which roughly halves the time of the

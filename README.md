@@ -495,6 +495,8 @@ Each line is an open item of this release, with its reason.
   running at the later `READ_OUT` and `ARM`, which were refused as specified. The testbench
   checks the ready levels of a write with one channel taken only for writes that a reset cuts,
   and not for the other split writes.
+  The lock rule does not say whether the headers of disabled lanes are compared, and the model
+  compares those of enabled lanes only.
 - Mutant rows 4 and 26 are waived with their reasons in the table, and rows 69 and 74 are closed
   by eqy equivalence proofs instead of a test. Eight rows left the table because the queue, sweep
   and properties rework removed their lines.
