@@ -271,13 +271,14 @@ coverage-report: coverage-top coverage-units
 # build's configuration. A unit goes at a reduced configuration where the small build is well past
 # about 30,000 cells after the flow's synthesis, the size that routes in about an hour. The cluster
 # properties go as their four parts, and the output unit at a reduced cluster count beside its
-# sorting network and output FIFO, some of them at reduced sizes of their own parameters. The
-# other large units are left out (see the README). PNR_PARAMS_<unit> adds top-level parameters as
+# sorting network and output FIFO, some of them at reduced sizes of their own parameters.
+# PNR_PARAMS_<unit> adds top-level parameters as
 # name and value pairs, and a Cfg among them replaces the small build's. The runs take hours, so
-# this target stays outside CI. The units go smallest first.
+# this target stays outside CI.
 PNR_UNITS := cct_sort_out_fifo cct_queue_readout cct_seed cct_split_delay cct_sweep cct_jet \
 	cct_props_gather cct_split cct_pileup cct_sums cct_ingest cct_calib cct_props_far \
-	cct_props_seeds cct_props_final cct_queue_engine cct_sort_out_bitonic cct_csr_spy cct_sort_out
+	cct_props_seeds cct_props_final cct_queue_engine cct_sort_out_bitonic cct_csr_spy cct_sort_out \
+	cct_queue_frame
 PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
 PNR_PARAMS_cct_sweep := Forward 0 BreakRow 30 NextBreak 66
 PNR_PARAMS_cct_jet := Cfg $(call PNR_CFG,4,1)
@@ -285,6 +286,7 @@ PNR_PARAMS_cct_props_gather := Cfg $(call PNR_CFG,4,1)
 PNR_PARAMS_cct_split := Cfg $(call PNR_CFG,4,1)
 PNR_PARAMS_cct_pileup := Cfg $(call PNR_CFG,8,2)
 PNR_PARAMS_cct_calib := Cfg $(call PNR_CFG,4,1)
+PNR_PARAMS_cct_queue_frame := Cfg $(call PNR_CFG,4,1)
 PNR_PARAMS_cct_props_far := Cfg $(call PNR_CFG,8,2) NumLabels 8
 PNR_PARAMS_cct_props_final := NumLanes 1 NumLabels 16
 PNR_PARAMS_cct_sort_out_bitonic := NumItems 32 KeyWidth 16 LayersPerStage 2

@@ -240,6 +240,7 @@ its largest stage.
 | `cct_jet` | 4 eta, 1 lane | 38,977 | 0 | 14,216 um<sup>2</sup> | 40 % | pass | 5 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_jet` |
 | `cct_csr_spy` | 8 eta, 2 lanes | 39,051 | 2 (128x64) | 15,198 um<sup>2</sup> | 41 % | pass | 12 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_csr_spy` |
 | `cct_sort_out` | small build, 16 clusters | 39,449 | 28 (26 32x46, 2 64x64) | 20,354 um<sup>2</sup> | 41 % | pass | 10 min, 0.5 GB | `PNR_TARGET=floorplan PNR_CORES=2 make pnr-unit UNIT=cct_sort_out` |
+| `cct_queue_frame` | 4 eta, 1 lane | 60,321 | 0 | 18,547 um<sup>2</sup> | 40 % | pass | 4 min, 0.6 GB | `PNR_TARGET=floorplan PNR_CORES=4 make pnr-unit UNIT=cct_queue_frame` |
 
 In earlier releases `cct_jet` reached detailed routing with the peak key and was stopped in its
 first iteration to keep the machine's memory for two other runs, and `cct_csr_spy` was stopped in
@@ -270,6 +271,10 @@ and 1 lane, because the eta count must be four times the lane count.
   Their small-build sizes in the flow were not measured here. `cct_jet` has no size parameter of
   its own, so it goes at 38,977 cells, and it is expected to route for longer than an hour.
 - `cct_ingest` and `cct_queue_engine` go in the small build.
+- `cct_queue_frame` goes at 4 eta and 1 lane, the smallest configuration, and is still 60,321
+  cells (200,864 in the small build), because every pop reads and writes a 3x3 neighbourhood in
+  each of its three copies with forwarding. It is expected to route for well over an
+  hour and was the last unit added to the layout list.
 - `cct_split_delay` is laid out in the small build. Its row types default to those of the cluster
   unit, so that it can be the flow's top level.
 - `cct_sums` is laid out in the small build. Its cosine and sine table is generated as one select
@@ -374,7 +379,7 @@ parameters and default types.
 
 ## Known issues
 
-This version is not marked as release 1.0. The release still needs the layouts of eleven units
+This version is not marked as release 1.0. The release still needs the layouts of twelve units
 and of `cct_sweep` with the present halo (`make pnr`), `make gate` run as one target on the final
 RTL, and the convergence target, each in a line below.
 
@@ -417,13 +422,14 @@ Each line is an open item of this release, with its reason.
   `cct_sweep`, `cct_sort_out_fifo`, `cct_split_delay`, `cct_split` and `cct_pileup`: every net
   routed, no DRC violation, no negative setup or hold slack at either corner), `cct_sweep` with
   the 2 um macro halo of the config before this release's change, and all but `cct_pileup`
-  before the 20 ps hold margin. The other eleven units have been taken only to floorplan in this
+  before the 20 ps hold margin. The other twelve units have been taken only to floorplan in this
   release, which each of them passes (layout tables above), and `cct_jet` was stopped in detailed
   routing for memory in an earlier release. `cct_jet`, `cct_csr_spy` and `cct_sort_out` are about
   39,000 cells after the flow's synthesis, well past the 30,000 that routes in about an hour, and
-  `cct_jet` is at the smallest configuration already. Detailed routing is the long stage (up to
-  10.4 GB and one to three hours per unit here, on four threads), and only two fit the machine's
-  memory at a time. Its early iterations show mostly M2 end-of-line violations, and
+  `cct_jet` is at the smallest configuration already. `cct_queue_frame`, added to the layout list
+  in this release, is 60,321 cells at the smallest configuration. Detailed routing is the long
+  stage (up to 10.4 GB and one to three hours per unit here, on four threads), and only two fit
+  the machine's memory at a time. Its early iterations show mostly M2 end-of-line violations, and
   lower placement density or cell padding may shorten it, which has not been tried because it
   would change the units laid out so far. Most hold buffers sit on paths from input ports (4,380
   of 5,255 in an earlier `cct_split_delay` run), because the SDC's minimum input delay of 125 ps
