@@ -102,6 +102,36 @@ streams start ``ReadStart`` + 1 cycles after their first write. Sweep 4 sends it
 through one register. The queue registers its input, so window cycle 0 is the cycle after the
 first pass-4 row reaches it.
 
+Seed tie rule
+-------------
+
+A seed beats its eight neighbours in one total order of towers: higher ET first, and between equal
+ETs the tower earlier in raster order (row 0 first, eta ascending within a row). A neighbour
+earlier in raster order must therefore be strictly lower and a later one lower or equal. Away from
+the seam this is the plan's rule by relative position (the row above and the left neighbour
+strictly lower, the right neighbour and the row below lower or equal).
+
+At the seam we keep raster order rather than relative position. For a centre in row 0 the three
+neighbours in row 71 are later, so they may be equal. For a centre in row 71 the three neighbours
+in row 0 are earlier, so they must be strictly lower. The rule by relative position has no first
+tower on a ring, so a plateau that closes round phi (every tower saturated, an eta ring lit
+evenly, a band over all 72 rows) gave every tower an equal neighbour above it, no seed and no
+cluster, and its whole ET went to the unclustered sum. Under a total order the earliest tower of
+a plateau that is a local maximum is beaten by none of its neighbours, so every such plateau has
+at least one seed.
+
+No local rule can give one seed both to a closed ring and to a plateau that only crosses the
+seam, because the two look alike at rows 71 and 0. A plateau over rows 70 to 1 now gives a seed
+in row 0 and another in its first row before the seam (row 70), both in one component, and the
+split shares the towers within two rows of both between them by the usual rule. We accept this,
+because the seed numbering is already in raster order and the cut at row 0 is where the labels
+start.
+
+The change costs one multiplexer per tower on each of the two compares with a seam row, selected
+by the registered phi of the centre row, inside the existing compare stage. The jet test keeps
+its tie rule by relative position, because its row bit already decides between equal keys round
+the ring (see "Jet peak key").
+
 Jets and sums
 -------------
 

@@ -490,10 +490,17 @@ With ``SEED_THR`` and ``NBR_THR`` from the event's settings:
 
 * A tower is in the mask if its ET is strictly above ``NBR_THR``.
 * A tower is a seed if it is in the mask, its ET is strictly above ``SEED_THR``, and it beats its
-  eight neighbours by relative position. The three neighbours at ``phi-1`` (with row 0 reading
-  row 71) and the neighbour at ``eta-1`` must be strictly lower. The neighbour at ``eta+1`` and
-  the three at ``phi+1`` (row 71 reading row 0) must be lower or equal. Neighbours beyond the eta
-  edges read as zero.
+  eight neighbours in raster order. A neighbour earlier in raster order (row 0 first, eta
+  ascending within a row) must have strictly lower ET, and a later neighbour lower or equal ET.
+  Neighbours beyond the eta edges read as zero.
+* Away from the seam this means that the three neighbours at ``phi-1`` and the neighbour at
+  ``eta-1`` must be strictly lower, and the neighbour at ``eta+1`` and the three at ``phi+1`` lower
+  or equal. At the seam, a centre in row 0 reads its neighbours at ``phi-1`` from row 71, which is
+  later, so they must be lower or equal. A centre in row 71 reads its neighbours at ``phi+1`` from
+  row 0, which is earlier, so they must be strictly lower.
+* As examples, an image with every tower saturated gives one seed, at row 0 and eta 0, and a ring
+  of equal towers at one eta gives one seed at row 0. A plateau one tower wide over rows 70, 71, 0
+  and 1 gives two seeds, at rows 70 and 0.
 * Seeds are numbered in raster order, row 0 first and eta ascending within a row. The first 64
   get labels 0 to 63, their own labels. A 65th or later seed is a plain mask tower and sets the
   seed-overflow flag of the event.
