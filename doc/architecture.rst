@@ -108,7 +108,7 @@ Seed tie rule
 A seed beats its eight neighbours in one total order of towers: higher ET first, and between equal
 ETs the tower earlier in raster order (row 0 first, eta ascending within a row). A neighbour
 earlier in raster order must therefore be strictly lower and a later one lower or equal. Away from
-the seam this is the plan's rule by relative position (the row above and the left neighbour
+the seam this is the rule by relative position (the row above and the left neighbour
 strictly lower, the right neighbour and the row below lower or equal).
 
 At the seam we keep raster order rather than relative position. For a centre in row 0 the three
@@ -121,7 +121,7 @@ a plateau that is a local maximum is beaten by none of its neighbours, so every 
 at least one seed.
 
 No local rule can give one seed both to a closed ring and to a plateau that only crosses the
-seam, because the two look alike at rows 71 and 0. A plateau over rows 70 to 1 now gives a seed
+seam, because the two look alike at rows 71 and 0. A plateau over rows 70 to 1 gives a seed
 in row 0 and another in its first row before the seam (row 70), both in one component, and the
 split shares the towers within two rows of both between them by the usual rule. We accept this,
 because the seed numbering is already in raster order and the cut at row 0 is where the labels
@@ -168,12 +168,12 @@ by event number. The output unit keeps jets and sums by event number modulo 8 un
 Jet peak key
 ~~~~~~~~~~~~
 
-The first release compared window sums alone. A lone tower gives 81 equal sums, so the tie rule
-put its jet four rows and four rings before the tower, and no centre within four rings of the
-upper eta edge could win. The test now compares a four-part key: the window sum, then the centre
-tower, then the cross sum of the centre's row and column inside the window (centre counted once),
-then a row bit that is set in rows 0 to 3. A narrow jet resolves to its core, and the tie rule
-decides only between centres whose four parts are all equal.
+On window sums alone a lone tower gives 81 equal sums, so the tie rule puts its jet four rows and
+four rings before the tower, and no centre within four rings of the upper eta edge can win. The
+test therefore compares a four-part key: the window sum, then the centre tower, then the cross
+sum of the centre's row and column inside the window (centre counted once), then a row bit that
+is set in rows 0 to 3. A narrow jet resolves to its core, and the tie rule decides only between
+centres whose four parts are all equal.
 
 * The centre tower comes before the cross sum. With the cross sum first, a single count four
   rings from a hot tower (1000 at phi 10, eta 8 and 1 at phi 14, eta 12) gave the empty centre
@@ -184,7 +184,8 @@ decides only between centres whose four parts are all equal.
   resolve to that row or column.
 * The row bit breaks patterns that repeat around phi. In a ring lit evenly, a fully saturated
   detector or a deposit on every fourth row, every centre with the highest key has an equal key
-  within four rows above it, so none passed the strict test and the event had no jet and HT = 0.
+  within four rows above it, so without the bit none passes the strict test, and the event has no
+  jet and HT = 0.
   The bit is constant along a row, so the row and column maxima are unchanged by it.
 
 The key is one 52-bit number (20 + 13 + 18 + 1 bits), so the separable maxima keep their
@@ -192,39 +193,39 @@ structure and only widen.
 
 * The cross sum is the column part plus the centre row's nine-tower sum minus the centre tower.
   The column part is the nine-row running sum of single towers per eta, beside the window sums,
-  fed from the same line buffer, which now holds 30 bits per eta instead of 17.
+  fed from the same line buffer, which holds 30 bits per eta (17 for the window sums alone).
 * The centre row is four rows behind the newest one. Its nine-tower sum without the centre and
   its centre tower wait in a four-row delay of flops, so the cross sum is ready in the same
   cycle as the window sum and the latency does not change.
 * The row and column maxima, the centre rows they are compared with and the four held rows of
-  the test widen from 20 to 52 bits per centre. Jet ET, the area term, the top 12 and the jet
-  rate counter use the window sum as before.
+  the test are 52 bits per centre instead of 20. Jet ET, the area term, the top 12 and the jet
+  rate counter use the window sum alone.
 
 The cost is mostly flops. In ``make synth-unit UNIT=cct_jet`` (large build, the line buffer
-mapped to flops) the unit grows from 181,472 cells and 29,383 flops to 356,979 cells and 61,156
-flops, and from 25,694 to 50,478 um\ :sup:`2` of cell area. By count of bits, about 19,000 of the
-new flops are the wider pipeline rows of the test, 4,800 the centre-row delay and 4,700 the wider
-line buffer. The worst slack at 2.5 ns goes from +938 ps to +895 ps. In the whole-design
-synthesis of the large build, the tiling rule of ``cct_ram_1r1w`` puts the line buffer on 27
-``fakeregfile`` tiles instead of 15, still fewer than the 65 of the seed row FIFO.
+mapped to flops) the unit is 356,979 cells, 61,156 flops and 50,478 um\ :sup:`2` of cell area,
+against 181,472 cells, 29,383 flops and 25,694 um\ :sup:`2` on window sums alone. By count of
+bits, about 19,000 of the added flops are the wider pipeline rows of the test, 4,800 the
+centre-row delay and 4,700 the wider line buffer. The worst slack at 2.5 ns is +895 ps against
++938 ps. With macros, the tiling rule of ``cct_ram_1r1w`` puts the line buffer of the large build
+on 27 ``fakeregfile`` tiles instead of 15, still fewer than the 65 of the seed row FIFO.
 
 Sweep schedule and queue deadline
 ---------------------------------
 
-The first release broke all four passes between rows 71 and 0 and gave the queue a 90-cycle
-window from the first pass-4 row. Pass 4 then delivers row 0 last, so work that has to cross the
-seam gets about 13 issue cycles, which is three steps of a pop chain. 2.66 % of the
-high-occupancy events ended unconverged although no event reached the pop budget. Moving the
-break alone does not help, because whatever row pass 4 delivers last has the same problem. We
-therefore give the queue a deadline of up to 180 cycles after the first pass-4 row and pay for
-it by starting every pass before its predecessor has finished.
+With all four passes broken between rows 71 and 0 and a 90-cycle queue window from the first
+pass-4 row, pass 4 delivers row 0 last, so work that has to cross the seam gets about 13 issue
+cycles, which is three steps of a pop chain. That schedule left 2.66 % of the high-occupancy
+events unconverged although no event reached the pop budget. Moving the break alone does not
+help, because whatever row pass 4 delivers last has the same problem. We therefore give the queue
+a deadline of up to 180 cycles after the first pass-4 row and pay for it by starting every pass
+before its predecessor has finished.
 
 Overlapped passes
 ~~~~~~~~~~~~~~~~~
 
 * Pass p starts at its break row ``b_p`` and runs once round the ring in its own direction. Its
-  seam lies between ``b_p`` and the row it reaches last. Pass 1 keeps ``b_1 = 0`` and streams
-  directly behind the seed unit as before.
+  seam lies between ``b_p`` and the row it reaches last. Pass 1 has ``b_1 = 0`` and streams
+  directly behind the seed unit.
 * A row that pass p writes in cycle t can be read by pass p+1 from cycle t+1. Pass p+1 starts
   once its first row and its seam row are readable, and every later row must have been written
   before the cycle in which it is read. The seam row is captured from pass p's write port as it
@@ -239,19 +240,25 @@ Overlapped passes
   row is read at least one cycle after its write and the next pass's seam row is written before
   the first read, and it fails elaboration if the next event would overwrite a row before it is
   read.
-* The break rows are 0, 30, 66 and 30, chosen from the model's figures on the high-occupancy set
-  at equal queue deadlines. ``ReadStart`` is then 41, 38 and 38, and the first rows of passes 2,
-  3 and 4 leave 44, 41 and 41 cycles after the first row of their predecessor, against 75 before.
-  That saves 99 cycles. Every row is read 9 (pass 2) or 16 (passes 3 and 4) cycles before the
-  next event overwrites it, so no stage needs a second frame buffer.
-* Of the break sets measured on the 10,000 high-occupancy events, 0, 30, 66, 30 converges 99.87 %
-  at D = 180. Sets that reached 99.88 % to 99.90 % need a second frame buffer behind pass 1 and 3
-  to 15 more cycles of latency. At D = 180 every unconverged event has used all 80 pops, so the
-  pop budget is the limit, and a budget of 90 would give 99.92 %. The budget is fixed by the
-  requirements, so the target is missed by three events in 10,000.
-* Breaks inside the detector can slow events that converged before. A one-column mask line at
-  eta 20 over rows 0 to 53 with its seed at row 53 converges in pass 4 with these breaks, but
-  needs 104 to 152 queue cycles with some of the other sets measured.
+* With the break rows 0, 30, 66 and 30, ``ReadStart`` is 41, 38 and 38, and the first rows of
+  passes 2, 3 and 4 leave 44, 41 and 41 cycles after the first row of their predecessor, against
+  75 for a pass that waits for its predecessor to finish. That saves 99 cycles. Every row is read
+  9 (pass 2) or 16 (passes 3 and 4) cycles before the next event overwrites it, so no stage needs
+  a second frame buffer.
+* The break rows were chosen in the reference model at equal queue deadlines, on the 10,000-event
+  high-occupancy set of ``make test-convergence`` with generator seed 202. There 0, 30, 66, 30
+  converges 99.87 % at D = 180, and the sets that reached 99.88 % to 99.90 % need a second frame
+  buffer behind pass 1 and 3 to 15 more cycles of latency. The second 10,000-event set of
+  ``make test-convergence`` took no part in the choice.
+* At D = 180 every unconverged event of that set has used all 80 pops, so the pop budget is the
+  limit. A budget of 90 would give 99.92 %, but the specification fixes it at 80, and the target
+  of 99.9 % is missed by three events in 10,000.
+* Breaks inside the detector can slow some events. A one-column mask line at eta 20 over rows 0
+  to 53 with its seed at row 53 converges in pass 4 with these breaks, but needs 104 to 152 queue
+  cycles with some of the other sets measured.
+* These model figures, and those of the queue and far-tower studies below, were taken with the tie
+  rule by relative position at the seam. That rule and the present one differ only where a tower
+  and its neighbour across rows 71 and 0 have equal ET.
 
 Two queue engines
 ~~~~~~~~~~~~~~~~~
@@ -292,9 +299,8 @@ platform's SRAM macros have one or two ports and a registered read, and a bank h
 words, so the frame is kept in flops.
 
 Three copies hold 3 x 72 x 40 x 8 = 69,120 flops in the large build and 27,648 in the small
-build, against 46,080 and 18,432 for the two copies of the first release. The whole large queue
-stage maps to 83,329 flops in ``make synth-unit UNIT=cct_queue``, with the FIFOs, side buffers
-and staging of both engines.
+build. The whole large queue stage maps to 83,329 flops in ``make synth-unit UNIT=cct_queue``,
+with the FIFOs, side buffers and staging of both engines.
 
 Exact unconverged flag
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -304,9 +310,8 @@ An event is unconverged exactly when a mask tower of its final labels has a mask
 final-label readout (rows 68 to 71, 0 to 71, 0 to 3) presents every pair of adjacent rows, so
 the flag is computed on it. Each row is compared along eta and with the row read before it, and
 the report leaves for ``cct_sort_out`` two cycles after the last row, keyed by the event number
-modulo 8 as before, long ahead of the frame's release at T0+L. An event whose queue still held
-entries but whose labels are final now counts as converged. The flag keeps its header bit and
-its counter.
+modulo 8, long ahead of the frame's release at T0+L. An event whose queue still holds entries but
+whose labels are final counts as converged.
 
 Pop chain
 ~~~~~~~~~
@@ -414,21 +419,21 @@ What the figures show:
 * The two variants that reach 99.94 % both need to know, before the pop, that an entry raises
   nothing. That is a frame read ahead of issue, a second read of the nine banks with forwarding
   from the pops in flight. Letting such a pop go free of the budget instead changes what the 80
-  pops of the requirements count.
+  pops of the specification count.
 
 We therefore build none of the measured changes. The queued bit would cost 8,640 flops in the
 three frame copies of the large build, a second row port and forwarding rules of its own, and
-it changes no event of the set. The look-ahead read is not built in this release. The queue
-stays as specified, and convergence stays at 99.87 % against the required 99.9 %.
+it changes no event of the set. The look-ahead read is not built. The queue stays as specified,
+and convergence on this set is 99.87 % against the target of 99.9 %.
 
 Centroids and far records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The centroid sums used floored integer shares, which moved low-energy shared clusters by up to
-0.131 tower. The centroid moments now weight each shared tower by its share with fraction bits,
-and the divider's denominator is the matching fractional weight sum, zero case included. Cluster
-ET, the shape and the ET balance keep the integer shares. Dividing fractional moments by the
-integer ET would be wrong by most of a tower in shared clusters.
+Floored integer shares would move low-energy shared clusters by up to 0.131 tower, so the
+centroid moments weight each shared tower by its share with fraction bits, and the divider's
+denominator is the matching fractional weight sum, zero case included. Cluster ET, the shape and
+the ET balance keep the integer shares. Dividing fractional moments by the integer ET would be
+wrong by most of a tower in shared clusters.
 
 The weights cost the back end the following:
 
@@ -438,7 +443,7 @@ The weights cost the back end the following:
   of the Split section, and each share travels with its 17-bit weight.
 * The gather sums the weights and the weighted eta and phi offsets of each seed's 5x5 window
   beside the integer share sum. The per-label store entry grows by the 22-bit weight sum, and
-  the two moments grow from 20 to 24 bits.
+  the two moments are 24 bits wide instead of 20.
 * The pools keep integer sums. The finalize shifts every pool term left by four as it adds it
   to the seed's sums.
 * The centroid dividers take ``2W`` (30 bits) as denominator and numerators of 40 bits (eta) and
@@ -448,63 +453,19 @@ The weights cost the back end the following:
 * A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
   centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
 
-The far-tower stage of this schedule kept three run records per row. How far towers reach their
-pools now is described under "Far-tower energy" below.
-
-Budget
-~~~~~~
-
-The overlapped column is the schedule above. The first-release column was read the same way in
-the large build of the design as it stood before the passes overlapped.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step (cycles from T0)
-     - first release
-     - overlapped schedule, D = 180
-   * - pass 1 first row written
-     - 110
-     - 110
-   * - pass 2, 3, 4 first row written
-     - 185, 260, 335
-     - 154, 195, 236
-   * - first pass-4 row at the queue input
-     - 336
-     - 237
-   * - queue deadline (first pass-4 row + D)
-     - 426 (window of 90)
-     - 417
-   * - final-label readout
-     - 427 to 506
-     - 418 to 497 (first pass-4 row + 181 to + 260)
-   * - unconverged flag report
-     - 427
-     - 499 (first pass-4 row + 262)
-   * - clusters ready
-     - 565
-     - 558
-   * - jets and sums ready
-     - 
-     - 199 and 202
-   * - first output beat (L)
-     - 630
-     - 630
-
 Far-tower energy
 ----------------
 
-The first release accumulated far towers as run records, three per row, as the row passed. Rows of
-dense events hold up to nine runs, so 8,028 of the 10,000 high-occupancy events dropped far-tower
-energy into unclustered ET and reached their clusters short. Far towers now reach their pools
-merged by label, eight labels per row, at the rate of the rows.
+Far towers reach their pools merged by label, eight labels per row, at the rate of the rows.
+Rows of dense events hold up to nine runs of far towers, so three run records per row would drop
+far-tower energy into unclustered ET in most high-occupancy events (figures below).
 
 Figures
 ~~~~~~~
 
-The reference model splits every event of the generated sets and counts the far records as the
-first release defined them (maximal runs of far towers with one final label in a row), and the
-same records merged by label within each row:
+The reference model splits every event of the generated sets and counts the run records
+(maximal runs of far towers with one final label in a row), and the same records merged by label
+within each row:
 
 .. code-block:: none
 
@@ -537,9 +498,9 @@ same records merged by label within each row:
 
 Of the 720,000 high-occupancy rows, 19,737 hold four runs, 4,861 five, 894 six, 159 seven, 18
 eight and one nine. By distinct far labels the same rows hold 334,034 one, 102,859 two, 9,281
-three, 235 four and 2 five: each further label is rarer than the one before by a growing factor,
-3.2, 11.1, 39.5 and 117.5. The showers hold at most two labels in a row, and 8,028 high-occupancy and 2,367 mixed
-events lose far-tower energy under the first release's three run records per row.
+three, 235 four and 2 five. Each further label is rarer than the one before by a growing factor
+(3.2, 11.1, 39.5 and 117.5). The showers hold at most two labels in a row. With three run records
+per row, 8,028 high-occupancy and 2,367 mixed events would lose far-tower energy.
 
 The eta width allows far more: a converged event has at most 20 runs in a row of the large build
 (8 in the small build), because touching mask towers carry one label, and an unconverged event up
@@ -576,12 +537,12 @@ Label slots
 2. Group sums. Each far tower belongs to the valid slot that holds its label, and a far tower whose
    label has no valid slot is dropped. An empty slot matches nothing, so far towers of label 0 are
    not taken by empty slots. ET and ``ET * eta`` of each slot are summed in five groups of eight
-   towers, as before, and each slot looks up its seed's phi.
+   towers, and each slot looks up its seed's phi.
 3. Row sums and phi differences, with the dropped and unlabelled ET of the row.
 4. Phi moments, one multiplier per slot.
 5. Pools. The eight slots of a row hold distinct labels, so each of the 64 pool entries takes at
-   most one record per row, chosen by a one-hot select, and keeps its one adder. The three-way
-   merge of records with one label is gone.
+   most one record per row, chosen by a one-hot select, and keeps its one adder. Records of one
+   label need no merge.
 
 Assertions check in every run that the valid slots of a row hold distinct labels and fill from
 slot 0, that each far tower matches at most one slot, and that the slot ETs of a row plus its
@@ -589,7 +550,7 @@ dropped ET equal its far ET.
 
 Eight slots are three above the largest row of the sets. If the factor keeps growing, a row with
 six labels is expected well under once in the 720,000 high-occupancy rows and one with nine far
-less often; this is an extrapolation from the two five-label rows and the 235 four-label rows, not
+less often. This is an extrapolation from the two five-label rows and the 235 four-label rows, not
 a measurement.
 The small build's rows are 16 towers wide, so its converged events can never hold more than eight
 far labels in a row.
@@ -636,11 +597,9 @@ every run: share row 0 at ``ShareOffset`` (16) after the first readout row, pool
 ``FarLatency`` (5) after the last share row, seed records in between 13 and 13 + 15 cycles after
 it, and clusters valid ``FinalLatency`` (35) after the start. The existing assertion that no event
 pulse arrives while two events are in flight holds each bank from its event's pulse until its
-clusters are valid, and a new one checks that no event pulse replaces the seed phi or pool bank of
+clusters are valid, and another checks that no event pulse replaces the seed phi or pool bank of
 a parity while a row of that parity is in the far stage, so every seed phi lookup reads its own
-event's entry. L stays 630 in both builds, and the clusters ready time of the schedule does not
-move, because the pools are complete one cycle earlier than before and the seed records still
-decide when the finalize starts.
+event's entry. The seed records, not the pools, decide when the finalize starts.
 
 One event's rows occupy the far stage for 72 consecutive cycles, and the next event's first row
 comes at least 90 cycles after its predecessor's, so the rows of two events never meet in the
@@ -656,28 +615,26 @@ parity. The eight slots each read that bank through a 64:1 multiplexer in stage 
 Cost
 ~~~~
 
-Five more slots cost five more sets of group sums, seed-phi lookups and multipliers, the slot
-triangle of 780 label compares, 320 member compares and eight-way instead of three-way pool selects
-over 64 entries, and save the merge. In ``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv``
-(large build, RAMs as flops) the unit goes from 1,113,924 to 1,199,410 cells (+85,486, 7.7 %), from
-194,693 to 196,042 flops and from 163,024 to 172,781 um\ :sup:`2` (+6.0 %), and its worst slack at
-2.5 ns from +419.8 ps to +522.4 ps. The worst path is now the far stage's own bank select: the
-pool stage's parity bit, buffered out to the bank multiplexers of the 2 x 64 pool entries, arrives
-after 1,958 ps. The slot
-stage takes the place of the run count in the first stage, and the member compares go ahead of the
-group sums in the second, so the stage keeps its length and the pools are written one cycle
-earlier without the merge.
+Against three run records per row, the eight slots cost five more sets of group sums, seed-phi
+lookups and multipliers, the slot triangle of 780 label compares, 320 member compares and
+eight-way instead of three-way pool selects over 64 entries, and they need no merge. When the
+slots were added, ``make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv`` (large build, RAMs
+as flops) measured 1,199,410 cells against 1,113,924 (+7.7 %), 196,042 flops against 194,693 and
+172,781 against 163,024 um\ :sup:`2` (+6.0 %). The worst slack at 2.5 ns was +522.4 ps against
++419.8 ps, on the far stage's bank select, where the pool stage's parity bit, buffered out to the
+bank multiplexers of the 2 x 64 pool entries, arrived after 1,958 ps. The slot stage sits where a
+run count would, and the member compares go ahead of the group sums, so the stage stays five
+cycles long.
 
 Decisions
 ---------
 
-We changed five points of the original plan. Each makes the design simpler or closes a fault
-found in review.
+Five choices shape the design. Each makes it simpler or closes a fault found in review.
 
 * The readout of the final labels covers rows 68 to 71, 0 to 71 and 0 to 3. Shares at the seam
   then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
-  are taken from this readout. No seed table has to live from seed time to finalize, so the
-  per-event seed banks of the plan are gone.
+  are taken from this readout. No seed table has to live from seed time to finalize, so no
+  per-event seed banks are needed.
 * A row's far towers are merged by label and up to eight labels per row are accumulated as the
   row passes ("Far-tower energy"). Towers of a further label are dropped and flagged. The result
   then depends only on the event's labels and never on a queue's or a drain's timing.
