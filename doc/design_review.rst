@@ -5,14 +5,14 @@ The plan was reviewed twice before design work, by reviewers who had no part in 
 from the requirements and the plan alone. The convergence redesign (overlapped sweeps, two queue
 engines, the exact unconverged flag and weighted centroids) was reviewed the same way twice more.
 Rows 16 to 19 come from the review of its first proposal, and rows 20 to 29 from the review of
-the architecture notes that describe it. Row 30 is the jet placement defect of the first release.
-Three changes before the release (the jet peak key, far towers merged by label, and a queued bit
-against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43, and
-the notes of the jet key and of the far towers were then reviewed on their own, which gave rows
-32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults found after the release by top-level cases
-written from the specification. Rows 47 to 49 come from a review of the RTL against the coding
-rules. Each row below is a fault or a broken rule shown with a concrete case, the fix now in the
-design or the specification, and the test or run that covers it.
+the architecture notes that describe it. Row 30 is a fault of jet placement with a peak test on
+window sums alone. Three later changes (the jet peak key, far towers merged by label, and a queued
+bit against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43,
+and the notes of the jet key and of the far towers were then reviewed on their own, which gave
+rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults found by top-level cases written from the
+specification. Rows 47 to 49 come from a review of the RTL against the coding rules. Each row is a
+fault or a broken rule shown with a concrete case, the fix in the design or the specification,
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
