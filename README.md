@@ -184,10 +184,10 @@ the sum of the stage times. A passing row has every net routed.
 
 `make gate` runs the checks below with the ASAP7 cell models. The reset check starts every flop
 and macro word at X with the inputs idle, and every control output of `dv/gate/units.txt` must be
-known 200 cycles after reset (700 on the whole netlist). Each kept unit is verilated in a process
-of its own under a plain module name, because Verilator 5.052 flattens a hierarchical block whose
-name is escaped. Every netlist was last made from RTL before the seed tie rule at the phi seam, so
-none of them gives a result for this RTL.
+known 200 cycles after reset (700 on the whole netlist). In the Verilator runs each kept unit is
+verilated in a process of its own under a plain module name, because Verilator 5.052 flattens a
+hierarchical block whose name is escaped. Every netlist was last made from RTL before the seed
+tie rule at the phi seam, so none of them gives a result for this RTL.
 
 | netlist | check | result | make target |
 | --- | --- | --- | --- |
