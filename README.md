@@ -133,12 +133,12 @@ identical apart from source positions.
 ## Layout
 
 `make pnr` lays out every unit of `PNR_UNITS` with the stock OpenROAD flow from one config and one
-SDC (`syn/pnr`), at 2.5 ns with external delays of 500 ps maximum and 125 ps minimum on the ports. A unit goes
-in the small build's configuration up to about 30,000 cells after the flow's synthesis, the size
-that routes in about an hour, and reduced beyond that. Reduced configurations are not simulated.
-Every row was measured by `make pnr-unit UNIT=<unit>` after detailed routing, on extracted
-parasitics at the slow and fast corners. Utilization is cell area over core area, and run time is
-the sum of the stage times. A passing row has every net routed.
+SDC (`syn/pnr`), at 2.5 ns with external delays of 500 ps maximum and 125 ps minimum on the ports.
+A unit goes in the small build's configuration up to about 30,000 cells after the flow's
+synthesis, the size that routes in about an hour, and reduced beyond that. Reduced configurations
+are not simulated. Every row was measured by `make pnr-unit UNIT=<unit>` after detailed routing,
+on extracted parasitics at the slow and fast corners. Utilization is cell area over core area,
+and run time is the sum of the stage times. A passing row has every net routed.
 
 | unit | configuration | cells | core area | utilization | setup slack, slow / fast | hold slack, slow / fast | DRC | run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
