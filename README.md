@@ -204,9 +204,10 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
 - No release is marked, because the next three items are open and convergence misses its target.
 - Twelve units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
   laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit.
-- `make gate` has not been run on this RTL. Every netlist it reads was made from earlier RTL.
-- Whole-design synthesis (`make synth`) has not been run on this RTL. Both builds were last
-  synthesized from earlier RTL (table above).
+- `make gate` has not been run on this RTL, because every netlist it reads predates the seed tie
+  rule at the phi seam (gate-level table).
+- Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
+  last synthesized before the seed tie rule at the phi seam (synthesis table).
 - Convergence is 99.87 % against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes).
 - CI on two cores is estimated at about 37 minutes, half the processor time of `.ci/run`, because
