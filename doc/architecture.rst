@@ -121,11 +121,29 @@ a plateau that is a local maximum is beaten by none of its neighbours, so every 
 at least one seed.
 
 No local rule can give one seed both to a closed ring and to a plateau that only crosses the
-seam, because the two look alike at rows 71 and 0. A plateau over rows 70 to 1 gives a seed
-in row 0 and another in its first row before the seam (row 70), both in one component, and the
-split shares the towers within two rows of both between them by the usual rule. We accept this,
-because the seed numbering is already in raster order and the cut at row 0 is where the labels
-start.
+seam, because the two look alike at rows 71 and 0. A plateau of three or more rows over the seam
+therefore gives a second seed in row 0 besides its first row before the seam. The cases below
+were worked through the rule, and each behaves differently from the same pattern rotated away
+from the seam:
+
+* A saturated column over rows 70, 71 and 0 gives seeds at rows 70 and 0. They are two rows
+  apart, so all three towers are shared half and half, and one shower gives two clusters of about
+  half its ET.
+* A band over rows 60 to 5 gives seeds at rows 0 and 60, twelve rows apart. Rows 60 to 62 go to
+  the row-60 seed, and rows 63 to 69 are far towers of the leading seed (row 0, the lower label).
+* A ring lit evenly with one masked tower at row 36 gives seeds at rows 0 and 37.
+* An equal pair across the seam gives its seed in row 0 instead of row 71, so the sharing window,
+  shape and isolation of the cluster move by one row. An equal diagonal pair at (71, e) and
+  (0, e+1) beside a higher tower at (1, e+2) gives no seed for the pair, where the same pattern in
+  rows 10 to 12 gives one.
+* The extra seed takes a label, so with 64 seeds already present it pushes the last seed in
+  raster order past the label limit.
+
+We accept these because they need equal ET on three rows at the seam, which in practice means
+saturation there, while the closed ring lost a whole event. A component-level remedy would add
+a flag to each row-0 seed that passes only on an equal row-71 neighbour, and drop a flagged seed
+in the split and the properties whenever its component holds a higher label. It changes the
+split, the properties and the specification, and is not built.
 
 The change costs one multiplexer per tower on each of the two compares with a seam row, selected
 by the registered phi of the centre row, inside the existing compare stage. The jet test keeps
@@ -629,7 +647,7 @@ cycles long.
 Decisions
 ---------
 
-Five choices shape the design. Each makes it simpler or closes a fault found in review.
+Six choices shape the design. Each makes it simpler or closes a fault found in review.
 
 * The readout of the final labels covers rows 68 to 71, 0 to 71 and 0 to 3. Shares at the seam
   then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
@@ -641,6 +659,9 @@ Five choices shape the design. Each makes it simpler or closes a fault found in 
 * A commit copies the shadow tables into the active ones in one cycle when the committed event's
   first row reaches calibration. Both banks are flops because every tower reads its ring's table
   every cycle, so the copy costs nothing and the shadow always starts from the active contents.
+* Seeds follow one total order of towers, by ET and then raster position, with the cut at the
+  seam between rows 71 and 0 ("Seed tie rule"), so a plateau that closes round phi still gives a
+  seed.
 * The queue is specified cycle by cycle in the specification, so the reference model reproduces
   unconverged events exactly.
 * The sweeps overlap and the queue runs on two engines with a 180-cycle deadline, as described

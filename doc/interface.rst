@@ -500,7 +500,9 @@ With ``SEED_THR`` and ``NBR_THR`` from the event's settings:
   row 0, which is earlier, so they must be strictly lower.
 * As examples, an image with every tower saturated gives one seed, at row 0 and eta 0, and a ring
   of equal towers at one eta gives one seed at row 0. A plateau one tower wide over rows 70, 71, 0
-  and 1 gives two seeds, at rows 70 and 0.
+  and 1 gives two seeds, at rows 70 and 0, where the same plateau over rows 10 to 13 gives one.
+  Seeds are therefore not invariant under a rotation in phi wherever equal ET meets across the
+  seam.
 * Seeds are numbered in raster order, row 0 first and eta ascending within a row. The first 64
   get labels 0 to 63, their own labels. A 65th or later seed is a plain mask tower and sets the
   seed-overflow flag of the event.
