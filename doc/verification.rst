@@ -1,12 +1,10 @@
 Corundumite-CT verification
 ===========================
 
-We check the block against one transaction-level reference model, written in Python with NumPy from
-the interface specification alone. The model turns a case description into the stimulus and the
-expected output of the top-level testbench, which drives one build of the block and compares
-everything it sends. Unit testbenches check each unit against models of their own, proofs cover
-event order and the queue's bounds, and mutants check that the unit tests catch one-line faults.
-Every expected frame, register response and spy word comes from a model, never from the design.
+The block is checked against one transaction-level reference model, written in Python with NumPy
+from the interface specification alone. The model turns a case description into the stimulus and the
+expected output of the top-level testbench, which drives one build of the block and compares all it
+sends. Expected frames, register responses and spy words come from a model and not from the design.
 
 Top-level testbench
 -------------------
@@ -14,7 +12,7 @@ Top-level testbench
 ``tb_top`` in ``dv/tb`` is module-based SystemVerilog without classes. Verilator builds it with
 ``--binary --timing --assert --x-assign unique --x-initial unique`` from ``rtl/large.f``, or from
 ``rtl/small.f`` with ``CCT_SMALL`` defined, and the sizes and L of the build come from ``cct_pkg``.
-Every flop starts from a random value (``+verilator+rand+reset+2``) under the make variable ``SEED``
+Flops start from random values (``+verilator+rand+reset+2``) under the make variable ``SEED``
 (default 1), and CI runs seed 1 only.
 
 ======================  ============================================================================
@@ -29,7 +27,7 @@ file                    contents
 ``tb_stream_sink.sv``   ``TREADY`` from the ``B`` records, stream protocol and ``TLAST``
 ``tb_scoreboard.sv``    expected frames, beat comparison, exact timing, event sequence, stall
                         watchdog and ``MEASURE`` lines
-``tb_spy_sink.sv``      spy ``TREADY`` from the ``Y`` records, the lane words of every spy slot,
+``tb_spy_sink.sv``      spy ``TREADY`` from the ``Y`` records, the lane words of each spy slot,
                         packet comparison and the spy stream protocol
 ``tb_pkg.sv``           line parsing, CRC step, register names, header and cluster decoding
 ======================  ============================================================================
@@ -80,7 +78,7 @@ write responses are special:
 * ``c`` marks a write cut by a reset. Only its earlier channel is presented, the reset starts after
   that channel is taken and no later than the line's cycle, and no response is expected.
 
-``rst_n`` falls at time 0, so the asynchronous reset acts before the first edge, and a response
+``rst_n`` falls at time 0, before the first edge, for the asynchronous reset to act, and a response
 still waiting for its ``READY`` in reset is withdrawn. ``expect.txt`` starts with ``L latency`` and
 gives each frame as ``F t0 exact [cut]`` and its 40 beats, ``cut`` being the beats sent before a
 reset cuts the frame. In ``spy.txt`` an input packet gives the cycle of each lane's accepted header,
@@ -125,21 +123,21 @@ files             a line cannot be read, records are out of order, ``E`` is miss
 ================  ==================================================================================
 
 A frame is exact when the output FIFO is empty at its release and ``TREADY`` is high for its 40
-beats from T0 + L. Any other frame waits behind another frame or a stall, so its time depends on the
-stream, and it is checked for content and order only. A mismatch names the frame, its line in
-``expect.txt``, its T0 and the beat, and decodes the objects that differ.
+beats from T0 + L. Any other frame waits behind another frame or a stall and its time depends on the
+stream, which is why it is checked for content and order only. A mismatch names the frame, its line
+in ``expect.txt``, its T0 and the beat, and decodes the objects that differ.
 
 A passing run prints ``MEASURE`` lines with the frame counts, the latency range of exact and of
 order-only frames against L, and the spacing of exact frames of consecutive events. With
-``+min_frames=n`` the run needs n frames. With ``+min_exact=n`` it needs n exact frames, every one
-at exactly L, and first beats of consecutive events exactly 90 cycles apart.
+``+min_frames=n`` the run needs n frames. With ``+min_exact=n`` it needs n exact frames, all at L,
+and first beats of consecutive events 90 cycles apart.
 
 Reference model
 ---------------
 
 The model has two layers. The event layer takes one event's raw towers, lane-failure mask and
 settings and returns the clusters, jets, sums and header flags bit-exactly. The timing layer runs
-cycle by cycle from the stimulus records and decides what the event layer is given and what every
+cycle by cycle from the stimulus records and decides what the event layer is given and what each
 register access, spy command and frame release does.
 
 The event layer lives in ``event.py`` (calibration to frame), ``jets.py`` and ``sums.py``, and the
@@ -148,11 +146,12 @@ timing layer in ``block.py``, ``link.py``, ``spy.py`` and ``registers.py``, with
 those of the ``*_cases.py`` files and the images of ``events.py``, ``jet_events.py`` and
 ``jet_layouts.py``. ``check.py`` and ``jet_check.py`` hold the independent checks, and
 ``selftest.py`` with ``far_selftest.py`` and ``meeting_selftest.py`` the self-test.
+
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus
-written by hand and reports every access that disagrees. ``far_study`` counts the far runs and
-labels per row of a case, ``far_variants`` counts the events whose frame changes under test bugs in
-a copy of the far stage, and ``queue_study`` measures convergence under other queue rules
-(``QueueVariant`` in ``event.py``), which only the study uses.
+written by hand and reports the accesses that disagree. ``far_study`` counts the far runs and labels
+per row of a case, ``far_variants`` counts the events whose frame changes under test bugs in a copy
+of the far stage, and ``queue_study`` measures convergence under other queue rules (``QueueVariant``
+in ``event.py``), which only the study uses.
 
 Open behaviour
 ~~~~~~~~~~~~~~
@@ -165,7 +164,7 @@ a held search would start, and a spy command or reset that may meet the end of a
 * ``STATUS`` is unchecked in the two cycles after the verdict of the first lock.
 * A shadow write or ``CTRL.COMMIT`` while the pending bit may be clearing is allowed only as a ``p``
   write. The model takes paired writes from the clearing cycle on as accepted and earlier ones as
-  refused. A paired ``COMMIT`` is repeated every cycle until the last commit is surely clear,
+  refused. A paired ``COMMIT`` is repeated in each cycle until the last commit is surely clear,
   exactly one of the chain is accepted, and ``STATUS`` is masked over the chain.
 * A read beside a write of another address that changes it returns the value before the write.
 * A bit defined only after a window is read masked: ``SPY_STATUS.TRIGGERED`` and ``SPY_EVENT``
@@ -182,9 +181,11 @@ a held search would start, and a spy command or reset that may meet the end of a
 Independent checks
 ------------------
 
-Every event of every case is checked during expansion by code that shares nothing with the model's
-sweeps, queue or jet finder, and a failure fails the case. Every event that the model reports
-converged is checked with ``scipy.ndimage``:
+The expansion checks all events of a case with checks of its own, and a failure fails the case. The
+SciPy labelling and dilation share no code with the sweeps and queue of the model, and
+``jet_check.py`` none with its jet finder, while the four extra sweeps of the fixed-point test reuse
+the sweep function of the model. An event that the model reports converged is checked with
+``scipy.ndimage``:
 
 * The mask is labelled with an 8-connected structure, components touching across the seam (rows 71
   and 0, eta within one) are merged, and each component's final label must be its highest seed
@@ -194,55 +195,55 @@ converged is checked with ``scipy.ndimage``:
 * The final labels must be a fixed point, and four more sweeps (forward from the pass-3 break row
   and from row 0, reverse from the pass-4 break row and from row 71) must change nothing.
 
-An event reported unconverged must differ from the merged components. On every event labels must
-only grow from pass to pass and in the queue and stay inside the mask, and the clusters' full-width
-E plus the unclustered ET must equal the total ET. Each centroid must be the correctly rounded value
-of its own weighted sums. It is also compared with a float split that uses exact shares, against a
+An event reported unconverged must differ from the merged components. On all events labels must only
+grow from pass to pass and in the queue and stay inside the mask, and the clusters' full-width E
+plus the unclustered ET must equal the total ET. Each centroid must be the correctly rounded value
+of its weighted sums. It is also compared with a float split that uses exact shares, against a
 target of 1/16 tower in eta and in phi. Clusters of a few counts can miss it, because the shares
 carry the four fraction bits that the specification sets.
 
 ``jet_check.py`` finds the jets again by brute force. It adds 81 shifted copies of the towers for
 the window sums and 17 for the cross sums, compares each centre with its 80 neighbours part by part
 (window sum, centre ET, cross sum, row bit), adds the area term ring by ring and ranks with a plain
-sort. Window sums, candidate count, the 12 jets with full-width J and sat bits, and HT must agree
-exactly. Missing ET is compared with a NumPy float sum of the same subtracted rows with exact
-cosines and sines:
+sort. Window sums, candidate count, the 12 jets with full-width J and sat bits, and HT must agree.
+Missing ET is compared with a NumPy float sum of the same subtracted rows with exact cosines and
+sines:
 
 * ``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))``
 * ``met_angle`` within 1024/72 units of ``atan2(Yf, Xf)`` round the circle, compared only where
   ``hypot(Xf, Yf)`` is at least one count, because the specification leaves the angle undefined
   below that (such events are counted as not compared)
 
-Misses of the centroid and missing-ET targets, and a convergence below 99.9 %, are listed in
+Misses of the centroid and missing-ET targets, and a convergence below its target, are listed in
 ``summary.txt`` and fail the expansion only with ``--strict``, which no make target passes.
 
 When the model loads, it steps the sweep schedule row by row and fails if a pass reads a row in or
 before the cycle its predecessor writes it, needs its seam row before it is written, or loses a row
 to the next event before reading it. It takes a read-to-write depth of 3 cycles per pass and read
-starts 41, 38 and 38 cycles after the predecessor's first write for passes 2 to 4, so their first
-rows leave 44, 41 and 41 cycles after the predecessor's, and every row is read 9 (pass 2) or 16
-(passes 3 and 4) cycles before it is overwritten.
+starts 41, 38 and 38 cycles after the first write of the pass before for passes 2 to 4. Their first
+rows then leave 44, 41 and 41 cycles after those of the pass before, and each row is read 9 (pass 2)
+or 16 (passes 3 and 4) cycles before it is overwritten.
 
 ``make test-model`` (``python3 -m dv.model.selftest``) runs hand-worked events and timing scenarios
-through every stage of the model and the timing layer. It also checks that a corrupted label, a
-false unconverged flag, a reordered jet list, a corrupted window sum and a shifted ``met`` make the
-checks fail.
+through all stages of the model and the timing layer. It also checks that a corrupted label, a false
+unconverged flag, a reordered jet list, a corrupted window sum and a shifted ``met`` make the checks
+fail.
 
 Unit testbenches
 ----------------
 
 Each folder in ``dv/unit`` holds ``files.f`` (paths from the repository root), ``tb_<unit>.sv`` and
 its benches, and may hold ``gen.py``, which first writes vectors and expectations into
-``build/unit/<unit>/out``. Every bench except ``sort_out``, which has the large build only, runs the
-large and the small build side by side. Each generator or bench model is written from the
-specification without the RTL's code.
+``build/unit/<unit>/out``. The benches run the large and the small build side by side, except
+``sort_out``, which has the large build only. Each generator or bench model is written from the
+specification without code of the RTL. The ingest, queue and sums folders carry notes of their own
+with the case lists and model choices of their benches.
 
 ============  ====================  ================================================================
 unit          RTL                   what is checked
 ============  ====================  ================================================================
-``ingest``    ``cct_ingest``,       every output in every cycle against ``gen.py``
-              ``cct_ingest_lane``   (``dv/unit/ingest/README.md``), and one lane after reset with
-                                    stale words in its deskew buffer
+``ingest``    ``cct_ingest``,       its outputs cycle by cycle against ``gen.py``, and one lane
+              ``cct_ingest_lane``   after reset with stale words in its deskew buffer
 ``front``     ``cct_csr_spy``,      an in-bench model of registers, commits, counters, calibration
               ``cct_calib``,        and pile-up through resets, strobes, bus order and events, and a
               ``cct_pileup``        spy bench of captures and readouts
@@ -251,7 +252,6 @@ unit          RTL                   what is checked
                                     single passes
 ``queue``     ``cct_queue``         readout rows, readout start, flag report, and the engine's pops
                                     and occupancy at the close against a plain loop over the window
-                                    (``dv/unit/queue/README.md``)
 ``cluster``   ``cct_cluster``       64 cluster slots, totals, far-drop flag and tag per event over
                                     shared seeds, seam, far labels, orphan pools and more than 64
                                     seeds
@@ -260,7 +260,6 @@ unit          RTL                   what is checked
                                     model and ``jet_check.py`` agree
 ``sums``      ``cct_sums``          HT, ``met``, ``met_angle`` and tag per event with jets early and
                                     late, the model checked against float first
-                                    (``dv/unit/sums/README.md``)
 ``sort_out``  ``cct_sort_out``      48 events against an in-bench reference, with release at T0 + L,
                                     order, drops, ``TLAST`` and ``TLAST`` low while ``TVALID`` is
                                     low
@@ -287,29 +286,29 @@ A case is a JSON file in ``dv/tests/cases``::
      "options": {}}
 
 ``generator`` names a builder in ``dv/model/cases.py``, ``events`` is the count it is asked for
-(some builders fix their own), ``build`` is ``large`` or ``small`` and ``options`` are the
-builder's. ``"ci": true`` puts the case in ``make test-top``. A known issue is marked with
+(some builders fix it), ``build`` is ``large`` or ``small`` and ``options`` are the builder's.
+``"ci": true`` puts the case in ``make test-top``. A known issue is marked with
 ``"known_issue": "<reason>"``. Its simulation may then fail without failing the target, which
 reports it as ``KNOWN``, while a failed expansion still fails. Such a case leaves no coverage file,
 is reported when it passes so that the entry can go, and is also listed among the known issues of
 the README. No case carries the field at present.
 
 ``python3 -m dv.model.make_case <case.json> <outdir>`` writes ``stim.txt``, ``expect.txt``,
-``spy.txt`` and ``summary.txt``, and reads the stimulus back to compare it with its records. Every
-case begins with a reset, commits its registers before the lock event, drives one slot every 90
-cycles and ends 60 cycles after the last frame. The expansion fails when a slot's lane failures
-differ from those the case was built for, or when the model departs from a builder's plan (seed
-positions, queue drops and flag, locks and attempts, resync frames), so a case that no longer tests
-what it names cannot pass.
+``spy.txt`` and ``summary.txt``, and reads the stimulus back to compare it with its records. A case
+begins with a reset, commits its registers before the lock event, drives one slot every 90 cycles
+and ends 60 cycles after the last frame. The expansion fails when a slot's lane failures differ from
+those the case was built for, or when the model departs from a builder's plan (seed positions, queue
+drops and flag, locks and attempts, resync frames). A case that no longer tests what it names
+therefore cannot pass.
 
-The lists below name every case file by feature. A case whose name starts with ``small_`` runs on
-the small build and every other case on the large build. These 26 are outside CI: ``showers_20k``,
+The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
+small build and the others on the large build. These 26 are outside CI: ``showers_20k``,
 ``latency_20k``, ``occupancy_10k``, ``seed_soak``, ``small_seed_soak``, ``tie_soak``,
 ``small_tie_soak``, ``density_soak``, ``small_density_soak``, ``lane_soak``, ``small_lane_soak``,
 ``small_axi_soak``, ``small_fifo_soak``, ``small_fifo_toggle``, ``small_lane_period``,
 ``small_reset_drop``, ``small_resync_dark``, ``small_resync_drops``, ``small_spy_readout``,
 ``small_spy_step``, ``small_spy_hold``, ``small_spy_disarm_wait``, ``small_spy_disarm_drop``,
-``reset_tables``, ``table_reads`` and ``flag_drops``. Every other case is in CI.
+``reset_tables``, ``table_reads`` and ``flag_drops``. The other cases are in CI.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
@@ -318,8 +317,8 @@ Physics traffic
   calibration, and ``occupancy_ci`` 200 events of the high-occupancy set.
 * ``showers_20k``, ``latency_20k`` and ``occupancy_10k`` are the long runs.
 * ``saturation`` drives saturated raw words, calibration overflow, blocks above 65535 and masked
-  towers, and ``full_scale`` and ``small_full_scale`` the whole detector at full scale, so that
-  total ET needs bit 24 in the large build and ``et``, ``iso``, HT and ``met`` clamp.
+  towers, and ``full_scale`` and ``small_full_scale`` the whole detector at full scale, where total
+  ET needs bit 24 in the large build and ``et``, ``iso``, HT and ``met`` clamp.
 * ``calibration_limits`` and ``small_calibration_limits`` put gains 0 to 0xFFFF and offsets -32768
   to 32767 on lone towers at segment and clamp edges, beside masked saturated towers.
 * ``pileup_edges`` and ``small_pileup_edges`` put one ring on each density edge at ``PU_CUT`` 200,
@@ -327,7 +326,7 @@ Physics traffic
 * ``small_settings_limits`` sets ``JET_THR`` and ``HT_THR`` to 65535 against windows of 65535 and
   more, every threshold to 0, the seed and neighbour thresholds to 8190 and ``PU_CUT`` to 8191.
 * ``density_soak`` and ``small_density_soak`` draw rings of soft and hard towers round ``PU_CUT``
-  16, so that subtracted towers land on the thresholds and on 0.
+  16, which puts subtracted towers on the thresholds and on 0.
 
 Seeds
 ~~~~~
@@ -343,22 +342,21 @@ Seeds
   row 0, and ``seed_soak`` and ``small_seed_soak`` draw 2,000 layouts of these three kinds.
 
 The seed-row cases drive the seed FIFO of the properties, which takes up to four seeds of a row a
-cycle. A row holds at most every other ring (20 seeds large, 8 small) and consecutive rows every
-fourth ring, offset by two. Layouts combine full rows, rows seeded on both eta edges, every row
-seeded, bursts at the end, across the seam (rows 68 to 71 and 0 to 3 are read twice) and from row 0,
-and trims or fills to 64 or 65 seeds. Seeds take ET 41 to 1,999, all equal in every fourth event so
-that the order falls to the label, over backgrounds of 16 to 40 counts that are never seeds and
-never enter the density. A lost, doubled or reordered seed changes a frame, but the FIFO's depth is
-not seen.
+cycle. A row holds at most one seed in two rings (20 large, 8 small) and consecutive rows one in
+four, offset by two. Layouts combine full rows, rows seeded on both eta edges, every row seeded,
+bursts at the end, across the seam (rows 68 to 71 and 0 to 3 are read twice) and from row 0, and
+trims or fills to 64 or 65 seeds. Seeds take ET 41 to 1,999, all equal in one event of four for the
+order to fall to the label, over backgrounds of 16 to 40 counts that cannot be seeds and stay out of
+the density. A lost, doubled or reordered seed changes a frame, but the FIFO's depth is not seen.
 
 Seed tie rule at the seam
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A seed beats its eight neighbours in raster order (Seeds and the mask section of the specification).
-An earlier neighbour must be strictly lower and a later one lower or equal, so a centre in row 0 may
-equal its neighbours in row 71, and a centre in row 71 must beat those in row 0. These cases run in
-both builds with the thresholds below the plateau values, and the expansion compares each event's
-seeds with the planned ones:
+An earlier neighbour must be strictly lower and a later one lower or equal. A centre in row 0 may
+therefore equal its neighbours in row 71, and a centre in row 71 must beat those in row 0. These
+cases run in both builds with the thresholds below the plateau values, and the expansion compares
+each event's seeds with the planned ones:
 
 * every tower saturated, one seed at row 0 and eta 0
 * rings of equal towers at one eta, one seed at row 0 of every ring that no equal ring touches
@@ -381,7 +379,7 @@ Sweeps and queue
   overflow and unfinished chains.
 * ``convergence`` drives hooks across the seam of every pass, the one-column line at eta 20 seeded
   at row 53, side fans of 10 and 17 towers, the deadline chain and its one-row-longer twin.
-* ``deadline`` and ``small_deadline`` run twelve deadline chains back to back, so that both engines
+* ``deadline`` and ``small_deadline`` run twelve deadline chains back to back, and both engines
   reach the deadline with the last pop in issue cycle 174.
 * ``queue_repeats`` and ``small_queue_repeats`` raise towers twice before they issue and raise
   candidates in the staging buffer or the FIFO, and issue all 80 pops, each image on both engines.
@@ -391,15 +389,15 @@ Sweeps and queue
 The overflow ladders stack turn units of two rows, each giving NE - 3 candidates that the label
 reaches only in pass 4 and raises only through pops, up to 24 units three rows apart. The expansion
 checks each planned event against ``OVERFLOW_PLANS`` in ``cases.py`` (the buffers that drop and the
-flag). A push is dropped only behind 256 entries and an event makes at most 80 pops, so no drop
+flag). A push is dropped only behind 256 entries and an event makes at most 80 pops, and no drop
 changes a frame. The probe after each ladder pair (the deadline chain, or one, two or four units
-from row 0) would change if stale entries were left, so these cases show clean drops and empty
-starts, not the depths. No image we know of fills the small build's staging.
+from row 0) would change if stale entries were left. These cases show clean drops and empty starts,
+not the depths. No image we know of fills the small build's staging.
 
 The repeat images come from ``python3 -m dv.model.queue_cases <family> <situation>``, which steps
 the model's queue over numbered images and reads its log of raises, pushes and issues.
 ``QUEUE_REPEAT_IMAGES`` lists each image with its situations, and the expansion fails if one no
-longer shows them. Every image ends unconverged, so these frames check the cycle-exact queue.
+longer shows them. All images end unconverged, and their frames check the cycle-exact queue.
 
 Split, properties and far records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -409,24 +407,24 @@ Split, properties and far records
 * ``ring_centroids`` and ``small_ring_centroids`` wrap clusters round the ring, weighted opposite
   the seed.
 * ``sort_keys`` and ``small_sort_keys`` put E and J either side of 2^16, 2^17, 2^18 and 2^22 with
-  the larger later in raster order, and exactly 64 lone clusters.
-* ``tie_soup`` and ``small_tie_soup`` use towers of a few values, so that seeds, shares, energies
+  the larger later in raster order, and 64 lone clusters.
+* ``tie_soup`` and ``small_tie_soup`` use towers of a few values, on which seeds, shares, energies
   and jet keys tie, and ``tie_soak`` and ``small_tie_soak`` do so over 300 events.
 * ``far_records`` drives combs, strips and ladders with many far runs per row, and ``far_worst`` and
   ``small_far_worst`` as many as the eta width allows, with eight and nine far labels per row.
 * ``far_slots`` and ``small_far_slots`` give far labels in set orders, label 0 among them.
 * ``far_seam`` and ``small_far_seam`` put far towers across the seam from their seed.
-* ``far_banks`` and ``small_far_banks`` send event pairs with every leading seed swapped.
+* ``far_banks`` and ``small_far_banks`` send event pairs with the leading seeds swapped.
 * ``far_unconverged`` and ``small_far_unconverged`` give unconverged events with far towers,
   touching far labels and a pool that no seed carries.
 * ``far_seed_limit`` and ``small_far_seed_limit`` place far towers next to seeds past the 64th.
 
-The far images are columns and combs of 20-count towers, which are never seeds, with seeds of 60 to
-400 counts and no pile-up or calibration. The expansion checks what each image was built to show:
+The far images are columns and combs of 20-count towers, below the seed threshold, with seeds of 60
+to 400 counts and no pile-up or calibration. The expansion checks what each image was built to show:
 the runs and labels of at least 65 rows, the planned label order in at least 25, a far tower across
 the seam from its seed, the unconverged flag, more than 64 seeds with a far tower near an unlabelled
-one, and different leading seeds within a pair. A small row has 16 rings, so no small case drops far
-towers.
+one, and different leading seeds within a pair. No small case drops far towers, because a small row
+has 16 rings.
 
 Jets and sums
 ~~~~~~~~~~~~~
@@ -449,21 +447,21 @@ Jets and sums
   wrap from 1023.5 to 0 and a vector below one unit.
 
 The key patterns come from ``jet_layouts.py`` with their centres worked out by hand. They are placed
-far enough apart that each planned centre's box sees its own pattern only, and the expansion stops
-unless the model gives exactly the planned centres and no other candidate:
+far enough apart that each planned centre's box sees only its pattern, and the expansion stops
+unless the model gives the planned centres and no other candidate:
 
-* a lone tower at every eta and on rows 68 to 71 and 0 to 3 gives its own position
+* a lone tower at each eta and on rows 68 to 71 and 0 to 3 gives its own position
 * equal towers up to four apart give the earlier one, and five to eight apart the first centre whose
   window holds both
 * single counts beside a hot tower do not move its jet, and a flat 3x3 block gives its first tower
   unless one tower is a count higher
-* across the seam the row bit decides, so equal towers in rows 71 and 0 give row 0
-* a ring lit evenly, a deposit on every fourth row and a saturated detector give one jet in row 0
+* across the seam the row bit decides, and equal towers in rows 71 and 0 give row 0
+* a ring lit evenly, a deposit on each fourth row and a saturated detector give one jet in row 0
 
 Lanes, lock and resync
 ~~~~~~~~~~~~~~~~~~~~~~
 
-* ``links`` and ``small_links`` drive every lane mode, skews 16, 17 and 40, disabled lanes and the
+* ``links`` and ``small_links`` drive all lane modes, skews 16, 17 and 40, disabled lanes and the
   error counters.
 * ``lock`` fails six attempts and then locks with skewed and disabled lanes. ``lock_corners`` opens
   a window 33 cycles after a discard, decides a verdict on an old T0, writes ``LANE_ENABLE`` at a
@@ -479,7 +477,7 @@ Lanes, lock and resync
   ``small_lane_counters`` snaps the counters either side of their step at T0 + 90.
 * ``small_inner_header`` drives mode 8 strobes in and round the window and on the trailer, and
   ``small_lane_period`` gaps, lanes 16 and 17 cycles late and extra headers at the period edges.
-* ``lane_soak`` and ``small_lane_soak`` draw faults of every mode and skew, with spy captures.
+* ``lane_soak`` and ``small_lane_soak`` draw faults of all modes and skews, with spy captures.
 * ``resync`` shifts the phase by 1, 45 and 89 cycles, ``resync_calibrated`` does the same under a
   random calibration, and ``resync_corners`` resyncs in a verdict cycle and resets in an attempt.
 * ``small_resync_edges`` and ``small_resync_lead`` accept a resync in a T0 and one or two cycles
@@ -492,7 +490,7 @@ Lanes, lock and resync
 * ``small_resync_step``, ``small_resync_commits`` and ``small_resync_tables`` commit ``BCID_STEP``,
   settings and tables to apply at resync slots and at a takeover.
 * ``small_resync_flags`` sends flagged events just before resync frames, ``small_resync_dark``
-  resyncs with every lane disabled, and ``small_resync_drops`` drops frames round the first resync
+  resyncs with all lanes disabled, and ``small_resync_drops`` drops frames round the first resync
   frame.
 * ``small_crossing_orbit`` and ``small_crossing_wrap`` take crossing IDs to and past ``ORBIT_LEN``
   and 12 bits with steps of 0, 1000, 4000 and 4095.
@@ -503,7 +501,7 @@ Registers, commits and reset
 
 * ``registers`` and ``small_registers`` check the address map, reset values, strobes and reserved
   and read-only bits.
-* ``commits`` commits at every cycle of the slot period with ``SLVERR`` probes.
+* ``commits`` commits at each cycle of the slot period with ``SLVERR`` probes.
 * ``axi`` presents AW and W up to five cycles apart, ``READY`` stalls up to 40 cycles, held
   accesses, and a write and a read in every cycle.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
@@ -511,14 +509,14 @@ Registers, commits and reset
   pending.
 * ``small_pending_writes`` and ``small_pending_pairs`` drive the writes a pending commit allows and
   refuses, and ``p`` writes and ``COMMIT`` chains round the clearing.
-* ``small_commit_dead_slot`` commits at a slot with every lane disabled or silent.
-* ``small_ctrl_bits`` reads ``STATUS`` every cycle and writes ``CTRL`` reserved bits and combined
+* ``small_commit_dead_slot`` commits at a slot with all lanes disabled or silent.
+* ``small_ctrl_bits`` reads ``STATUS`` in each cycle and writes ``CTRL`` reserved bits and combined
   commands.
 * ``small_read_before_write`` reads beside writes that change the value, and
   ``small_verdict_access`` accesses in the verdict cycle of a lock.
 * ``table_reads`` and ``small_table_reads`` read shadow entries through commits and events, and
   write and read one address in one cycle.
-* ``reset_tables`` and ``small_reset_tables`` reset into a spy capture and read every entry right
+* ``reset_tables`` and ``small_reset_tables`` reset into a spy capture and read all entries right
   after it.
 * ``small_axi_soak`` draws accesses and strobes under traffic and commits.
 * ``reset`` resets twice in traffic with an access in the first cycle after each.
@@ -526,11 +524,11 @@ Registers, commits and reset
   another queued, with held responses and a readout.
 * ``small_reset_cut_write`` resets after one write channel, with accesses right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
-* ``small_reset_drop`` resets after a drop, so that the next frame has no header bit 43.
+* ``small_reset_drop`` resets after a drop, after which the next frame has no header bit 43.
 
-``commits`` carries ``"boundary_check"``. Its expansion evaluates the events either side of every
+``commits`` carries ``"boundary_check"``. Its expansion evaluates the events either side of each
 settings change under both sets and fails unless some change alters a frame both one slot early and
-one slot late, so a swap at the wrong event changes a compared frame.
+one slot late. A swap at the wrong event then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
@@ -565,7 +563,7 @@ figures.
 * ``make test-latency`` runs ``latency_20k``, 20,000 mixed events (20 % empty, 20 % high-occupancy,
   the rest showers) with lane errors in 6 % of the slots (CRC, a drop inside the frame, skew 16) and
   a shadow write and commit every 40 slots. It fails on any check, on fewer than 20,000 exact
-  frames, on a latency other than L, and on consecutive events not exactly 90 cycles apart.
+  frames, on a latency other than L, and on consecutive events not 90 cycles apart.
 * ``make test-showers`` runs ``showers_20k``, 20,000 shower events under random calibration (use
   case 1), with the same requirements.
 * ``make test-convergence`` runs ``occupancy_10k``, 10,000 events on a carpet three times as dense
@@ -574,10 +572,10 @@ figures.
 
 Each target also prints the missing-ET lines and the count of far-drop events from ``summary.txt``,
 and fails if they are missing or older than the stimulus. ``test-convergence`` appends the
-convergence figure and the unconverged events to its ``measure.txt``. Every frame header is compared
-with the model, so the model's figure holds for the design. The convergence target (99.9 %), the
-centroid target and the missing-ET targets do not fail a run, and the README compares each figure
-with its target.
+convergence figure and the unconverged events to its ``measure.txt``. The frame headers are compared
+with the model, and the figure of the model therefore holds for the design. The convergence target
+(99.9 %), the centroid target and the missing-ET targets do not fail a run, and the README compares
+each figure with its target.
 
 A second 10,000-event high-occupancy set, with the same options and a generator seed fixed before
 its first expansion, runs as ``make test-convergence TOP_CONVERGENCE_CASE=<case>``.
@@ -588,27 +586,27 @@ Coverage
 ``make coverage`` merges the coverage files of the unit tests and the CI top-level cases, which run
 on instrumented builds with assertions on and leave one file per passing run in
 ``build/coverage/data/seed<seed>``. A test runs again only where its file is missing or older than
-its sources, and the top-level files count only with a stamp written after every CI case passed.
+its sources, and the top-level files count only with a stamp written after all CI cases passed.
 ``dv/coverage/report.py`` prints the report and lists the missed points in
 ``build/coverage/uncovered.txt``.
 
-* A line point is a block of statements, and every arm of an ``if`` or ``case`` is a point.
+* A line point is a block of statements, and each arm of an ``if`` or ``case`` is a point.
 * A branch point is one side of a ``?:``. Toggle coverage is off.
 * A cover point is a ``cover property``, hit when it holds at an edge outside reset.
 
 A point counts as hit when any instance hit it in any test, and only files in ``rtl/`` count. The
 target fails below 90 % of lines or of branches in total (``COV_MIN``), on a cover point not hit or
 missing, on an instantiated file with ``always`` blocks and no points, and on a missing or
-unreadable build, run or file. The sort and output stop case leaves no data, so the release of a
-frame without its sums is not counted.
+unreadable build, run or file. The release of a frame without its sums is not counted, because the
+sort and output stop case leaves no data.
 
 Exclusions in ``dv/coverage/exclusions.txt`` give kind, files, pattern and reason, and one that
 removes no point fails the target. They remove the ```ifndef SYNTHESIS`` blocks of ``rtl/*.sv``
-(assertion and cover code, never synthesized) and the functions that run only at elaboration to set
+(assertion and cover code, not synthesized) and the functions that run only at elaboration to set
 parameters or constant tables: ``crc_state_taps`` and ``crc_data_taps`` in ``cct_ingest_lane``,
 ``recip_values`` in ``cct_pileup`` (the lookup stays counted), ``layer_level`` and ``layer_span`` in
 ``cct_sort_out_bitonic``, and ``ring_position``, ``read_lag``, ``read_start`` and
-``overwrite_margin`` in ``cct_sweep``. ``ring_step`` runs every cycle and stays counted.
+``overwrite_margin`` in ``cct_sweep``. ``ring_step`` runs in each cycle and stays counted.
 
 ============================  ================================================================
 cover point                   holds when
@@ -625,31 +623,31 @@ cover point                   holds when
 ``cover_commit_at_boundary``  a pending commit is applied at T0
 ============================  ================================================================
 
-Every cover point but ``cover_plateau_seed`` sits in ``cct_top``.
+The cover points sit in ``cct_top``, except ``cover_plateau_seed``.
 
 Proofs
 ------
 
-``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys (``formal-<proof>`` for
+``make formal`` runs all ``.sby`` files in ``dv/formal`` with SymbiYosys (``formal-<proof>`` for
 one), reading the RTL through ``read_slang`` with ``SYNTHESIS`` defined. Each harness drives its
 unit, states the environment as assumptions and checks the properties, with helper invariants, as
-immediate assertions. Every proof is unbounded and must close by k-induction at its depth. A failed,
-undecided or timed-out proof (240 s wall clock, 600 s for ``queue_copies_large``) or one that does
-not build fails the target.
+immediate assertions. The proofs are unbounded and must each close by k-induction at the depth given
+below. A failed, undecided or timed-out proof (240 s wall clock, 600 s for ``queue_copies_large``)
+or one that does not build fails the target.
 
 The order harnesses share ``cct_row_source`` (events at free start cycles at least a slot apart,
 rows in consecutive cycles, free data) and ``cct_order_ref`` (the stream the unit must give). Each
-asserts the valid bit in every cycle and ``first``, ``last`` and the whole tag on every valid row.
-No property reads data, so the proofs hold for any towers and labels. They run at eta 4 on Yices.
+asserts the valid bit in each cycle and ``first``, ``last`` and the whole tag on each valid row. No
+property reads data, and the proofs hold for any towers and labels. They run at eta 4 on Yices.
 
 ==================================  =====  =========================================================
 proof                               depth  properties
 ==================================  =====  =========================================================
 ``ingest``                          5      T0s at least a slot apart and numbered since reset, the
-                                           72 rows of every T0 once from T0 + 17 (one lane)
-``calib``                           5      every row three cycles after it entered
-``pileup``                          5      the 88-row replay of every event once, 77 cycles after
-                                           its first row
+                                           72 rows of each T0 once from T0 + 17 (one lane)
+``calib``                           5      each row three cycles after it entered
+``pileup``                          5      the 88-row replay of each event once, 77 cycles after its
+                                           first row
 ``seed``                            5      the 72 label rows and 72 delay-line rows once, from 11
                                            cycles after the first replay row
 ``sweep_pass1`` to ``sweep_pass4``  5      the 72 rows once, the first 44, 41, 41 and 3 cycles after
@@ -671,25 +669,25 @@ proof               depth  properties
 ``queue_copies``    4      engines and the three copies taken in turn, none still held, the readout
                            reading closed copies only, and the final labels leaving at window cycle
                            D in order with their own event number
-``sort_out``        4      every frame released at T0 + L - 1 in order, pushed whole with 40 beats
-                           free and dropped whole otherwise, ``TLAST`` on beat 39, never pushed into
-                           a full FIFO, and on the stream at T0 + L when the FIFO is empty
+``sort_out``        4      each frame released at T0 + L - 1 in order, pushed whole with 40 beats
+                           free and dropped whole otherwise, ``TLAST`` on beat 39, not pushed into a
+                           full FIFO, and on the stream at T0 + L when the FIFO is empty
 ==================  =====  =========================================================================
 
 ``queue_engine`` and ``queue_copies`` run at eta 4 with a 32-entry FIFO, and as ``_small`` and
 ``_large`` at eta 16 and 40 with the 256-entry FIFO, all on Yices. ``sort_out`` runs on the small
-build (L = 630) on Bitwuzla, because Yices does not close that induction, and its cluster beats are
-a Yosys cut point on the frame RAM's read data, because they do not steer the release.
+build (L = 630) on Bitwuzla, because Yices did not close that induction in time, and its cluster
+beats are a Yosys cut point on the frame RAM's read data, because they do not steer the release.
 
-Every property also exists as concurrent SVA in its unit, run by the unit test and by
+Each property also exists as concurrent SVA in its unit, run by the unit test and by
 ``make test-top``. The ingest's SVA take each T0's number as the previous plus one, because the wrap
 tests deposit a start value, and the sums' SVA drop the offset, because the unit test drives jets
-before their missing ET. ``cct_top`` follows the first row of every event at eleven boundaries and
-requires consecutive event numbers at least a slot apart, the clusters in order only, because the
-properties take a data-dependent time. These are not proved:
+before their missing ET. ``cct_top`` follows the first row of each event at eleven boundaries and
+requires consecutive event numbers and first rows at least a slot apart. The clusters are checked
+for order only, because the properties take a data-dependent time. These are not proved:
 
 * the queue's labels, candidates and pushes against the cycle rules (the unit test compares them)
-* the beat order through the output FIFO's RAM (simulation compares every beat)
+* the beat order through the output FIFO's RAM (simulation compares the beats)
 * the finalize order of ``cct_props`` and the path in which HT waits for a late missing ET, which
   assertions check in simulation
 * the ingest's lock search, deskew and CRC, which the proof leaves free
@@ -705,14 +703,14 @@ qualifies when it holds an operator of a fixed list. It is a control line when i
 state (valid, count, pointer, pending and the like) and a data line otherwise, and its first
 operator is swapped for its partner (``==`` and ``!=``, ``&&`` and ``||``, ``>=`` and ``>``, ``+``
 and ``-``, ``1'b1`` and ``1'b0``, ``&`` and ``|``). ``PER_CLASS`` rows of each class are drawn,
-``FILL=1`` draws one row on every unit file without one and ``SINCE=<revision>`` draws only from
-lines changed since then. Each draw is committed before any of its rows runs, ids are never reused,
+``FILL=1`` draws one row on each unit file without one and ``SINCE=<revision>`` draws only from
+lines changed since then. Each draw is committed before any of its rows runs, ids are not reused,
 and the table's history lines record the draws. A row on a file without a bench names the bench that
 instantiates it.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` in CI:
 
-* Every test named in the table must pass on the unchanged tree.
+* Each test named in the table must pass on the unchanged tree.
 * For each unit an unchanged copy is built as the faulted copies are (``unit-bin-<unit>``, ``-O0``,
   one job) and run, and kills in that unit count only if it passes.
 * Each row is applied to a copy of the tree, never to the product, and the named bench runs until
@@ -724,16 +722,16 @@ instantiates it.
   results than rows selected (``IDS`` selects rows).
 
 A row whose test is ``eqy`` is closed by ``dv/mutants/eqy/<id>-*.eqy``, which read the tree as gold
-and the faulted copy as gate with hierarchy kept. Every proof must pass within
-``MUTANT_EQY_TIMEOUT`` (300 s) and ``MUTANT_EQY_MEMORY`` (2 GB), otherwise the row survives. Row 69
-widens the queue engine's FIFO drop test to equality when a pop leaves in the same cycle, where the
-fallback write count equals the push count, and is proved on the engine with its submodules as black
-boxes. Row 74 changes how ``cct_div`` sizes a numerator exactly as wide as the quotient, which no
-instance is, and is proved on one divider of each kind through ``dv/unit/cluster/cluster_wrap.sv``.
-Both are proved in both builds.
+and the faulted copy as gate with hierarchy kept. Each proof must pass within ``MUTANT_EQY_TIMEOUT``
+(300 s) and ``MUTANT_EQY_MEMORY`` (2 GB), otherwise the row survives. Row 69 widens the queue
+engine's FIFO drop test to equality when a pop leaves in the same cycle, where the fallback write
+count equals the push count, and is proved on the engine with its submodules as black boxes. Row 74
+changes how ``cct_div`` sizes a numerator as wide as the quotient, which no instance is, and is
+proved on one divider of each kind through ``dv/unit/cluster/cluster_wrap.sv``. Both are proved in
+both builds.
 
 A waiver states why no test can catch the row. Row 4 is equivalent, because mirrored box offsets add
-the same columns. Row 26 leaves a combinational sum unassigned, so Verilator cannot settle the model
+the same columns. Row 26 leaves a combinational sum unassigned. Verilator cannot settle the model
 and ``make elab`` rejects the latch. ``make mutants-relocate`` moves a row whose text now stands on
 another line and removes a row whose text is gone, with a history line for each.
 
@@ -741,9 +739,9 @@ Gate-level checks
 -----------------
 
 ``make gate`` runs synthesized netlists with the ASAP7 RVT cell models from
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``. A netlist started from X must leave reset with every
-control output known, and the small-build netlist must pass a top-level case. The models have zero
-delay, so these runs check function and reset, not timing.
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. A netlist started from X must leave reset with all
+control outputs known, and the small-build netlist must pass a top-level case. The models have zero
+delay, and these runs check function and reset, not timing.
 
 ====================  ====================================  ========================================
 target                netlist                               what runs
@@ -764,44 +762,44 @@ target                netlist                               what runs
 ``gate-top``          whole small build                     ``GATE_CASE``
 ====================  ====================================  ========================================
 
-``make gate`` runs every part but ``gate-top-unit``, each even after an earlier one failed, and
-fails if any fails. It never starts the whole synthesis, so a missing or stale netlist fails
+``make gate`` runs all parts but ``gate-top-unit``, each even after an earlier one failed, and fails
+if any fails. It does not start the whole synthesis, and a missing or stale netlist fails
 ``gate-small`` and ``gate-top``, which run under ``GATE_MEM_GB`` (20) GB per process.
 
 ``dv/gate/reset_check.py`` runs a netlist in ``dv/gate/gate_reset_tb.v`` in Icarus on the platform's
-models, every flop and macro word starting at X. ``rst_n`` falls 0.5 ns after the start, stays low
+models, with flops and macro words starting at X. ``rst_n`` falls 0.5 ns after the start, stays low
 for 8 rising edges of a 2.5 ns clock and rises at a falling edge, and inputs are held at 0 except
 the ready inputs that ``dv/gate/units.txt`` holds high. From the first rising edge after the
-release, the control outputs listed there are sampled at every falling edge, and one X or Z bit
+release, the control outputs listed there are sampled at each falling edge, and one X or Z bit
 fails. An output written ``name@valid`` is checked only while its valid is 1, which we use for flags
-and tag fields without reset. ``TLAST`` and the AXI responses are checked in every cycle. Inputs are
-idle in ``gate-small-units``, so that check is weaker than the one on the whole netlist.
+and tag fields without reset. ``TLAST`` and the AXI responses are checked in each cycle. Inputs are
+idle in ``gate-small-units``, which makes that check weaker than the one on the whole netlist.
 
 The ``fakeregfile`` macros use our model ``dv/gate/gate_regfile.v``, one wrapper per size from the
 Liberty pin list, because the platform's model does not compile in Icarus and would OR write data
 into the old word. A write with ``wen_in`` stores the bits under ``wmask_in``, a read with
 ``ren_in`` returns the old word and without it holds, everything starts at X, and X on an enable or
 address makes the words or the read data X. This is the read behaviour of ``cct_ram_1r1w``, on which
-the tiling relies, so a real macro must hold its read data the same way.
+the tiling relies. A real macro must hold its read data the same way.
 
-In Verilator a platform flop can take the value that another flop produced on the same edge, so the
-Verilator runs read our edge-triggered models in ``dv/gate/gate_flops.v`` instead (set wins in
-``DFFASRHQNx1``), and ``gate-flops`` must pass on both sets. Latches, scan flops and clock gates
-have no model.
+The Verilator runs read our edge-triggered flop models in ``dv/gate/gate_flops.v`` in place of the
+platform's, because there a platform flop can take the value that another flop produced on the same
+edge. Set wins in ``DFFASRHQNx1``, and ``gate-flops`` must pass on both sets of models. Latches,
+scan flops and clock gates have no model.
 
 ``gate-top`` builds ``tb_top`` with ``-DCCT_SMALL -DCCT_GATE`` from ``cct_pkg``, the netlist and the
 models, and ``CCT_GATE`` turns a ``D`` record into a failure because the netlist has no such
 registers. ``gate-top-unit`` puts one unit's netlist into the RTL top through a stand-in from
 ``dv/gate/unit_shim.py``, which leaves out the sweeps because all four passes would get one pass's
 netlist. Both verilate one process per kept unit (``GATE_HIER=1``, ``GATE_BLOCK_JOBS`` side by
-side). Verilator 5.052 flattens a block whose module name is escaped, so every netlist module is
+side). Verilator 5.052 flattens a block whose module name is escaped, and the netlist modules are
 read under a plain name, each non-word character replaced by an underscore, and the build stops if
 two names collide or the modules differ from the netlist's ``parts.txt``.
 
 Running
 -------
 
-Every check runs from the ``Makefile`` at the repository root, which includes ``dv/tb/top.mk``, and
+The checks run from the ``Makefile`` at the repository root, which includes ``dv/tb/top.mk``, and
 writes under ``build/``. CI runs ``.ci/run``, which installs its Debian and PyPI packages, stops if
 a tool is missing and runs ``make -k`` on ``lint``, ``elab``, ``test``, ``formal``, ``coverage`` and
 ``mutants`` in that order with as many jobs as there are cores.
@@ -814,10 +812,11 @@ target                runs, and passes when
                       ``-Werror`` on both builds. The table must match and no tool may warn
 ``elab``              Yosys ``read_slang``, ``proc``, ``flatten`` and ``check -nolatches -assert``
                       on both builds. No latch, loop, undriven used net or multiply driven net
-``test``              ``test-top`` and every ``test-unit-<unit>`` (Unit testbenches)
+``test``              ``test-top`` and all unit tests
 ``test-model``        the model's self-test
-``test-top``          ``test-model``, then every case with ``"ci": true`` on the instrumented
-                      builds. Every case passes with its coverage file, and at least one is marked
+``test-top``          ``test-model``, then the cases with ``"ci": true`` on the instrumented builds,
+                      which must pass and leave their coverage files. At least one case must be
+                      marked
 ``test-latency``      ``latency_20k`` (Long runs)
 ``test-showers``      ``showers_20k`` (Long runs)
 ``test-convergence``  ``occupancy_10k``, or ``TOP_CONVERGENCE_CASE`` (Long runs)
