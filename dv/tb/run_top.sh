@@ -106,10 +106,10 @@ run_case() {
       if [ "$target" = test-convergence ]; then
         figure=$(grep -E '^(convergence|unconverged events)' "$out/summary.txt" || true)
         echo "$figure" >>"$logs/$name.measure"
-        if ! grep -q '^convergence' <<<"$figure"; then
-          echo "$target: $name has no convergence figure"
+        if ! grep -q '^convergence' <<<"$figure" || ! grep -q '^unconverged events' <<<"$figure"; then
+          echo "$target: $name has no convergence figure or list of unconverged events"
           result=FAIL
-          reason="no convergence figure in $out/summary.txt"
+          reason="no convergence figure or unconverged list in $out/summary.txt"
         fi
       fi
     elif [ $result = KNOWN ]; then

@@ -6,7 +6,13 @@ TB_TIMEOUT ?= 4h
 TOP_LATENCY_CASE ?= latency_20k
 TOP_LATENCY_FRAMES := 20000
 TOP_SHOWERS_CASE ?= showers_20k
-TOP_CONVERGENCE_CASE ?= occupancy_10k
+# The sweep break rows were chosen on occupancy_10k. HOLDOUT=1 runs occupancy_holdout_10k
+# instead, the same generator and options with a seed that chose nothing in the design.
+HOLDOUT ?= 0
+ifeq ($(filter 0 1,$(HOLDOUT)),)
+$(error HOLDOUT must be 0 or 1)
+endif
+TOP_CONVERGENCE_CASE ?= $(if $(filter 1,$(HOLDOUT)),occupancy_holdout_10k,occupancy_10k)
 
 # Separate TB_DIR and TB_CASES let two runs share a checkout without sharing binaries
 TB_DIR ?= build/tb
@@ -23,8 +29,19 @@ TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS
 # summary older than the stimulus is left from an earlier expansion and is not used.
 MET_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
-	&& grep -E '^missing ET (magnitude|angle):' $(TB_CASES)/$(1)/summary.txt \
+	&& awk '/^missing ET (magnitude|angle):/ {print; found++} END {exit found != 2}' \
+	  $(TB_CASES)/$(1)/summary.txt \
 	|| { echo "$(1): no missing-ET accuracy from this expansion in $(TB_CASES)/$(1)"; false; }
+
+# Centroid accuracy and the scipy check, each with the entries listed under it, and the same age
+# check
+CLUSTER_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
+	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
+	&& awk '/^(centroids|scipy check): / {print; found++; listed = 1; next} \
+	  listed && /^  / {print; next} {listed = 0} END {exit found != 2}' \
+	  $(TB_CASES)/$(1)/summary.txt \
+	|| { echo "$(1): no centroid accuracy or scipy check from this expansion in $(TB_CASES)/$(1)"; \
+	  false; }
 
 # Events with the far-drop flag among the expanded events, with the same age check
 FAR_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
@@ -65,11 +82,13 @@ test-latency: tb-build
 
 test-showers: tb-build
 	$(TB_RUN) test-showers +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_SHOWERS_CASE); status=$$?; \
+	  $(call CLUSTER_REPORT,$(TOP_SHOWERS_CASE)) || status=1; \
 	  $(call MET_REPORT,$(TOP_SHOWERS_CASE)) || status=1; \
 	  $(call FAR_REPORT,$(TOP_SHOWERS_CASE)) || status=1; exit $$status
 
 test-convergence: tb-build
 	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE); status=$$?; \
+	  $(call CLUSTER_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call FAR_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
 
