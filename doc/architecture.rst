@@ -145,10 +145,11 @@ a flag to each row-0 seed that passes only on an equal row-71 neighbour, and dro
 in the split and the properties whenever its component holds a higher label. It changes the
 split, the properties and the specification, and is not built.
 
-The change costs one multiplexer per tower on each of the two compares with a seam row, selected
-by the registered phi of the centre row, inside the existing compare stage. The jet test keeps
-its tie rule by relative position, because its row bit already decides between equal keys round
-the ring (see "Jet peak key").
+The seam flags are decoded from the input phi one cycle ahead, so the compare stage only chooses
+between a strict and a loose compare on the six seam compares of each tower. The rule costs about
+2,100 of the unit's 24,679 cells and leaves +1,269 ps of setup slack (``make synth-unit
+UNIT=cct_seed``). The jet test keeps its tie rule by relative position, because its row bit
+already decides between equal keys round the ring (see "Jet peak key").
 
 Jets and sums
 -------------
