@@ -2,10 +2,10 @@ Corundumite-CT interface specification
 ======================================
 
 Corundumite-CT receives one 72 (phi) by 40 (eta) tower image every 90 cycles of a single
-400 MHz clock and sends up to 64 clusters, 12 jets and the energy sums to the
-global trigger, exactly L cycles after the event's first input row. This document is what is seen
-at the ports and registers. It is written so that a reference model and the tests can be built
-from it without reading the RTL. Every number that verification needs is given here once.
+400 MHz clock and sends up to 64 clusters, 12 jets and the energy sums to the global trigger L
+cycles after the event's first input row. The block is specified as it is seen at the ports and
+registers, in enough detail to build a reference model and the tests without the RTL, and each
+number that verification needs is given once.
 
 Two builds share the RTL. Sizes come from one configuration struct (``cct_pkg::cct_cfg_t``).
 
@@ -79,12 +79,50 @@ There is one clock and one reset. All ports are synchronous to ``clk``.
      - out, in, out
      - 1 each
      - spy handshake
-   * - ``s_axil_*``
-     - 
-     - 
-     - AXI4-Lite slave, 16-bit byte address, 32-bit data: ``awaddr``, ``awvalid``, ``awready``,
-       ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
-       ``araddr``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``
+   * - ``s_axil_awaddr``, ``s_axil_araddr``
+     - in, in
+     - 16 each
+     - AXI4-Lite slave, write and read byte address
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1 each
+     - write address handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1 each
+     - write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - write response (``OKAY`` or ``SLVERR``)
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1 each
+     - write response handshake
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1 each
+     - read address handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - read response (``OKAY`` or ``SLVERR``)
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1 each
+     - read data handshake
 
 Lane frames
 -----------
