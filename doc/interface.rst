@@ -210,9 +210,9 @@ Resync
   acts at once starts the new search in the cycle in which the write is accepted, and one that
   acts at a takeover starts it in the cycle before the takeover slot's T0. In either case a header
   in that cycle can already open the new window.
-  Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. Frames are never produced
-  before the first lock after reset. A resync frame carries zero towers, a zero lane-failure mask
-  and the resync flag.
+  Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. No
+  frame is produced before the first lock after reset. A resync frame carries zero towers, a zero
+  lane-failure mask and the resync flag.
 
 Lane checks
   In every slot each enabled lane must show one header in the slot's window, with the predicted
@@ -431,9 +431,9 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - 0
      - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1
 
-The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count every frame at its release at
-T0+L, frames dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies every live counter into its snapshot in one cycle, and counter reads
-return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
+The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count each frame at its release at T0+L,
+frames dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies all live counters into their
+snapshots in one cycle, and counter reads return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
 it and appears in the next one. Counters wrap at 2\ :sup:`64`.
 
 Commands
@@ -478,8 +478,8 @@ Reset
   ``rst_n`` low clears all control state, counters and settings to their reset values, returns the
   shadow and active calibration tables to identity (gain ``0x100``, offset 0) and unmasks every
   tower. While the internal reset is asserted (``rst_n`` low and two cycles after it rises) no
-  port accepts a transfer: ``awready``, ``wready`` and ``arready`` are low, ``out_tvalid_o`` and
-  ``spy_tvalid_o`` are low and lane words are ignored. An access presented in the first cycle
+  port accepts a transfer. ``awready``, ``wready``, ``arready``, ``out_tvalid_o`` and
+  ``spy_tvalid_o`` are low, and lane words are ignored. An access presented in the first cycle
   after the internal reset ends completes normally. After reset the ingest must lock again before
   any frame is produced. The spy comes out of reset disarmed, with no buffer captured and no
   readout running (Spy section).
@@ -641,8 +641,9 @@ Outcome
   the staging buffer start empty for every event, and whatever they still hold after cycle
   ``D-1`` is discarded.
 
-An event is converged exactly when its final labels are a fixed point: no mask tower has a mask
-neighbour (8-neighbourhood, phi wrapping) with a higher label, or with a label where it has none.
+An event is converged when its final labels are a fixed point, that is, when no mask tower has a
+mask neighbour (8-neighbourhood, phi wrapping) with a higher label, or with a label where it has
+none.
 Otherwise it is unconverged, and the header flag and ``CNT_UNCONVERGED`` report it. Queue entries
 left at the deadline do not make an event unconverged by themselves.
 
@@ -663,19 +664,19 @@ phi differences taken modulo 72 into -36 to 35.
 Far towers go into per-label pools, row by row. In each row, the far towers are grouped by final
 label, and the labels are ordered by the first far tower of each from eta 0 upwards. The far
 towers of the first eight labels of the row (in both builds) give one record per label, which is
-accumulated into the pool of that label. The far towers of every further label of the row are
-dropped: their ET goes to unclustered ET and they set the event's far-drop flag. A record carries
+accumulated into the pool of that label. The far towers of any further label of the row are
+dropped. Their ET goes to unclustered ET and they set the event's far-drop flag. A record carries
 the ET of its towers, their sum of ``ET * eta``, their sum of ``ET * dphi`` with ``dphi`` the phi
 difference from the seed whose own label is the pool's label to the row (modulo 72 into -36 to
 35), and whether any of its towers is saturated.
 
-This is the only limit on far towers. It depends on nothing but the row's final labels and
-shares: the number of records of an event, the number of runs in a row and the event's timing do
+This is the only limit on far towers, and it depends on nothing but the row's final labels and
+shares. The number of records of an event, the number of runs in a row and the event's timing do
 not drop anything. Towers of one label in a row are one record however many runs they form, so
 the accumulated pool sums equal the sums over all of the label's far towers in that row.
 
-A pool of label F is received by the component's leading seed: among the labelled seeds with
-``F_s = F``, the one with the highest ``E_s``, ties to the lower own label. Seeds beyond the 64th
+A pool of label F is received by the component's leading seed, which is the labelled seed with
+``F_s = F`` and the highest ``E_s``, ties to the lower own label. Seeds beyond the 64th
 have no own label and never receive a pool. If no labelled seed has final label F (only in
 unconverged events), the pool goes to the seed whose own label is F.
 
@@ -727,7 +728,7 @@ window centre.
   full width (18 bits, at most 17 x 8191 = 139,247).
 * The centre ET ``C(p, e)`` is ``u(p, e)`` (13 bits).
 * The row bit ``B(p)`` is 1 for centres in rows 0 to 3 and 0 in every other row.
-* The key of a centre is ``K(p, e) = (W, C, X, B)``, compared in that order: ``C`` decides only
+* The key of a centre is ``K(p, e) = (W, C, X, B)``, compared in that order. ``C`` decides only
   between equal ``W``, ``X`` only between equal ``W`` and ``C``, and ``B`` only between equal
   ``W``, ``C`` and ``X``. This is the same as comparing the 52-bit number
   ``W * 2^32 + C * 2^19 + X * 2 + B``. No part saturates, and a saturated tower counts 8191 in
@@ -885,9 +886,9 @@ cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39.
    * - 0, header
      - ``[11:0]`` crossing ID, ``[27:12]`` event number, ``[37:28]`` lane-failure mask (lane k at
        bit ``28+k``), ``[38]`` seed overflow, ``[39]`` unconverged, ``[40]`` far drop, ``[41]``
-       saturation (any subtracted tower of the event saturated), ``[42]`` resync frame, ``[43]`` a frame was
-       dropped since the previous frame sent, ``[50:44]`` number of clusters, ``[54:51]`` number of jets, ``[127:120]``
-       marker ``0xC7``, other bits zero
+       saturation (any subtracted tower of the event saturated), ``[42]`` resync frame, ``[43]``
+       a frame was dropped since the previous frame sent, ``[50:44]`` number of clusters,
+       ``[54:51]`` number of jets, ``[127:120]`` marker ``0xC7``, other bits zero
    * - 1, sums
      - ``[24:0]`` total ET, ``[49:25]`` unclustered ET, ``[65:50]`` HT, ``[81:66]`` missing ET
        magnitude ``met``, ``[91:82]`` missing ET angle ``met_angle``, other bits zero
@@ -1074,8 +1075,8 @@ Error cases
 Unit interfaces
 ---------------
 
-This section gives the connections between units. The block's behaviour is fully given above, and the tests
-depend on nothing here.
+The units are connected by the streams and signals below. They are not part of the block's
+behaviour, which is given in full above, and no test depends on them.
 
 Rows move between units as a stream of one row per cycle. A stream has a valid bit, a row struct
 and the event tag. The row struct is a type parameter of both units and has at least the fields
