@@ -1,8 +1,8 @@
 Architecture notes
 ==================
 
-The block is a fixed schedule. Nothing in the event path stalls, and no unit spends more than 90
-cycles of its own time on one event, so one event per 90 cycles is sustained indefinitely.
+The block is a fixed schedule. Nothing in the event path stalls, and no unit is busy with one
+event for more than 90 cycles, so one event per 90 cycles is sustained indefinitely.
 Data-dependent work (the queue and the far-tower records) runs inside fixed windows, and whatever
 does not fit is flagged on the event instead of moving its timing. Every cycle count below is
 from the event's T0.
@@ -105,8 +105,8 @@ first pass-4 row reaches it.
 Seed tie rule
 -------------
 
-A seed beats its eight neighbours in one total order of towers: higher ET first, and between equal
-ETs the tower earlier in raster order (row 0 first, eta ascending within a row). A neighbour
+A seed beats its eight neighbours in one total order of towers, which puts higher ET first and,
+between equal ETs, the tower earlier in raster order (row 0 first, eta ascending within a row). A neighbour
 earlier in raster order must therefore be strictly lower and a later one lower or equal. Away from
 the seam this is the rule by relative position (the row above and the left neighbour
 strictly lower, the right neighbour and the row below lower or equal).
@@ -114,9 +114,9 @@ strictly lower, the right neighbour and the row below lower or equal).
 At the seam we keep raster order rather than relative position. For a centre in row 0 the three
 neighbours in row 71 are later, so they may be equal. For a centre in row 71 the three neighbours
 in row 0 are earlier, so they must be strictly lower. The rule by relative position has no first
-tower on a ring, so a plateau that closes round phi (every tower saturated, an eta ring lit
-evenly, a band over all 72 rows) gave every tower an equal neighbour above it, no seed and no
-cluster, and its whole ET went to the unclustered sum. Under a total order the earliest tower of
+tower on a ring. Under it, a plateau that closes round phi (every tower saturated, an eta ring
+lit evenly, a band over all 72 rows) gives every tower an equal neighbour above it, no seed and
+no cluster, and its whole ET goes to the unclustered sum. Under a total order the earliest tower of
 a plateau that is a local maximum is beaten by none of its neighbours, so every such plateau has
 at least one seed.
 
@@ -195,8 +195,8 @@ is set in rows 0 to 3. A narrow jet resolves to its core, and the tie rule decid
 centres whose four parts are all equal.
 
 * The centre tower comes before the cross sum. With the cross sum first, a single count four
-  rings from a hot tower (1000 at phi 10, eta 8 and 1 at phi 14, eta 12) gave the empty centre
-  at (10, 12) a higher key than the hot tower, and the jet moved four rings off its energy.
+  rings from a hot tower (1000 at phi 10, eta 8 and 1 at phi 14, eta 12) gives the empty centre
+  at (10, 12) a higher key than the hot tower, and the jet moves four rings off its energy.
 * The cross sum settles centres with equal window sums and empty centre towers. Two deposits in
   one row five rings apart (40 at eta 10 and 30 at eta 15) give 36 such centres. The cross sum
   takes the jet to that row, and two deposits up to eight towers apart in one row or column
@@ -249,7 +249,7 @@ Overlapped passes
   once its first row and its seam row are readable, and every later row must have been written
   before the cycle in which it is read. The seam row is captured from pass p's write port as it
   goes by, so the frame buffer keeps one read port.
-* Every stage keeps its one frame buffer, and rows are stored at their phi. Event n+1's pass p
+* Each stage has a single frame buffer, and rows are stored at their phi. Event n+1's pass p
   writes its first row 90 cycles after event n's, so event n's pass p+1 must have read each row
   before it is overwritten.
 * Both rules are checked at elaboration on the schedule constants, and the reference model
@@ -270,8 +270,8 @@ Overlapped passes
   buffer behind pass 1 and 3 to 15 more cycles of latency. The second 10,000-event set of
   ``make test-convergence`` took no part in the choice.
 * At D = 180 every unconverged event of that set has used all 80 pops, so the pop budget is the
-  limit. A budget of 90 would give 99.92 %, but the specification fixes it at 80, and the target
-  of 99.9 % is missed by three events in 10,000.
+  limit. A budget of 90 would give 99.92 %, but the pop budget is 80 (interface specification,
+  Queue), and the target of 99.9 % is missed by three events in 10,000.
 * Breaks inside the detector can slow some events. A one-column mask line at eta 20 over rows 0
   to 53 with its seed at row 53 converges in pass 4 with these breaks, but needs 104 to 152 queue
   cycles with some of the other sets measured.
@@ -294,7 +294,7 @@ Two queue engines
 * D and the pass-4 break row are package constants (``QueueDeadline`` and ``BreakRow4``) that
   the queue takes as parameters. No register changes them, so the readout never moves.
 * The engine toggles and the frame copy steps through 0, 1 and 2 on every first pass-4 row,
-  from counters of their own. The event number is not used for the copy because 2\ :sup:`16`
+  from separate counters. The event number is not used for the copy because 2\ :sup:`16`
   is not a multiple of three. Assertions check that consecutive events take consecutive copies
   and the other engine, that no event takes a copy or an engine that an earlier event still
   holds, and that events reach the queue at least 90 cycles apart. Larger gaps only add margin.
@@ -521,7 +521,7 @@ three, 235 four and 2 five. Each further label is rarer than the one before by a
 (3.2, 11.1, 39.5 and 117.5). The showers hold at most two labels in a row. With three run records
 per row, 8,028 high-occupancy and 2,367 mixed events would lose far-tower energy.
 
-The eta width allows far more: a converged event has at most 20 runs in a row of the large build
+The eta width allows far more. A converged event has at most 20 runs in a row of the large build
 (8 in the small build), because touching mask towers carry one label, and an unconverged event up
 to 40 (16). Constructed images reach 20 runs with 20 distinct labels in 67 rows (1,340
 records), or with two labels alternating in 65 rows (1,358 records), and are the ``far_worst``
@@ -533,13 +533,13 @@ Candidates
 * **Run records into a buffer, drained into the pools.** The front end must still cut a row into
   as many records as the row has runs (at least nine, with margin twelve), and a buffer of up to
   137 records per event, written with a row's records in one cycle and read at several per cycle,
-  sits behind it in each event parity. The drain itself is not the difficulty on these sets: a
+  sits behind it in each event parity. The drain itself is not the difficulty on these sets, because a
   drain of four records per cycle ends 3 cycles after the last row on the worst event. The
   difficulty is the width of the front end and of the buffer's write port, which grow with the
   runs of the worst row, and the worst case of the eta width (1,358 records) is beyond any buffer.
 * **Records merged by label before they are buffered.** A row then carries at most its distinct
   far labels, five on these sets, and 97 records per event. With eight label slots per row the
-  whole row's records reach the pools in the row's own pipeline slot, so the buffer shrinks to the
+  whole row's records reach the pools in the row's pipeline slot, so the buffer shrinks to the
   stage registers and the drain keeps pace with the rows. We build this candidate without a
   separate buffer.
 
@@ -579,9 +579,9 @@ Beyond the bound
 
 A row with more than eight far labels keeps the first eight in eta order, and the towers of the
 others are dropped, summed into the event's unclustered ET and flagged (far-drop flag and
-``CNT_FAR_DROP``), exactly as the specification's Split section gives it. Nothing else is ever
-dropped: runs and records per event do not count, and no timing enters the rule, so the model
-reproduces a dropping event exactly. In the ``far_worst`` images the two-label rows lose nothing
+``CNT_FAR_DROP``), as the Split section of the interface specification gives it. Nothing else
+is dropped. Runs and records per event do not count and no timing enters the rule, so the model
+reproduces a dropping event bit for bit. In the ``far_worst`` images the two-label rows lose nothing
 (two slots each), and the 20-label rows keep their first eight labels and drop twelve.
 
 The drain's end
@@ -617,8 +617,8 @@ every run: share row 0 at ``ShareOffset`` (16) after the first readout row, pool
 it, and clusters valid ``FinalLatency`` (35) after the start. The existing assertion that no event
 pulse arrives while two events are in flight holds each bank from its event's pulse until its
 clusters are valid, and another checks that no event pulse replaces the seed phi or pool bank of
-a parity while a row of that parity is in the far stage, so every seed phi lookup reads its own
-event's entry. The seed records, not the pools, decide when the finalize starts.
+a parity while a row of that parity is in the far stage, so every seed phi lookup reads the entry
+of its event. The seed records, not the pools, decide when the finalize starts.
 
 One event's rows occupy the far stage for 72 consecutive cycles, and the next event's first row
 comes at least 90 cycles after its predecessor's, so the rows of two events never meet in the
@@ -663,8 +663,8 @@ Six choices shape the design. Each makes it simpler or closes a fault found in r
 * Seeds follow one total order of towers, by ET and then raster position, with the cut at the
   seam between rows 71 and 0 ("Seed tie rule"), so a plateau that closes round phi still gives a
   seed.
-* The queue is specified cycle by cycle in the specification, so the reference model reproduces
-  unconverged events exactly.
+* The queue is specified cycle by cycle (interface specification, Queue), so the reference model
+  reproduces unconverged events bit for bit.
 * The sweeps overlap and the queue runs on two engines with a 180-cycle deadline, as described
   under "Sweep schedule and queue deadline", because a 90-cycle window cannot finish the work
   that crosses the last pass's seam.
@@ -702,7 +702,7 @@ Memories
      - ``cct_ram_1r1w`` of five events in the delay line (``u_seed_phi``), read at the event's
        first final-label row
    * - seed phi banks
-     - the seed phi table of two events by parity, loaded by the event pulse; read by the eight
+     - the seed phi table of two events by parity, loaded by the event pulse and read by the eight
        far-label slots and the four finalize lanes
      - flops (2 x 448 bits), one 64:1 read mux of 7 bits per slot and lane
    * - seed row FIFO
@@ -766,7 +766,7 @@ the readout (``cct_csr_spy_readout``), with the buffers in ``cct_csr_spy``.
 * The ingest gives one pulse per lane in the port cycle of the header it accepts for a slot. The
   capture delays the lane ports by two cycles, so a header accepted at T0-1 arrives with the
   trigger decision, which is made one cycle after the T0 pulse from the registered tag. Each lane
-  then writes its 74 words into its own buffer, so all lanes can write in the same cycle.
+  then writes its 74 words into a separate buffer, so all lanes can write in the same cycle.
 * A lane without an accepted header writes nothing. Its bit in the header mask stays clear and the
   readout sends zeros for it, so stale words of an earlier capture never leave the block.
 * The output frame is recognised on the output stream by the event number in its header beat. A
@@ -776,5 +776,5 @@ the readout (``cct_csr_spy_readout``), with the buffers in ``cct_csr_spy``.
 * The readout issues one buffer read per cycle into a four-word FIFO while the FIFO and the read in
   flight leave room. A stalled stream then never loses a word, and a running one gets a word in
   every cycle.
-* Arming, reading and capturing never meet on one buffer: a buffer is readable only once its
-  capture has ended, and an arm is refused while a readout runs.
+* Arming, reading and capturing never meet on one buffer, because a buffer is readable only once
+  its capture has ended and an arm is refused while a readout runs.
