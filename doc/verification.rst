@@ -211,8 +211,8 @@ sines:
 
 * ``met`` within 2 counts of ``min(65535, hypot(Xf, Yf))``
 * ``met_angle`` within 1024/72 units of ``atan2(Yf, Xf)`` round the circle, compared only where
-  ``hypot(Xf, Yf)`` is at least one count, because the specification leaves the angle undefined
-  below that (such events are counted as not compared)
+  ``hypot(Xf, Yf)`` is at least one count, as the accuracy target of the specification states
+  (CORDIC, under Energy sums), and such events are counted as not compared
 
 Misses of the centroid and missing-ET targets, and a convergence below its target, are listed in
 ``summary.txt`` and fail the expansion only with ``--strict``, which no make target passes.
@@ -291,7 +291,7 @@ A case is a JSON file in ``dv/tests/cases``::
 ``"known_issue": "<reason>"``. Its simulation may then fail without failing the target, which
 reports it as ``KNOWN``, while a failed expansion still fails. Such a case leaves no coverage file,
 is reported when it passes so that the entry can go, and is also listed among the known issues of
-the README. No case carries the field at present.
+the README. No case carries the field.
 
 ``python3 -m dv.model.make_case <case.json> <outdir>`` writes ``stim.txt``, ``expect.txt``,
 ``spy.txt`` and ``summary.txt``, and reads the stimulus back to compare it with its records. A case
@@ -302,20 +302,22 @@ drops and flag, locks and attempts, resync frames). A case that no longer tests 
 therefore cannot pass.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
-small build and the others on the large build. These 26 are outside CI: ``showers_20k``,
-``latency_20k``, ``occupancy_10k``, ``seed_soak``, ``small_seed_soak``, ``tie_soak``,
-``small_tie_soak``, ``density_soak``, ``small_density_soak``, ``lane_soak``, ``small_lane_soak``,
-``small_axi_soak``, ``small_fifo_soak``, ``small_fifo_toggle``, ``small_lane_period``,
-``small_reset_drop``, ``small_resync_dark``, ``small_resync_drops``, ``small_spy_readout``,
-``small_spy_step``, ``small_spy_hold``, ``small_spy_disarm_wait``, ``small_spy_disarm_drop``,
-``reset_tables``, ``table_reads`` and ``flag_drops``. The other cases are in CI.
+small build and the others on the large build. These 27 are outside CI: ``showers_20k``,
+``latency_20k``, ``occupancy_10k``, ``occupancy_holdout_10k``, ``seed_soak``, ``small_seed_soak``,
+``tie_soak``, ``small_tie_soak``, ``density_soak``, ``small_density_soak``, ``lane_soak``,
+``small_lane_soak``, ``small_axi_soak``, ``small_fifo_soak``, ``small_fifo_toggle``,
+``small_lane_period``, ``small_reset_drop``, ``small_resync_dark``, ``small_resync_drops``,
+``small_spy_readout``, ``small_spy_step``, ``small_spy_hold``, ``small_spy_disarm_wait``,
+``small_spy_disarm_drop``, ``reset_tables``, ``table_reads`` and ``flag_drops``. The other cases are
+in CI.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
 
 * ``showers_ci`` and ``small_showers`` drive Gaussian showers on a soft pile-up carpet under random
   calibration, and ``occupancy_ci`` 200 events of the high-occupancy set.
-* ``showers_20k``, ``latency_20k`` and ``occupancy_10k`` are the long runs.
+* ``showers_20k``, ``latency_20k``, ``occupancy_10k`` and ``occupancy_holdout_10k`` are the long
+  runs.
 * ``saturation`` drives saturated raw words, calibration overflow, blocks above 65535 and masked
   towers, and ``full_scale`` and ``small_full_scale`` the whole detector at full scale, where total
   ET needs bit 24 in the large build and ``et``, ``iso``, HT and ``met`` clamp.
@@ -377,8 +379,9 @@ Sweeps and queue
 
 * ``serpentine`` and ``queue_edges`` drive serpentine masks that exhaust the queue, side-buffer
   overflow and unfinished chains.
-* ``convergence`` drives hooks across the seam of every pass, the one-column line at eta 20 seeded
-  at row 53, side fans of 10 and 17 towers, the deadline chain and its one-row-longer twin.
+* ``convergence`` drives hooks across the seam of every pass, one-column lines over rows 0 to 53
+  at eta 20, at eta 0 and on the top ring, each seeded at row 53, side fans of 10 and 17 towers,
+  the deadline chain and its one-row-longer twin.
 * ``deadline`` and ``small_deadline`` run twelve deadline chains back to back, and both engines
   reach the deadline with the last pop in issue cycle 174.
 * ``queue_repeats`` and ``small_queue_repeats`` raise towers twice before they issue and raise
@@ -577,8 +580,8 @@ with the model, and the figure of the model therefore holds for the design. The 
 (99.9 %), the centroid target and the missing-ET targets do not fail a run, and the README compares
 each figure with its target.
 
-A second 10,000-event high-occupancy set, with the same options and a generator seed fixed before
-its first expansion, runs as ``make test-convergence TOP_CONVERGENCE_CASE=<case>``.
+A second 10,000-event high-occupancy set (``occupancy_holdout_10k``), with the same options and a
+generator seed fixed before its first expansion, runs as ``make test-convergence HOLDOUT=1``.
 
 Coverage
 --------
@@ -732,7 +735,7 @@ both builds.
 
 A waiver states why no test can catch the row. Row 4 is equivalent, because mirrored box offsets add
 the same columns. Row 26 leaves a combinational sum unassigned. Verilator cannot settle the model
-and ``make elab`` rejects the latch. ``make mutants-relocate`` moves a row whose text now stands on
+and ``make elab`` rejects the latch. ``make mutants-relocate`` moves a row whose text stands on
 another line and removes a row whose text is gone, with a history line for each.
 
 Gate-level checks
@@ -819,7 +822,8 @@ target                runs, and passes when
                       marked
 ``test-latency``      ``latency_20k`` (Long runs)
 ``test-showers``      ``showers_20k`` (Long runs)
-``test-convergence``  ``occupancy_10k``, or ``TOP_CONVERGENCE_CASE`` (Long runs)
+``test-convergence``  ``occupancy_10k``, ``occupancy_holdout_10k`` with ``HOLDOUT=1``, or
+                      ``TOP_CONVERGENCE_CASE`` (Long runs)
 ``coverage``          the merge and report of Coverage
 ``formal-<proof>``    one proof, and ``formal`` all of them
 ``mutants``           the mutant runner, and ``mutants-relocate`` the table's relocation
