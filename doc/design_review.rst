@@ -1,18 +1,18 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had no part in it and worked
-from the requirements and the plan alone. The convergence redesign (overlapped sweeps, two queue
-engines, the exact unconverged flag and weighted centroids) was reviewed the same way twice more.
-Rows 16 to 19 come from the review of its first proposal, and rows 20 to 29 from the review of
-the architecture notes that describe it. Row 30 is a fault of jet placement with a peak test on
-window sums alone. Three later changes (the jet peak key, far towers merged by label, and a queued
-bit against duplicate queue pushes) were reviewed as a plan, which gave rows 31, 35 and 41 to 43,
-and the notes of the jet key and of the far towers were then reviewed on their own, which gave
-rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults found by top-level cases written from the
-specification. Rows 47 to 49 come from a review of the RTL against the coding rules. Each row is a
-fault or a broken rule shown with a concrete case, the fix in the design or the specification,
-and the test or run that covers it.
+Each row below is a fault or a broken rule shown with a concrete case, with its fix in the design or
+the specification and the test or run that covers it. Rows 1 to 15 come from two independent reviews
+of the design proposal before design work, made from the requirements and the proposal alone. The
+convergence redesign (overlapped sweeps, two queue engines, the exact unconverged flag and weighted
+centroids) was reviewed the same way twice more. Rows 16 to 19 come from the review of its first
+proposal, and rows 20 to 29 from the review of the architecture notes that describe it. Row 30 is a
+fault of jet placement with a peak test on window sums alone. Three later changes (the jet peak key,
+far towers merged by label, and a queued bit against duplicate queue pushes) were reviewed as a
+proposal, which gave rows 31, 35 and 41 to 43, and the notes of the jet key and of the far towers
+were then reviewed on their own, which gave rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults
+found by top-level cases written from the specification. Rows 47 to 49 come from a review of the RTL
+against the coding rules.
 
 .. list-table::
    :header-rows: 1
@@ -82,7 +82,7 @@ and the test or run that covers it.
      - Single copies of the seed table and pool accumulators let event n+1 overwrite seed positions
        and pools that event n still needed.
      - high
-     - The seed table is no longer kept from seed time. Seed positions, ET and box sums are taken
+     - No seed table is kept from seed time. Seed positions, ET and box sums are taken
        from the final-label readout, and all per-event state of the split and properties is banked
        by event parity.
      - Cluster unit test (``make test-unit-cluster``), back-to-back dense events with different
@@ -166,7 +166,8 @@ and the test or run that covers it.
        frame lifetimes, and the ``queue_copies`` proof (``make formal``).
    * - 17
      - Moving the break alone only moves the problem, and breaks inside the detector can slow events
-       that converge today (a one-column mask line with its only seed at one end).
+       that converge with every break at the seam (a one-column mask line with its only seed at one
+       end).
      - high
      - The overlap pays for a longer deadline, and the break rows are chosen from the model's
        figures at equal deadlines with unconverged towers histogrammed by distance from each break.
@@ -212,7 +213,7 @@ and the test or run that covers it.
      - The memory table still listed two queue-frame copies, which the new lifetime of about 260
        cycles cannot support.
      - low
-     - Three copies, as the plan states.
+     - Three copies (architecture notes, Memories).
      - Elaboration check of the copy reuse in the queue, and an assertion that no event takes a copy
        whose previous holder is still being read out.
    * - 23
@@ -264,7 +265,7 @@ and the test or run that covers it.
        needs the previous row's output.
      - medium
      - No change. The loop carries labels as thermometer codes and closes dilate, merge and the
-       six-level segmented scan in one cycle (877 ps in unit synthesis).
+       six-level segmented scan in one cycle (877 ps in ``make synth-unit UNIT=cct_sweep``).
      - Sweep unit test at one row per cycle, and ``make synth-unit UNIT=cct_sweep``.
    * - 30
      - A lone tower gives 81 equal window sums, so a test on window sums alone put its jet four
@@ -301,8 +302,9 @@ and the test or run that covers it.
        key has an equal key within four rows above it.
      - medium
      - A row bit set on centre rows 0 to 3 is the last part of the key. It is constant along a
-       row, so the separable maxima keep their structure. The seed rule has the same property
-       and is unchanged (known issues in the README).
+       row, so the separable maxima keep their structure. The seed rule, which had the same
+       property, orders equal towers by raster position across the seam instead (architecture
+       notes, Seed tie rule).
      - The three patterns in ``jets_key`` and ``small_jets_key`` and the repeating-phi key events
        of ``make test-unit-jet``.
    * - 34
@@ -430,7 +432,7 @@ and the test or run that covers it.
      - medium
      - A flag marks the spy event's release report as outstanding and clears when the report
        comes, so a later report no longer reaches the drop check. Output capture in the Spy
-       section of the interface specification now states that only the drop of the spy event's
+       section of the interface specification states that only the drop of the spy event's
        frame sets OUT_DROPPED.
      - ``small_fifo_edges``, ``small_spy_queue``, ``small_spy_disarm_drop`` and
        ``small_disarm_dropped``, and a spy scenario of the front-end unit test (``make
