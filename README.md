@@ -4,7 +4,7 @@ Corundumite-CT is a level-1 calorimeter clustering and jet trigger processor in 
 takes a 72 (phi) by 40 (eta) tower image every 90 cycles of one 400 MHz clock on ten 64-bit input
 lanes, grows topological clusters from seeds by four sweeps and a bounded queue, splits and
 measures them, finds jets and the energy sums, and sends up to 64 clusters, 12 jets, HT and
-missing ET to the global trigger exactly L = 630 cycles after the event's first input row. A
+missing ET to the global trigger L = 630 cycles after the event's first input row. A
 small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 
 ```
@@ -70,7 +70,7 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` against the unit testbench named in its row, or an eqy proof where the row names one |
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits) |
 | `make test-showers` | the 20,000-event shower run of use case 1 |
-| `make test-convergence` | two high-occupancy sets of 10,000 events, with the list of unconverged events |
+| `make test-convergence` | the high-occupancy set of 10,000 events (the second set with `HOLDOUT=1`), with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner, RAMs as flops |
 | `make pnr` | the stock OpenROAD flow on every unit in `PNR_UNITS` to a routed layout at 2.5 ns, timed at the slow and fast corners |
@@ -91,7 +91,7 @@ figures. No release is marked (known issues).
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,654 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
 | convergence, set of generator seed 202, which chose the break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
-| convergence, second set, which chose nothing | at least 99.9 % on the high-occupancy set | not run | `make test-convergence` |
+| convergence, second set, which chose nothing | at least 99.9 % on the high-occupancy set | not run | `make test-convergence HOLDOUT=1` |
 | far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy, 0 of 20,000 shower and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
@@ -216,7 +216,7 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
 - Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
   `CNT_FAR_DROP`, because a row has eight label slots.
 - Seeds of plateaus that close round phi come from the tie rule by raster position, which the CI
-  and long-run figures above do not yet include.
+  and long-run figures above do not include.
 - A plateau that crosses the seam without closing gives two seeds in one component (rows 70 and
   0), because no local rule can tell it from a closed ring.
 - Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
