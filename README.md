@@ -117,7 +117,7 @@ identical apart from source positions.
 | --- | --- | --- |
 | `cct_calib` | +646 ps | `make synth-unit UNIT=cct_calib` |
 | `cct_pileup` | +861 ps | `make synth-unit UNIT=cct_pileup` |
-| `cct_seed` | +1,297 ps | `make synth-unit UNIT=cct_seed` |
+| `cct_seed` | +1,269 ps | `make synth-unit UNIT=cct_seed` |
 | `cct_sweep` (pass 2) | +1,514 ps | `make synth-unit UNIT=cct_sweep SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"` |
 | `cct_queue` (two engines, three copies) | +888 ps | `make synth-unit UNIT=cct_queue` |
 | `cct_split` (with the divider) | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
