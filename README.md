@@ -27,7 +27,7 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
 ## Features
 
 - Ten lanes (four in the small build) with deskew up to 16 cycles, lock, resync under traffic and a
-  64-bit CRC-32. A failed lane is zeroed for its event only, and timing never moves.
+  64-bit CRC-32. A failed lane is zeroed for its event only, and the timing does not move.
 - Calibration per ring (16 segments of gain and offset) with a tower mask and shadow tables, and
   pile-up density per ring, subtracted per tower and per jet area.
 - Seeds as 3x3 local maxima with a tie rule by raster position, also across the phi seam.
@@ -64,16 +64,16 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, and the generated table against its generator |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | the model's self-tests, every unit testbench and the top-level CI cases against the reference model |
+| `make test` | the model's self-tests, all unit testbenches and the top-level CI cases against the reference model |
 | `make formal` | SymbiYosys proofs of event order from the ingest to the sums, the queue budget, deadline and ownership, and the fixed release |
 | `make coverage` | line, branch and cover-point coverage of the RTL under the unit tests and the top-level CI cases |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against the unit testbench named in its row, or an eqy proof where the row names one |
+| `make mutants` | each row of `dv/mutants/mutants.tsv` against the unit testbench named in its row, or an eqy proof where the row names one |
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits) |
 | `make test-showers` | the 20,000-event shower run of use case 1 |
 | `make test-convergence` | the high-occupancy set of 10,000 events (the second set with `HOLDOUT=1`), with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner, RAMs as flops |
-| `make pnr` | the stock OpenROAD flow on every unit in `PNR_UNITS` to a routed layout at 2.5 ns, timed at the slow and fast corners |
+| `make pnr` | the stock OpenROAD flow on each unit in `PNR_UNITS` to a routed layout at 2.5 ns, timed at the slow and fast corners |
 | `make pnr-unit UNIT=<module>` | the same on one unit |
 | `make gate` | gate-level reset checks in Icarus and the case `small_registers` in Verilator, on unit netlists and on the whole small-build netlist of `make synth-small` |
 
@@ -103,8 +103,8 @@ figures. No release is marked (known issues).
 
 ## Synthesis
 
-`make synth-unit` maps one unit with its RAMs as flops. `make synth` maps every kept unit of a
-build in a Yosys process of its own (`SYNTH_JOBS` at a time, to bound memory), tiles every RAM over
+`make synth-unit` maps one unit with its RAMs as flops. `make synth` maps each kept unit of a
+build in a separate Yosys process (`SYNTH_JOBS` at a time, to bound memory), tiles each RAM over
 4,096 bits onto `fakeregfile` macros and times the joined netlist in OpenSTA. Timing is pre-layout
 at the ASAP7 RVT slow corner on data pins only. The reset is left to layout, because it is one
 unbuffered net until the reset tree is built. A synthesis or layout row stands for this RTL only
@@ -132,13 +132,13 @@ identical apart from source positions.
 
 ## Layout
 
-`make pnr` lays out every unit of `PNR_UNITS` with the stock OpenROAD flow from one config and one
+`make pnr` lays out each unit of `PNR_UNITS` with the stock OpenROAD flow from one config and one
 SDC (`syn/pnr`), at 2.5 ns with external delays of 500 ps maximum and 125 ps minimum on the ports.
 A unit goes in the small build's configuration up to about 30,000 cells after the flow's
 synthesis, the size that routes in about an hour, and reduced beyond that. Reduced configurations
-are not simulated. Every row was measured by `make pnr-unit UNIT=<unit>` after detailed routing,
+are not simulated. Each row was measured by `make pnr-unit UNIT=<unit>` after detailed routing,
 on extracted parasitics at the slow and fast corners. Utilization is cell area over core area,
-and run time is the sum of the stage times. A passing row has every net routed.
+and run time is the sum of the stage times. A passing row has all nets routed.
 
 | unit | configuration | cells | core area | utilization | setup slack, slow / fast | hold slack, slow / fast | DRC | run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -182,10 +182,10 @@ and run time is the sum of the stage times. A passing row has every net routed.
 
 ## Gate level
 
-`make gate` runs the checks below with the ASAP7 cell models. The reset check starts every flop
-and macro word at X with the inputs idle, and every control output of `dv/gate/units.txt` must be
+`make gate` runs the checks below with the ASAP7 cell models. The reset check starts all flops
+and macro words at X with the inputs idle, and each control output of `dv/gate/units.txt` must be
 known 200 cycles after reset (700 on the whole netlist). In the Verilator runs each kept unit is
-verilated in a process of its own under a plain module name, because Verilator 5.052 flattens a
+verilated in a separate process under a plain module name, because Verilator 5.052 flattens a
 hierarchical block whose name is escaped. Every netlist was last made from RTL before the seed
 tie rule at the phi seam, so none of them gives a result for this RTL.
 
@@ -204,7 +204,7 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
 - No release is marked, because the next three items are open and convergence misses its target.
 - Twelve units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
   laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit.
-- `make gate` has not been run on this RTL, because every netlist it reads predates the seed tie
+- `make gate` has not been run on this RTL, because all netlists it reads predate the seed tie
   rule at the phi seam (gate-level table).
 - Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
   last synthesized before the seed tie rule at the phi seam (synthesis table).
