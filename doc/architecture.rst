@@ -292,7 +292,7 @@ Two queue engines
   D = 180 the engine's next event opens in the cycle after the close, and an assertion checks
   that the engine is idle in that cycle.
 * D and the pass-4 break row are package constants (``QueueDeadline`` and ``BreakRow4``) that
-  the queue takes as parameters. No register changes them, so the readout never moves.
+  the queue takes as parameters. No register changes them, so the readout does not move.
 * The engine toggles and the frame copy steps through 0, 1 and 2 on every first pass-4 row,
   from separate counters. The event number is not used for the copy because 2\ :sup:`16`
   is not a multiple of three. Assertions check that consecutive events take consecutive copies

@@ -223,7 +223,7 @@ Lane checks
   frame), or the CRC does not match. A disabled lane also fails every event. A failed lane's
   towers read as zero for that event only, its rings are excluded from the pile-up density, its
   bit is set in the frame's lane-failure mask, and (unless disabled) its error counter increments
-  once for the event. Timing never moves.
+  once for the event. The timing does not move.
 
 Skew
   Skew is measured from T0. A lane whose header arrives 0 to 16 cycles after ``T0-1`` is accepted.
@@ -472,7 +472,7 @@ AXI4-Lite rules
   ``bready`` (``rready``) takes it. While a write response waits, ``awready`` and ``wready`` are
   low. A write presented then is accepted in the cycle in which ``bready`` takes the response,
   and acts in that cycle. The read channel works the same way with ``rready``, and the write and
-  read channels never wait for each other.
+  read channels do not wait for each other.
 
 Reset
   ``rst_n`` low clears all control state, counters and settings to their reset values, returns the
@@ -584,7 +584,7 @@ row in its own order.
   last row of the pass ``D`` also includes ``dil`` of the output of the pass's first row.
 * At a mask tower ``v = max(in_p, D)``. ``out_p`` at a mask tower is the maximum of ``v`` over
   the tower's mask run, the largest set of consecutive mask towers of the row that contains it.
-  Towers outside the mask never carry a label.
+  Towers outside the mask carry no label.
 
 Queue
 -----
@@ -874,7 +874,7 @@ sum rather than by the towers.
 Output frame
 ------------
 
-Each slot produces one frame of 40 beats of 128 bits. Its first beat is valid exactly L cycles
+Each slot produces one frame of 40 beats of 128 bits. Its first beat is valid L cycles
 after the slot's T0 when ``out_tready_i`` has been high, and the beats follow in consecutive
 cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39.
 
