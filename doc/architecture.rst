@@ -106,9 +106,9 @@ Seed tie rule
 -------------
 
 A seed beats its eight neighbours in one total order of towers, which puts higher ET first and,
-between equal ETs, the tower earlier in raster order (row 0 first, eta ascending within a row). A neighbour
-earlier in raster order must therefore be strictly lower and a later one lower or equal. Away from
-the seam this is the rule by relative position (the row above and the left neighbour
+between equal ETs, the tower earlier in raster order (row 0 first, eta ascending within a row). A
+neighbour earlier in raster order must therefore be strictly lower and a later one lower or equal.
+Away from the seam this is the rule by relative position (the row above and the left neighbour
 strictly lower, the right neighbour and the row below lower or equal).
 
 At the seam we keep raster order rather than relative position. For a centre in row 0 the three
@@ -530,13 +530,13 @@ cases of the top-level tests.
 Candidates
 ~~~~~~~~~~
 
-* **Run records into a buffer, drained into the pools.** The front end must still cut a row into
-  as many records as the row has runs (at least nine, with margin twelve), and a buffer of up to
-  137 records per event, written with a row's records in one cycle and read at several per cycle,
-  sits behind it in each event parity. The drain itself is not the difficulty on these sets, because a
+* **Run records into a buffer, drained into the pools.** The front end must still cut a row into as
+  many records as the row has runs (at least nine, with margin twelve), and a buffer of up to 137
+  records per event, written with a row's records in one cycle and read at several per cycle, sits
+  behind it in each event parity. The drain itself is not the difficulty on these sets, because a
   drain of four records per cycle ends 3 cycles after the last row on the worst event. The
-  difficulty is the width of the front end and of the buffer's write port, which grow with the
-  runs of the worst row, and the worst case of the eta width (1,358 records) is beyond any buffer.
+  difficulty is the width of the front end and of the buffer's write port, which grow with the runs
+  of the worst row, and the worst case of the eta width (1,358 records) is beyond any buffer.
 * **Records merged by label before they are buffered.** A row then carries at most its distinct
   far labels, five on these sets, and 97 records per event. With eight label slots per row the
   whole row's records reach the pools in the row's pipeline slot, so the buffer shrinks to the

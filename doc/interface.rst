@@ -431,10 +431,10 @@ address not listed answers ``SLVERR`` (reads return zero). The software view is 
      - 0
      - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1
 
-The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count each frame at its release at T0+L,
-frames dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies all live counters into their
-snapshots in one cycle, and counter reads return the snapshot. An increment in the cycle in which the snapshot is taken is not included in
-it and appears in the next one. Counters wrap at 2\ :sup:`64`.
+The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count each frame at its release at T0+L, frames
+dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies all live counters into their snapshots
+in one cycle, and counter reads return the snapshot. An increment in the cycle in which the snapshot
+is taken is not included in it and appears in the next one. Counters wrap at 2\ :sup:`64`.
 
 Commands
   Several ``CTRL`` bits may be set in one write, and each acts as if written alone. A write that
