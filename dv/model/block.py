@@ -7,7 +7,7 @@ from . import registers as reg
 from .build import (COMMIT_LATEST, FIFO_BEATS, FRAME_BEATS, FRAME_WORDS, NUM_PHI,
                     PRELOCK_COMMIT_CYCLES, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES,
                     TOWERS_PER_LANE, WINDOW_CYCLES)
-from .check import CheckReport, check_event
+from .check import CheckReport, check_event, check_seeds
 from .jet_check import check_jets_and_sums, jet_statistics
 from .event import QUEUE_BUFFERS, frame_beats, process_event
 from .link import build_timelines, crc32_words, header_fields, towers_from_words
@@ -59,6 +59,7 @@ def evaluate_event(raw, lane_fail, settings, tag, with_check=True):
     report = CheckReport()
     if with_check:
         check_event(tag, result, report)
+        check_seeds(tag, result, settings, report)
         check_jets_and_sums(tag, result, settings, report)
     stats = {
         "seeds": len(result.seed_positions),

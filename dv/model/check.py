@@ -14,6 +14,7 @@ class CheckReport:
     events: int = 0
     converged: int = 0
     scipy_checked: int = 0
+    seed_checked: int = 0
     clusters: int = 0
     centroid_checked: int = 0
     max_eta_error: float = 0.0
@@ -37,6 +38,7 @@ class CheckReport:
         self.events += other.events
         self.converged += other.converged
         self.scipy_checked += other.scipy_checked
+        self.seed_checked += other.seed_checked
         self.clusters += other.clusters
         self.centroid_checked += other.centroid_checked
         self.max_eta_error = max(self.max_eta_error, other.max_eta_error)
@@ -52,6 +54,52 @@ class CheckReport:
         self.angle_undefined += other.angle_undefined
         self.angle_worst = max(self.angle_worst, other.angle_worst)
         self.angle_beyond.extend(other.angle_beyond)
+
+
+# SEEDS IN RASTER ORDER
+
+def raster_seeds(et, nbr_thr, seed_thr):
+    """Seeds by a search over every tower, each compared with its neighbours by raster order.
+    Neighbours beyond the eta edges are skipped, because they read as zero and a candidate is
+    above SEED_THR."""
+    num_eta = et.shape[1]
+    seeds = []
+    for phi in range(NUM_PHI):
+        for eta in range(num_eta):
+            centre = int(et[phi, eta])
+            if centre <= nbr_thr or centre <= seed_thr:
+                continue
+            wins = True
+            for near_phi in ((phi - 1) % NUM_PHI, phi, (phi + 1) % NUM_PHI):
+                for near_eta in (eta - 1, eta, eta + 1):
+                    if (near_phi, near_eta) == (phi, eta) or not 0 <= near_eta < num_eta:
+                        continue
+                    other = int(et[near_phi, near_eta])
+                    if (near_phi, near_eta) < (phi, eta):
+                        wins = wins and other < centre
+                    else:
+                        wins = wins and other <= centre
+            if wins:
+                seeds.append((phi, eta))
+    return seeds
+
+
+def check_seeds(tag, result, settings, report):
+    report.seed_checked += 1
+    seeds = raster_seeds(result.sub_et, settings.nbr_thr, settings.seed_thr)
+    if list(result.seed_positions) != seeds:
+        missing = sorted(set(seeds) - set(result.seed_positions))[:4]
+        extra = sorted(set(result.seed_positions) - set(seeds))[:4]
+        report.fail(tag, f"{len(result.seed_positions)} seeds, the raster-order search finds "
+                    f"{len(seeds)} (missing {missing or 'none'}, extra {extra or 'none'})")
+    if result.seed_overflow != (len(seeds) > MAX_SEEDS):
+        report.fail(tag, f"seed overflow {int(result.seed_overflow)} with {len(seeds)} seeds")
+    labels = np.full(result.sub_et.shape, NO_LABEL, dtype=np.int64)
+    for label, position in enumerate(seeds[:MAX_SEEDS]):
+        labels[position] = label
+    if not np.array_equal(labels, result.initial):
+        report.fail(tag, "initial labels are not the first 64 seeds in raster order")
+    return report
 
 
 # COMPONENTS ACROSS THE SEAM

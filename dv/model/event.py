@@ -134,23 +134,34 @@ def subtract(cal_et, cal_sat, failed, pu_cut):
 
 # SEEDS
 
+def beats_row(et, row, strict):
+    beats = np.ones(et.shape, dtype=bool)
+    for part in (row[:, :-2], row[:, 1:-1], row[:, 2:]):
+        beats &= np.where(strict, part < et, part <= et)
+    return beats
+
+
 def find_seeds(et, nbr_thr, seed_thr):
     mask = et > nbr_thr
     padded = np.pad(et, ((0, 0), (1, 1)))
     above = np.roll(padded, 1, axis=0)
     below = np.roll(padded, -1, axis=0)
-    strict = ((above[:, :-2] < et) & (above[:, 1:-1] < et) & (above[:, 2:] < et)
-              & (padded[:, :-2] < et))
-    loose = ((padded[:, 2:] <= et) & (below[:, :-2] <= et) & (below[:, 1:-1] <= et)
-             & (below[:, 2:] <= et))
-    seeds = mask & (et > seed_thr) & strict & loose
-    flat = np.flatnonzero(seeds)
+
+    # Ties go by raster order, so row 0 takes row 71 as later and row 71 takes row 0 as earlier
+    rows = np.arange(et.shape[0])[:, None]
+    upper = beats_row(et, above, rows != 0)
+    lower = beats_row(et, below, rows == NUM_PHI - 1)
+    seeds = mask & (et > seed_thr) & (padded[:, :-2] < et) & (padded[:, 2:] <= et) & upper & lower
     num_eta = et.shape[1]
-    positions = [(int(i) // num_eta, int(i) % num_eta) for i in flat]
-    initial = np.full(et.shape, NO_LABEL, dtype=np.int64)
+    positions = [(int(i) // num_eta, int(i) % num_eta) for i in np.flatnonzero(seeds)]
+    return (mask, *label_seeds(positions, et.shape))
+
+
+def label_seeds(positions, shape):
+    initial = np.full(shape, NO_LABEL, dtype=np.int64)
     for label, (phi, eta) in enumerate(positions[:MAX_SEEDS]):
         initial[phi, eta] = label
-    return mask, positions, initial, len(positions) > MAX_SEEDS
+    return positions, initial, len(positions) > MAX_SEEDS
 
 
 # SWEEPS
@@ -661,13 +672,16 @@ def split_and_collect(sub_et, sub_sat, final, seeds):
 
 # WHOLE EVENT
 
-def process_event(raw, lane_fail, settings):
+def process_event(raw, lane_fail, settings, seeds=None):
     num_eta = raw.shape[1]
     cal_et, cal_sat = calibrate(raw, settings)
     failed = failed_rings(lane_fail, num_eta)
     sub_et, sub_sat, rho = subtract(cal_et, cal_sat, failed, settings.pu_cut)
 
     mask, positions, initial, overflow = find_seeds(sub_et, settings.nbr_thr, settings.seed_thr)
+    if seeds is not None:
+        # Seeds given by the caller, to see whether other seeds would change the frame
+        positions, initial, overflow = label_seeds(sorted(seeds), sub_et.shape)
     runs = mask_runs(mask)
     passes = []
     labels = initial

@@ -69,6 +69,7 @@ def summarise(name, spec, build, model, scenario, frames):
                  + (" ".join(f"{s.seq}@{s.t0}" for s in unconverged) or "none"))
     lines.append(f"scipy check: {report.scipy_checked} converged events compared, "
                  f"{len(report.failures)} failures")
+    lines.append(f"seed check: {report.seed_checked} events against the raster-order search")
     for failure in report.failures[:20]:
         lines.append(f"  FAIL {failure}")
     lines.append(f"centroids: {report.centroid_checked} clusters against the float split, "
@@ -139,7 +140,7 @@ def summarise(name, spec, build, model, scenario, frames):
 
     problems = []
     if report.failures:
-        problems.append("scipy, jet or invariant check failed")
+        problems.append("scipy, seed, jet or invariant check failed")
     slots_by_t0 = {s.t0: s for s in model.slots}
     for t0, mask in sorted(scenario.intended.items()):
         slot = slots_by_t0.get(t0)

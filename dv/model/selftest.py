@@ -7,7 +7,7 @@ from . import far_selftest, meeting_selftest
 from . import registers as reg
 from .block import BlockModel
 from .build import BUILDS, ID_VALUE, NUM_PHI
-from .check import CheckReport, check_event
+from .check import CheckReport, check_event, check_seeds, raster_seeds
 from .event import (EventSettings, ScheduleError, calibrate, find_seeds, frame_beats,
                     process_event, queue_candidates, pass_order, run_queue, subtract,
                     sweep_schedule)
@@ -98,14 +98,103 @@ def test_seeds():
              (30, 0): 45,
              (40, 5): 41, (40, 6): 40}
     mask, positions, initial, overflow = find_seeds(image(cells), 8, 40)
-    assert positions == [(10, 10), (30, 0), (40, 5), (71, 20)], positions
+    assert positions == [(0, 20), (10, 10), (30, 0), (40, 5)], positions
     assert not overflow
-    assert initial[71, 20] == 3 and initial[0, 20] == -1
+    assert initial[0, 20] == 0 and initial[71, 20] == -1
 
     peaks = {(2 * (i // 20), 2 * (i % 20)): 100 for i in range(65)}
     _, positions, initial, overflow = find_seeds(image(peaks), 8, 40)
     assert overflow and len(positions) == 65
     assert initial[positions[63]] == 63 and initial[positions[64]] == -1
+
+
+def seeds_of(cells, ne=NE):
+    return find_seeds(image(cells, ne), 8, 40)[1]
+
+
+def test_seeds_at_seam():
+    # The examples of the specification, in both builds
+    for ne in (40, 16):
+        full = np.full((NUM_PHI, ne), 8191, dtype=np.int64)
+        assert find_seeds(full, 8, 40)[1] == [(0, 0)]
+        for eta in (0, ne // 2, ne - 1):
+            assert seeds_of({(phi, eta): 50 for phi in range(NUM_PHI)}, ne) == [(0, eta)]
+        assert seeds_of({(phi, 5): 50 for phi in (70, 71, 0, 1)}, ne) == [(0, 5), (70, 5)]
+
+    # Row 0 may equal its neighbours in row 71, row 71 must beat those in row 0
+    for deta in (-1, 0, 1):
+        assert seeds_of({(71, 10): 50, (0, 10 + deta): 50}) == [(0, 10 + deta)], deta
+        assert seeds_of({(71, 10): 51, (0, 10 + deta): 50}) == [(71, 10)], deta
+        assert seeds_of({(71, 10): 50, (0, 10 + deta): 51}) == [(0, 10 + deta)], deta
+    # Away from the seam the row above is earlier and the row below later
+    for deta in (-1, 0, 1):
+        assert seeds_of({(35, 10): 50, (36, 10 + deta): 50}) == [(35, 10)], deta
+    assert seeds_of({(36, 10): 50, (36, 11): 50}) == [(36, 10)]
+
+    # A band over every row, two rings next to it, and a ring one count off at one tower
+    band = {(phi, eta): 8191 for phi in range(NUM_PHI) for eta in (6, 7)}
+    assert seeds_of(band) == [(0, 6)]
+    rings = {(phi, eta): 50 for phi in range(NUM_PHI) for eta in (3, 20)}
+    assert seeds_of(rings) == [(0, 3), (0, 20)]
+    ring = {(phi, 9): 50 for phi in range(NUM_PHI)}
+    for row, higher, lower in ((36, [(0, 9), (36, 9)], [(0, 9), (37, 9)]),
+                               (0, [(0, 9)], [(1, 9)]), (1, [(1, 9)], [(0, 9), (2, 9)]),
+                               (71, [(71, 9)], [(0, 9)])):
+        assert seeds_of({**ring, (row, 9): 51}) == higher, row
+        assert seeds_of({**ring, (row, 9): 49}) == lower, row
+
+
+def test_seeds_against_raster_search():
+    # Few values and zero thresholds, so that most towers tie with a neighbour
+    rng = np.random.default_rng(5)
+    for ne in (40, 16):
+        for _ in range(20):
+            et = rng.integers(0, 3, size=(NUM_PHI, ne)).astype(np.int64)
+            if rng.random() < 0.5:
+                et[[70, 71, 0, 1]] = 2
+            mask, positions, initial, overflow = find_seeds(et, 0, 0)
+            assert positions == raster_seeds(et, 0, 0)
+            assert overflow == (len(positions) > 64) and (initial >= 0).sum() == min(64, len(positions))
+
+
+def test_seed_check_can_fail():
+    settings = identity()
+    ring = image({(phi, 12): 60 for phi in range(NUM_PHI)})
+    result = process_event(ring, 0, settings)
+    assert result.seed_positions == [(0, 12)] and len(result.clusters) == 1
+    assert not check_seeds("clean", result, settings, CheckReport()).failures
+    # The rule by relative position finds no seed in the ring
+    result.seed_positions = []
+    report = check_seeds("old rule", result, settings, CheckReport())
+    assert any("raster-order search finds 1" in f for f in report.failures)
+    result = process_event(ring, 0, settings)
+    result.initial = result.initial.copy()
+    result.initial[0, 12] = -1
+    result.initial[71, 12] = 0
+    report = check_seeds("moved", result, settings, CheckReport())
+    assert any("initial labels" in f for f in report.failures)
+
+
+def test_closed_plateaus():
+    # Every tower saturated: one cluster at (0, 0) holds the whole image
+    for ne in (40, 16):
+        result = process_event(np.full((NUM_PHI, ne), 0x2000, dtype=np.int64), 0,
+                               EventSettings.identity(ne))
+        assert result.seed_positions == [(0, 0)] and result.unclustered_et == 0
+        (cluster,) = result.clusters
+        assert cluster.energy == result.total_et == NUM_PHI * ne * 8191
+        assert cluster.et == 65535 and cluster.sat and cluster.phi16 == 1144
+    # An even ring: towers in rows -36 to 35 of the seed put the centroid half a row before it
+    result = process_event(image({(phi, 30): 70 for phi in range(NUM_PHI)}), 0, identity())
+    (cluster,) = result.clusters
+    assert (cluster.energy, cluster.eta16, cluster.phi16) == (72 * 70, 480, 1144)
+    assert result.unclustered_et == 0
+    # The plateau over rows 70 to 1: rows 70, 71 and 0 are within two rows of both seeds and
+    # are halved, row 1 goes whole to the seed of row 0
+    result = process_event(image({(phi, 30): 70 for phi in (70, 71, 0, 1)}), 0, identity())
+    assert result.seed_positions == [(0, 30), (70, 30)]
+    assert [(c.label, c.energy) for c in result.clusters] == [(0, 3 * 35 + 70), (1, 3 * 35)]
+    assert result.unclustered_et == 0
 
 
 # SWEEPS AND QUEUE
