@@ -2,7 +2,7 @@ import numpy as np
 
 from . import registers as reg
 from .build import ET_MAX, NUM_PHI, NUM_SEGMENTS
-from .event import EventSettings, process_event
+from .event import EventSettings, frame_beats, process_event
 from .events import showers_event
 from .link import MODE_CRC
 from .stimulus import LaneMod
@@ -475,6 +475,138 @@ def ring_centroids_case(sc, count):
     directed(sc, images)
 
 
+# PLATEAUS THAT CLOSE ROUND PHI
+
+def even_ring(ne, eta, value=300):
+    image = blank(ne)
+    image[:, eta] = value
+    return image
+
+
+def closed_plateaus(ne):
+    """Plateaus that close round phi or cross the seam, each with the seeds of the tie rule by
+    raster order and the tower mask of its event."""
+    middle = ne // 2
+    events = [(np.full((NUM_PHI, ne), SAT, dtype=np.int64), [(0, 0)], None)]
+    for eta in (0, middle, ne - 1):
+        events.append((even_ring(ne, eta), [(0, eta)], None))
+
+    # One tower a count above or below the rest of its ring, in the middle and at the seam
+    for row, step, eta, seeds in ((36, 1, 3, [0, 36]), (71, 1, 3, [71]), (0, 1, 3, [0]),
+                                  (1, 1, 3, [1]), (36, -1, ne - 4, [0, 37]),
+                                  (71, -1, ne - 4, [0]), (0, -1, ne - 4, [1]),
+                                  (1, -1, ne - 4, [0, 2])):
+        image = even_ring(ne, eta)
+        image[row, eta] += step
+        events.append((image, [(phi, eta) for phi in seeds], None))
+
+    # Plateaus over rows 70 to 1, one tower wide and over the three top rings. Seeds in rows
+    # 70 and 71 would give the same frame as those in rows 70 and 0, so the second plateau has
+    # a lower tower in row 2, which only the seed of row 0 reaches.
+    seam_rows = [70, 71, 0, 1]
+    image = blank(ne)
+    image[seam_rows, middle] = 300
+    events.append((image, [(0, middle), (70, middle)], None))
+    image = blank(ne)
+    image[np.ix_(seam_rows, range(ne - 3, ne))] = 300
+    image[2, ne - 3] = 100
+    events.append((image, [(0, ne - 3), (70, ne - 3)], None))
+
+    # Two rings apart from each other
+    image = even_ring(ne, 2, 400)
+    image[:, ne - 3] = 250
+    events.append((image, [(0, 2), (0, ne - 3)], None))
+
+    # A saturated band two rings wide over every row, alone and with a ring of 8190 above it,
+    # which shows the seed's eta in the cluster shape. Then both with the band's seam rows
+    # masked.
+    band = blank(ne)
+    band[:, middle - 1:middle + 1] = SAT
+    beside = band.copy()
+    beside[:, middle + 1] = ET_MAX - 1
+    mask = np.zeros((NUM_PHI, ne), dtype=bool)
+    mask[[NUM_PHI - 1, 0], middle - 1:middle + 1] = True
+    for row, tower_mask in ((0, None), (1, mask)):
+        events += [(band, [(row, middle - 1)], tower_mask),
+                   (beside, [(row, middle - 1)], tower_mask)]
+    return events
+
+
+def tie_moves(et, seeds):
+    """Seed sets one tie away from the given one: a seed left out, moved to an equal neighbour,
+    or joined by one."""
+    ne = et.shape[1]
+    moves = []
+    for k, (phi, eta) in enumerate(seeds):
+        others = seeds[:k] + seeds[k + 1:]
+        moves.append(others)
+        for dphi in (-1, 0, 1):
+            for deta in (-1, 0, 1):
+                near = ((phi + dphi) % NUM_PHI, eta + deta)
+                if 0 <= near[1] < ne and near not in seeds and et[near] == et[phi, eta]:
+                    moves.append(others + [near])
+                    moves.append(seeds + [near])
+    return moves
+
+
+def check_closed(ne, events):
+    """Every event must give its planned seeds, one cluster per seed and no unclustered ET."""
+    for number, (image, seeds, mask) in enumerate(events):
+        result = evaluate(image, settings_with(ne, {}, mask))
+        if result.seed_positions != seeds or len(result.clusters) != len(seeds) \
+                or result.unclustered_et or result.unconverged:
+            raise ValueError(f"closed plateau {number}: seeds {result.seed_positions}, planned "
+                             f"{seeds}, unclustered ET {result.unclustered_et}")
+
+
+def unseen_moves(ne, events):
+    """Seed sets one tie away from the plan that give the same frame."""
+    unseen = []
+    for number, (image, seeds, mask) in enumerate(events):
+        settings = settings_with(ne, {}, mask)
+        result = evaluate(image, settings)
+        frame = frame_beats(result, 0, 0, 0, False, False)
+        for other in tie_moves(result.sub_et, seeds):
+            moved = process_event(image.astype(np.int64), 0, settings, seeds=other)
+            if frame_beats(moved, 0, 0, 0, False, False) == frame:
+                unseen.append((number, sorted(other)))
+    return unseen
+
+
+def closed_plateaus_case(sc, count):
+    """Every tower saturated, even rings at both eta edges and inside, rings with one tower a
+    count off, plateaus over rows 70 to 1, two rings, and a saturated band over every row,
+    last with the band's seam rows masked."""
+    ne = sc.build.num_eta
+    events = closed_plateaus(ne)
+    if count != len(events):
+        raise ValueError(f"the closed plateaus fill {len(events)} events, the case asks {count}")
+    check_closed(ne, events)
+    first_h = sc.setup(sc.options)
+    images = [image.astype(np.uint16) for image, _, _ in events]
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 900), images=images)
+    for t0, (_, seeds, _) in zip(t0s, events):
+        sc.intended[t0] = 0
+        sc.seed_plan[t0] = seeds
+
+    # Tower mask of the last events, committed in the slot before the first of them
+    masks = [m is not None for _, _, m in events]
+    first = masks.index(True)
+    mask = events[first][2]
+    if not all(masks[first:]) or any(not np.array_equal(m, mask) for _, _, m in events[first:]):
+        raise ValueError("the closed plateaus mask their last events alone, all alike")
+    cycle = t0s[first - 1] + 35
+    for phi in np.flatnonzero(mask.any(axis=1)):
+        for high in (False, True):
+            bits = sum(1 << (eta % 32) for eta in np.flatnonzero(mask[phi])
+                       if (eta >= 32) == high)
+            if bits:
+                sc.write(reg.mask_addr(int(phi), high), bits, at=cycle)
+                cycle += 2
+    sc.commit(at=cycle)
+    sc.finish(t0s[-1])
+
+
 # MISSING-ET DIRECTIONS
 
 def angle_branches(x, y):
@@ -664,4 +796,5 @@ PATH_CASES = {
     "met_directions": met_directions_case,
     "jet_ties": jet_ties_case,
     "ring_centroids": ring_centroids_case,
+    "closed_plateaus": closed_plateaus_case,
 }

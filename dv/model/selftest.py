@@ -197,6 +197,18 @@ def test_closed_plateaus():
     assert result.unclustered_et == 0
 
 
+def test_closed_plateaus_at_the_ports():
+    # Seed sets one tie away from the plan that give the same frame: the seed's eta in row 0 of
+    # the saturated image (the large build's shape rounds to 0 either way), rows 70 and 71 of
+    # the even plateau over the seam, and the seed's eta in the bands. The plateau with a lower
+    # tower in row 2 and the bands with a ring beside them show each of these at the ports.
+    from .path_cases import closed_plateaus, unseen_moves
+    assert unseen_moves(40, closed_plateaus(40)) == [
+        (0, [(0, 1)]), (12, [(70, 20), (71, 20)]), (15, [(0, 20)]), (17, [(1, 20)])]
+    assert unseen_moves(16, closed_plateaus(16)) == [
+        (12, [(70, 8), (71, 8)]), (15, [(0, 8)]), (17, [(1, 8)])]
+
+
 # SWEEPS AND QUEUE
 
 def snake_event(length):
