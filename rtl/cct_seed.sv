@@ -57,6 +57,8 @@ module cct_seed
   cct_tower_t [NumEta-1:0] row_above;
   cct_tower_t [NumEta-1:0] row_centre;
   phi_t                    centre_phi;
+  logic                    above_later;  // centre in row 0, row above is row 71
+  logic                    below_earlier;  // centre in row 71, row below is row 0
   cct_tag_t                tag_q;
   logic                    centre_valid;
   logic                    centre_first;
@@ -70,6 +72,15 @@ module cct_seed
     end
     if (in_valid_i && in_row_i.first) begin
       tag_q <= in_tag_i;
+    end
+  end
+
+  // The seam flags are decoded from the input phi a cycle early, which keeps the phi compare
+  // out of the seed compare.
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      above_later   <= in_row_i.phi == '0;
+      below_earlier <= in_row_i.phi == phi_t'(NumPhi - 1);
     end
   end
 
@@ -89,6 +100,11 @@ module cct_seed
     return row[eta].et;
   endfunction
 
+  // A neighbour earlier in raster order must be strictly lower, a later one may be equal
+  function automatic logic beats(et_t centre, et_t neighbour, logic later);
+    return later ? centre >= neighbour : centre > neighbour;
+  endfunction
+
   always_comb begin
     for (int e = 0; e < NumEta; e++) begin
       et_t  centre;
@@ -97,11 +113,13 @@ module cct_seed
       logic beats_row;
       centre = row_centre[e].et;
       mask[e] = centre > tag_q.settings.nbr_thr;
-      beats_above = centre > et_at(row_above, e - 1) && centre > et_at(row_above, e) &&
-          centre > et_at(row_above, e + 1);
+      beats_above = beats(centre, et_at(row_above, e - 1), above_later) &&
+          beats(centre, et_at(row_above, e), above_later) &&
+          beats(centre, et_at(row_above, e + 1), above_later);
       beats_row = centre > et_at(row_centre, e - 1) && centre >= et_at(row_centre, e + 1);
-      beats_below = centre >= et_at(in_row_i.tower, e - 1) && centre >= et_at(in_row_i.tower, e) &&
-          centre >= et_at(in_row_i.tower, e + 1);
+      beats_below = beats(centre, et_at(in_row_i.tower, e - 1), !below_earlier) &&
+          beats(centre, et_at(in_row_i.tower, e), !below_earlier) &&
+          beats(centre, et_at(in_row_i.tower, e + 1), !below_earlier);
       seed[e] = mask[e] && centre > tag_q.settings.seed_thr && beats_above && beats_row &&
           beats_below;
     end
@@ -329,20 +347,78 @@ module cct_seed
       flag_valid_o |-> out_valid_o && out_row_o.last)
   else $error("overflow report away from the last row");
 
-  // Plateau corner case
-  logic [NumEta-1:0] plateau_seed;
+  // Seed rule by raster position
+  // The order is taken from the phi numbers of the three rows, not from the seam flags of the
+  // compare, so that a wrong flag shows up here.
+  phi_t above_phi;
 
-  always_comb begin
-    for (int e = 0; e < NumEta; e++) begin
-      plateau_seed[e] = seed[e] &&
-          (row_centre[e].et == et_at(row_centre, e + 1) || row_centre[e].et ==
-           et_at(in_row_i.tower, e - 1) || row_centre[e].et == et_at(in_row_i.tower, e) ||
-           row_centre[e].et == et_at(in_row_i.tower, e + 1));
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      above_phi <= centre_phi;
     end
   end
 
+  function automatic bit outranks(et_t et, phi_t phi, int eta, et_t other_et, phi_t other_phi,
+                                  int other_eta);
+    return et > other_et || (et == other_et && (phi < other_phi || (phi == other_phi &&
+        eta < other_eta)));
+  endfunction
+
+  logic [NumEta-1:0] raster_seed;
+  logic [NumEta-1:0] plateau_seed;  // seed level with a later neighbour
+  logic [NumEta-1:0] seam_tie_seed;  // seed in row 0 level with row 71
+  logic [NumEta-1:0] seam_tie_loss;  // row 71 maximum that only a level row 0 stops
+
+  always_comb begin
+    for (int e = 0; e < NumEta; e++) begin
+      et_t centre;
+      bit  beaten;
+      bit  higher;
+      bit  level_above;
+      bit  level_row;
+      bit  level_left;
+      bit  level_below;
+      centre = row_centre[e].et;
+      beaten = 1'b0;
+      higher = 1'b0;
+      level_above = 1'b0;
+      level_row = 1'b0;
+      level_left = 1'b0;
+      level_below = 1'b0;
+      for (int n = e - 1; n <= e + 1; n++) begin
+        if (n >= 0 && n < int'(NumEta)) begin
+          beaten |= outranks(row_above[n].et, above_phi, n, centre, centre_phi, e);
+          beaten |= outranks(in_row_i.tower[n].et, in_row_i.phi, n, centre, centre_phi, e);
+          higher |= row_above[n].et > centre || in_row_i.tower[n].et > centre;
+          level_above |= row_above[n].et == centre;
+          level_below |= in_row_i.tower[n].et == centre;
+          if (n != e) begin
+            beaten |= outranks(row_centre[n].et, centre_phi, n, centre, centre_phi, e);
+            higher |= row_centre[n].et > centre;
+            level_row |= row_centre[n].et == centre;
+            level_left |= n < e && row_centre[n].et == centre;
+          end
+        end
+      end
+      raster_seed[e] = centre > tag_q.settings.nbr_thr && centre > tag_q.settings.seed_thr &&
+          !beaten;
+      plateau_seed[e] = seed[e] && (level_above || level_row || level_below);
+      seam_tie_seed[e] = seed[e] && centre_phi == '0 && level_above;
+      seam_tie_loss[e] = centre_phi == phi_t'(NumPhi - 1) && mask[e] &&
+          centre > tag_q.settings.seed_thr && !higher && !level_above && !level_left &&
+          level_below;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) centre_valid |-> seed == raster_seed)
+  else $error("seeds of row %0d differ from the raster order rule", centre_phi);
+
   cover_plateau_seed :
   cover property (@(posedge clk_i) disable iff (!rst_ni) centre_valid && |plateau_seed);
+  cover_seam_tie_seed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) centre_valid && |seam_tie_seed);
+  cover_seam_tie_loss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) centre_valid && |seam_tie_loss);
 
   // Event order
   localparam int unsigned LabelOffset = HaloRows + 3;  // label row 0, two cycles after its centre

@@ -19,17 +19,30 @@ def find_seeds(et, ne, seed_thr, nbr_thr):
     def at(r, e):
         return et[r % NUM_PHI][e] if 0 <= e < ne else 0
 
+    # An earlier neighbour in raster order must be strictly lower, a later one lower or equal.
+    # The row of a neighbour is taken modulo 72, so row 71 is later than row 0.
+    def beats(r, e):
+        c = et[r][e]
+        for dr in (-1, 0, 1):
+            for de in (-1, 0, 1):
+                if dr == 0 and de == 0:
+                    continue
+                x = at(r + dr, e + de)
+                if ((r + dr) % NUM_PHI, e + de) < (r, e):
+                    if not c > x:
+                        return False
+                elif not c >= x:
+                    return False
+        return True
+
     mask = [[et[r][e] > nbr_thr for e in range(ne)] for r in range(NUM_PHI)]
     labels = [[NONE] * ne for _ in range(NUM_PHI)]
     count = 0
     for r in range(NUM_PHI):
         for e in range(ne):
-            c = et[r][e]
-            if not (mask[r][e] and c > seed_thr):
+            if not (mask[r][e] and et[r][e] > seed_thr):
                 continue
-            strict = (at(r - 1, e - 1), at(r - 1, e), at(r - 1, e + 1), at(r, e - 1))
-            loose = (at(r, e + 1), at(r + 1, e - 1), at(r + 1, e), at(r + 1, e + 1))
-            if all(c > x for x in strict) and all(c >= x for x in loose):
+            if beats(r, e):
                 if count < MAX_SEEDS:
                     labels[r][e] = count
                 count += 1
@@ -160,7 +173,7 @@ def image_plateau(rng, ne):
     if rng.random() < 0.3:
         ring = rng.randrange(ne)
         for r in range(NUM_PHI):
-            et[r][ring] = 80  # a plateau around the whole phi ring has no seed
+            et[r][ring] = 80  # closed round phi
     return et
 
 
@@ -221,7 +234,72 @@ def image_saturated(rng, ne):
     return et, sat
 
 
+def image_ring(ne, eta, value, row=0, step=0):
+    et = blank(ne)
+    for r in range(NUM_PHI):
+        et[r][eta] = value
+    et[row][eta] += step
+    return et
+
+
+def image_column(ne, eta, rows, value):
+    et = blank(ne)
+    for r in rows:
+        et[r][eta] = value
+    return et
+
+
+def image_band(ne, eta):
+    et = blank(ne)
+    sat = [[False] * ne for _ in range(NUM_PHI)]
+    for r in range(NUM_PHI):
+        for e in (eta, eta + 1):
+            et[r][e] = ET_MAX
+            sat[r][e] = True
+    return et, sat
+
+
+# SEAM CASES
+# Plateaus that close round phi or cross the seam, with the seeds worked out by hand from the
+# raster order rule as (row, eta).
+
+def seam_cases(ne):
+    inner, last = ne // 3, ne - 1
+    no_sat = [[False] * ne for _ in range(NUM_PHI)]
+    cases = [("saturated_all", image_full(ne, ET_MAX), [[True] * ne for _ in range(NUM_PHI)],
+              [(0, 0)])]
+    for eta in (0, inner, last):
+        cases.append(("ring", image_ring(ne, eta, 80), no_sat, [(0, eta)]))
+    for eta, row, step, seeds in ((inner, 35, 1, [(0, inner), (35, inner)]),
+                                  (0, 71, 1, [(71, 0)]),
+                                  (last, 0, -1, [(1, last)]),
+                                  (inner, 35, -1, [(0, inner), (36, inner)]),
+                                  (last, 70, -1, [(0, last)])):
+        cases.append(("ring_step", image_ring(ne, eta, 80, row, step), no_sat, seeds))
+    cases.append(("seam_column", image_column(ne, last - 4, (70, 71, 0, 1), 60), no_sat,
+                  [(0, last - 4), (70, last - 4)]))
+    for eta in (ne // 2, last - 1):
+        et, sat = image_band(ne, eta)
+        cases.append(("band", et, sat, [(0, eta)]))
+    return cases
+
+
 # CHAIN EVENTS
+
+def chain_event(rng, first, kind, et, sat, seed_thr, nbr_thr, seq):
+    ne = len(et[0])
+    mask, seeds, count = find_seeds(et, ne, seed_thr, nbr_thr)
+    passes = []
+    labels = seeds
+    for (forward, use_seam), start in zip(PASSES, BREAKS):
+        labels = sweep(labels, mask, forward, use_seam, start)
+        passes.append(labels)
+    gap = SLOT if first or rng.random() < 0.75 else rng.randint(SLOT + 1, 2 * SLOT)
+    tag = (gap, seq, rng.randrange(1 << 12), 0, rng.randrange(2), seed_thr, nbr_thr,
+           rng.randrange(1 << 13), rng.randrange(1 << 16), rng.randrange(1 << 16),
+           rng.randrange(1 << 12), rng.randrange(1 << 12), int(count > MAX_SEEDS))
+    return (kind, count, tag, et, sat, mask, seeds, passes)
+
 
 def chain_events(rng, ne):
     plan = []
@@ -260,17 +338,20 @@ def chain_events(rng, ne):
             et = image_random(rng, ne, rng.randint(5, 30))
             seed_thr = rng.choice((0, 1, rng.randint(0, 300)))
             nbr_thr = rng.choice((0, rng.randint(0, 100), seed_thr + rng.randint(1, 50)))
-        mask, seeds, count = find_seeds(et, ne, seed_thr, nbr_thr)
-        passes = []
-        labels = seeds
-        for (forward, use_seam), start in zip(PASSES, BREAKS):
-            labels = sweep(labels, mask, forward, use_seam, start)
-            passes.append(labels)
-        gap = SLOT if i == 0 or rng.random() < 0.75 else rng.randint(SLOT + 1, 2 * SLOT)
-        tag = (gap, seq, rng.randrange(1 << 12), 0, rng.randrange(2), seed_thr, nbr_thr,
-               rng.randrange(1 << 13), rng.randrange(1 << 16), rng.randrange(1 << 16),
-               rng.randrange(1 << 12), rng.randrange(1 << 12), int(count > MAX_SEEDS))
-        events.append((kind, count, tag, et, sat, mask, seeds, passes))
+        events.append(chain_event(rng, i == 0, kind, et, sat, seed_thr, nbr_thr, seq))
+        seq = (seq + 1) % (1 << 16)
+
+    # The seam cases draw their tags from a generator of their own and go after the random
+    # events, which then keep their stimulus.
+    seam_rng = random.Random(2000 + ne)
+    for kind, et, sat, want in seam_cases(ne):
+        event = chain_event(seam_rng, False, kind, et, sat, 40, 8, seq)
+        seeds = event[6]
+        got = [(r, e) for r in range(NUM_PHI) for e in range(ne) if seeds[r][e] != NONE]
+        if got != want:
+            sys.exit("{} x {} {}: model seeds {}, worked out {}".format(NUM_PHI, ne, kind, got,
+                                                                       want))
+        events.append(event)
         seq = (seq + 1) % (1 << 16)
     return events
 
