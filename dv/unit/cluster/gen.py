@@ -68,11 +68,18 @@ def find_seeds(ev):
             et = ev.get(phi, eta)
             if not (et > ev.nbr_thr and et > SEED_THR):
                 continue
-            strict = [ev.get(phi - 1, eta - 1), ev.get(phi - 1, eta), ev.get(phi - 1, eta + 1),
-                      ev.get(phi, eta - 1)]
-            loose = [ev.get(phi, eta + 1), ev.get(phi + 1, eta - 1), ev.get(phi + 1, eta),
-                     ev.get(phi + 1, eta + 1)]
-            if all(n < et for n in strict) and all(n <= et for n in loose):
+            # An earlier neighbour in raster order must be lower, a later one lower or equal
+            beats = True
+            for dphi in (-1, 0, 1):
+                for deta in (-1, 0, 1):
+                    if dphi == 0 and deta == 0:
+                        continue
+                    n = ev.get(phi + dphi, eta + deta)
+                    if ((phi + dphi) % NUM_PHI, eta + deta) < (phi, eta):
+                        beats = beats and n < et
+                    else:
+                        beats = beats and n <= et
+            if beats:
                 if count < MAX_SEEDS:
                     own[phi][eta] = count
                 count += 1

@@ -181,9 +181,13 @@ def seeds_from_et(et, ne):
             v = et[p][e]
             if not mask[p][e] or v <= SEED_THR:
                 continue
-            strict = [at(p - 1, e - 1), at(p - 1, e), at(p - 1, e + 1), at(p, e - 1)]
-            loose = [at(p, e + 1), at(p + 1, e - 1), at(p + 1, e), at(p + 1, e + 1)]
-            if all(x < v for x in strict) and all(x <= v for x in loose):
+            # An earlier neighbour in raster order must be lower, a later one lower or equal
+            earlier = [(dp, de) for dp in (-1, 0, 1) for de in (-1, 0, 1)
+                       if ((p + dp) % NUM_PHI, e + de) < (p, e)]
+            later = [(dp, de) for dp in (-1, 0, 1) for de in (-1, 0, 1)
+                     if (dp, de) != (0, 0) and (dp, de) not in earlier]
+            if all(at(p + dp, e + de) < v for dp, de in earlier) and \
+                    all(at(p + dp, e + de) <= v for dp, de in later):
                 if count < 64:
                     labels[p][e] = count
                 count += 1
