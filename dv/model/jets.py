@@ -79,7 +79,9 @@ def sliding_max(values, lo, hi, axis):
 
 
 def local_maxima(key):
-    """Seed tie rule over the 9x9 box of centres: earlier strictly lower, later lower or equal."""
+    """Tie rule by relative position over the 9x9 box of centres: rows before and centres to
+    the left strictly lower, rows after and centres to the right lower or equal. Unlike the
+    seeds, the jets keep it at the seam, where the row bit of the key decides."""
     across = sliding_max(key, -JET_HALF, JET_HALF, axis=1)
     earlier_rows = sliding_max(across, -JET_HALF, -1, axis=0)
     later_rows = sliding_max(across, 1, JET_HALF, axis=0)
