@@ -356,9 +356,12 @@ Seed tie rule at the seam
 
 A seed beats its eight neighbours in raster order (Seeds and the mask section of the specification).
 An earlier neighbour must be strictly lower and a later one lower or equal. A centre in row 0 may
-therefore equal its neighbours in row 71, and a centre in row 71 must beat those in row 0. These
-cases run in both builds with the thresholds below the plateau values, and the expansion compares
-each event's seeds with the planned ones:
+therefore equal its neighbours in row 71, and a centre in row 71 must beat those in row 0. The cases
+``closed_plateaus`` and ``small_closed_plateaus`` (19 events each) run these images in both builds
+with the thresholds below the plateau values. The expansion compares each event's seeds with the
+planned ones, requires one cluster per seed and no unclustered ET, and checks that a seed set one
+tie away (a seed dropped, moved to an equal neighbour or joined by one) gives another frame, so the
+scoreboard's frame compare pins the seeds:
 
 * every tower saturated, one seed at row 0 and eta 0
 * rings of equal towers at one eta, one seed at row 0 of every ring that no equal ring touches
@@ -372,7 +375,12 @@ each event's seeds with the planned ones:
 * a saturated band over all 72 rows, one seed at row 0 and the band's lowest eta
 * the band with its seam rows masked, one seed at the first unmasked row after them
 
-The seed and sweep unit bench carries the same images under the same rule.
+The seed and sweep unit bench (``make test-unit-sweep``) adds twelve seam images after its random
+events (every tower saturated, even rings at eta 0, an inner eta and the last eta, rings with one
+tower a count higher or lower at the seam and in the middle, the plateau over rows 70 to 1 and two
+saturated bands over every row), each with seed positions worked by hand that its generator checks
+against its own model. An assertion at the end of ``cct_seed`` checks every seed against the rule
+written from the phi numbers of the three rows rather than from the seam flags of the compare.
 
 Sweeps and queue
 ~~~~~~~~~~~~~~~~
@@ -615,8 +623,10 @@ parameters or constant tables: ``crc_state_taps`` and ``crc_data_taps`` in ``cct
 cover point                   holds when
 ============================  ================================================================
 ``cover_seam_cluster``        a queue readout label of row 71 is also found beside it in row 0
-``cover_plateau_seed``        a seed equals a neighbour that the tie rule compares with
-                              greater-or-equal (``cct_seed``)
+``cover_plateau_seed``        a seed equals a later neighbour (``cct_seed``)
+``cover_seam_tie_seed``       a seed in row 0 equals a neighbour in row 71 (``cct_seed``)
+``cover_seam_tie_loss``       a row-71 maximum is stopped only by an equal tower in row 0
+                              (``cct_seed``)
 ``cover_budget_exhausted``    the queue reports an unconverged event
 ``cover_seed_overflow``       the seed finder reports more than 64 seeds
 ``cover_saturated_tower``     a calibrated row carries a saturated tower
@@ -626,7 +636,7 @@ cover point                   holds when
 ``cover_commit_at_boundary``  a pending commit is applied at T0
 ============================  ================================================================
 
-The cover points sit in ``cct_top``, except ``cover_plateau_seed``.
+The cover points sit in ``cct_top``, except the three of ``cct_seed``.
 
 Proofs
 ------
@@ -652,7 +662,8 @@ proof                               depth  properties
 ``pileup``                          5      the 88-row replay of each event once, 77 cycles after its
                                            first row
 ``seed``                            5      the 72 label rows and 72 delay-line rows once, from 11
-                                           cycles after the first replay row
+                                           cycles after the first replay row, and the seeds of
+                                           every row by the raster-order rule (4 eta, free towers)
 ``sweep_pass1`` to ``sweep_pass4``  5      the 72 rows once, the first 44, 41, 41 and 3 cycles after
                                            the first input row
 ``split_delay``                     5      readout rows one cycle after the final labels, one event
