@@ -1,7 +1,7 @@
 import numpy as np
 
 from . import registers as reg
-from .build import ET_MAX, NUM_PHI, NUM_SEGMENTS
+from .build import ET_MAX, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS
 from .event import EventSettings, frame_beats, process_event
 from .events import showers_event
 from .link import MODE_CRC
@@ -607,6 +607,115 @@ def closed_plateaus_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# TIES ACROSS THE SEAM
+
+SEAM_ETA = 10  # ring 10 and the four above it exist in both builds
+MARKER = 30  # in the mask, below SEED_THR and not below PU_CUT
+
+
+def lone_seeds(image, count):
+    """Single towers two rows and two rings apart in rows 20 to 34, each a seed of its own."""
+    cells = [(phi, eta) for phi in range(20, 36, 2) for eta in range(0, 16, 2)][:count]
+    for cell in cells:
+        image[cell] = 100
+    return cells
+
+
+def seam_ties(ne):
+    """Patterns whose seeds change when they cross the phi seam, each next to the same pattern
+    rotated away from it, with the seeds of the tie rule by raster order and the unclustered ET
+    of the event."""
+    e = SEAM_ETA
+    events = []
+
+    # Saturated column one tower wide
+    for rows, seeds in (([70, 71, 0], [0, 70]), ([10, 11, 12], [10])):
+        image = blank(ne)
+        image[rows, e] = SAT
+        events.append((image, [(phi, e) for phi in seeds], 0))
+
+    # Band of three rings over eighteen rows. A seed in row 1 in place of row 0 would give the
+    # same frame, so a marker tower two rings beyond the band in its last row enters the 9x9 box
+    # of the seed in row 1 alone.
+    for rows, seeds in ((list(range(60, 72)) + list(range(6)), [0, 60]),
+                        (list(range(20, 38)), [20])):
+        image = blank(ne)
+        image[np.ix_(rows, range(e, e + 3))] = 300
+        image[rows[-1], e + 4] = MARKER
+        events.append((image, [(phi, e) for phi in seeds], MARKER))
+
+    # Even ring with one dark tower
+    for dark, seeds in ((36, [0, 37]), (0, [1])):
+        image = even_ring(ne, e)
+        image[dark, e] = 0
+        events.append((image, [(phi, e) for phi in seeds], 0))
+
+    # Equal pair. A seed on either tower gives the same cluster, so a marker tower four rows
+    # after the pair enters the 9x9 box of the seed on the second tower alone.
+    for rows, seed in (([71, 0], 0), ([10, 11], 10)):
+        image = blank(ne)
+        image[rows, e] = 300
+        image[rows[1] + 4, e] = MARKER
+        events.append((image, [(seed, e)], MARKER))
+
+    # Equal diagonal pair beside a higher tower
+    for first, seeds in ((71, [(1, e + 2)]), (10, [(10, e), (12, e + 2)])):
+        image = blank(ne)
+        image[first, e] = 300
+        image[(first + 1) % NUM_PHI, e + 1] = 300
+        image[(first + 2) % NUM_PHI, e + 2] = 400
+        events.append((image, seeds, 0))
+
+    # The saturated column among lone seeds, at 65 seeds across the seam and at 64 away from
+    # it, then at 66 across the seam. The seeds in row 71 come last in raster order.
+    for rows, column, tail in (([70, 71, 0], [0, 70], [14]), ([10, 11, 12], [10], [14]),
+                               ([70, 71, 0], [0, 70], [12, 14])):
+        image = blank(ne)
+        image[rows, e] = SAT
+        seeds = lone_seeds(image, 62)
+        for eta in tail:
+            image[71, eta] = 100
+        seeds = sorted(seeds + [(phi, e) for phi in column] + [(71, eta) for eta in tail])
+        unlabelled = seeds[MAX_SEEDS:]
+        events.append((image, seeds, int(sum(image[cell] for cell in unlabelled))))
+    return events
+
+
+def check_seam(ne, events):
+    """Every event must give its planned seeds, one cluster per labelled seed, the planned
+    unclustered ET and the seed-overflow flag only past 64 seeds. No cluster reaches 65535, so
+    the et fields of the frame and its unclustered ET add up to its total ET."""
+    for number, (image, seeds, unclustered) in enumerate(events):
+        result = evaluate(image, settings_with(ne, {}))
+        clustered = sum(c.energy for c in result.clusters)
+        if result.seed_positions != seeds or len(result.clusters) != min(len(seeds), MAX_SEEDS) \
+                or result.seed_overflow != (len(seeds) > MAX_SEEDS) \
+                or result.unclustered_et != unclustered or result.unconverged:
+            raise ValueError(f"seam tie {number}: seeds {result.seed_positions}, planned {seeds}, "
+                             f"unclustered ET {result.unclustered_et}, planned {unclustered}")
+        if any(c.et != c.energy for c in result.clusters) \
+                or clustered + result.unclustered_et != result.total_et:
+            raise ValueError(f"seam tie {number}: ET {clustered} + {result.unclustered_et} "
+                             f"against {result.total_et}")
+
+
+def seam_ties_case(sc, count):
+    """Saturated columns, bands, rings with a dark tower, equal pairs and diagonal pairs across
+    the phi seam and away from it, and the saturated column at the seed limit."""
+    ne = sc.build.num_eta
+    events = seam_ties(ne)
+    if count != len(events):
+        raise ValueError(f"the seam ties fill {len(events)} events, the case asks {count}")
+    check_seam(ne, events)
+    first_h = sc.setup(sc.options)
+    images = [image.astype(np.uint16) for image, _, _ in events]
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 950), images=images)
+    for t0, (_, seeds, _) in zip(t0s, events):
+        sc.intended[t0] = 0
+        sc.seed_plan[t0] = seeds
+    sc.finish(t0s[-1])
+
+
 # MISSING-ET DIRECTIONS
 
 def angle_branches(x, y):
@@ -797,4 +906,5 @@ PATH_CASES = {
     "jet_ties": jet_ties_case,
     "ring_centroids": ring_centroids_case,
     "closed_plateaus": closed_plateaus_case,
+    "seam_ties": seam_ties_case,
 }

@@ -6,7 +6,7 @@ import numpy as np
 from . import far_selftest, meeting_selftest
 from . import registers as reg
 from .block import BlockModel
-from .build import BUILDS, ID_VALUE, NUM_PHI
+from .build import BUILDS, ID_VALUE, MAX_SEEDS, NUM_PHI
 from .check import CheckReport, check_event, check_seeds, raster_seeds
 from .event import (EventSettings, ScheduleError, calibrate, find_seeds, frame_beats,
                     process_event, queue_candidates, pass_order, run_queue, subtract,
@@ -207,6 +207,24 @@ def test_closed_plateaus_at_the_ports():
         (0, [(0, 1)]), (12, [(70, 20), (71, 20)]), (15, [(0, 20)]), (17, [(1, 20)])]
     assert unseen_moves(16, closed_plateaus(16)) == [
         (12, [(70, 8), (71, 8)]), (15, [(0, 8)]), (17, [(1, 8)])]
+
+
+def test_seam_ties_at_the_ports():
+    # Only seeds past the 64th of the events at the seed limit can move unseen, because they take
+    # no label and the flag is set either way: row 71 at eta 10 joining as the 65th seed, and
+    # either seed of row 71 left out of the event with 66.
+    from .path_cases import check_seam, seam_ties, unseen_moves
+    for ne in (40, 16):
+        events = seam_ties(ne)
+        check_seam(ne, events)
+        plain = [(image, seeds, None) for image, seeds, _ in events]
+        moved = [(number, sorted(set(other) ^ set(events[number][1])))
+                 for number, other in unseen_moves(ne, plain)]
+        assert moved == [(10, [(71, 10)])] * 2 + [(12, [(71, 10)])] * 2 \
+            + [(12, [(71, 12)]), (12, [(71, 14)])], moved
+        assert events[10][1][MAX_SEEDS:] == [(71, 14)]
+        assert events[11][1][-1] == (71, 14) and len(events[11][1]) == MAX_SEEDS
+        assert events[12][1][MAX_SEEDS:] == [(71, 12), (71, 14)]
 
 
 # SWEEPS AND QUEUE
