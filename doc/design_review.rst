@@ -12,7 +12,8 @@ far towers merged by label, and a queued bit against duplicate queue pushes) wer
 proposal, which gave rows 31, 35 and 41 to 43, and the notes of the jet key and of the far towers
 were then reviewed on their own, which gave rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults
 found by top-level cases written from the specification. Rows 47 to 49 come from a review of the RTL
-against the coding rules.
+against the coding rules. Rows 50 to 52 come from a review of the seed tie rule by raster order
+across the phi seam, made from the requirements and the architecture notes alone.
 
 .. list-table::
    :header-rows: 1
@@ -488,3 +489,40 @@ against the coding rules.
        ``small_reset_cut_edges``, ``small_reset_pending``, ``small_reset_tables``,
        ``small_reset_transfer`` and ``small_status`` pass with the change (``dv/tb/run_top.sh`` on
        the small build of ``make tb-build``).
+   * - 50
+     - A saturated column over rows 70, 71 and 0 gives seeds at rows 70 and 0 under the raster
+       order, two rows apart, so the split shares all three towers and one shower gives two clusters
+       of about half its ET. A band over rows 60 to 5 gives seeds at rows 0 and 60, and a ring with
+       one dark tower at row 36 gives seeds at rows 0 and 37, where each pattern rotated away from
+       the seam gives one. With 63 seeds elsewhere the extra seed leaves the last seed in raster
+       order without a label.
+     - medium
+     - None in the RTL. No local rule gives one seed both to a closed ring and to a plateau that
+       only crosses the seam, and the closed ring lost its whole event. The cost and a
+       component-level remedy (flag a row-0 seed that passes only on an equal row-71 neighbour, and
+       drop it in the split and the properties where its component holds a higher label) are in the
+       architecture notes, "Seed tie rule", and in the known issues.
+     - ``seam_ties`` and ``small_seam_ties`` (``make test-top``) run each pattern at the seam and
+       rotated away from it, with the planned seeds pinned by the frame, and the column beside 63
+       and 64 other seeds with the seed-overflow flag and counter.
+   * - 51
+     - An equal diagonal pair at (71, e) and (0, e+1) beside a higher tower at (1, e+2) gives no
+       seed for the pair, and an equal pair at (71, e) and (0, e) moves its seed to row 0, so the
+       sharing window, shape and isolation move by one row. Rotated to rows 10 to 12 the first
+       pattern gives two seeds and the second its seed at the upper row. Seeds are not invariant
+       under a rotation in phi.
+     - low
+     - The specification ("Seeds and the mask") states that seeds are not invariant under a
+       rotation in phi where equal ET meets across the seam, and the architecture notes list the
+       cases.
+     - ``seam_ties`` and ``small_seam_ties`` (``make test-top``), each pattern at the seam and at
+       rows 10 to 12.
+   * - 52
+     - The figures of the architecture notes (convergence, the queue study and the far-label
+       counts) came from model runs under the rule by relative position, and the list of design
+       decisions did not name the seed rule.
+     - low
+     - The seed rule is one of the decisions in the architecture notes. ``make test-convergence``
+       runs on the new rule on the set that chose the break rows and on a second set, and the
+       README gives both.
+     - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``.

@@ -375,6 +375,16 @@ scoreboard's frame compare pins the seeds:
 * a saturated band over all 72 rows, one seed at row 0 and the band's lowest eta
 * the band with its seam rows masked, one seed at the first unmasked row after them
 
+``seam_ties`` and ``small_seam_ties`` (13 events each) run the patterns that behave differently at
+the seam, each followed by the same pattern rotated to rows 10 to 12 or rows 20 to 37: a saturated
+column over rows 70, 71 and 0, a band over rows 60 to 5, a ring with one dark tower, an equal pair
+across the seam, and an equal diagonal pair beside a higher tower. The column also goes beside 63
+and 64 other seeds, where the last seeds in raster order get no label and the seed-overflow flag and
+counter are set, against 64 seeds with the column away from the seam. Two events carry a marker
+tower of ET 30 inside one candidate seed's 9x9 box, so that the frame tells the planned seed from
+its equal neighbour. Among the seeds past the 64th, some moves cannot be seen at the ports, and
+the self-test lists them.
+
 The seed and sweep unit bench (``make test-unit-sweep``) adds twelve seam images after its random
 events (every tower saturated, even rings at eta 0, an inner eta and the last eta, rings with one
 tower a count higher or lower at the seam and in the middle, the plateau over rows 70 to 1 and two
