@@ -122,11 +122,11 @@ identical apart from source positions.
 | `cct_queue` (two engines, three copies) | +888 ps | `make synth-unit UNIT=cct_queue` |
 | `cct_split` (with the divider) | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
 | `cct_jet` | +895 ps | `make synth-unit UNIT=cct_jet` |
-| `cct_ingest` | not run on this RTL, last run before the deskew valid bits moved to a register with reset | `make synth-unit UNIT=cct_ingest` |
-| `cct_csr_spy` | not run on this RTL, last run before the spy event and frame-report fixes and the reset gating of the register enables | `make synth-unit UNIT=cct_csr_spy` |
-| `cct_props` | not run on this RTL, last run before its parts gained default types and a packed gather window | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_sums` | not run on this RTL, last run before the trig table was generated as OR-ed rows | `make synth-unit UNIT=cct_sums` |
-| `cct_sort_out` | not run on this RTL, last run before the bank clear fix and the cluster count parameter | `make synth-unit UNIT=cct_sort_out` |
+| `cct_ingest` | +1,482 ps | `make synth-unit UNIT=cct_ingest` |
+| `cct_csr_spy` | +643 ps | `make synth-unit UNIT=cct_csr_spy` |
+| `cct_props` | not run on this RTL, stopped after 20 minutes to leave memory to two layouts in detailed routing | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
+| `cct_sums` | +287 ps | `make synth-unit UNIT=cct_sums` |
+| `cct_sort_out` (with the jet and sums store) | +1,169 ps | `make synth-unit UNIT=cct_sort_out` |
 | whole small build | not run on this RTL, last run before the reset gating of the register enables and the seed tie rule at the phi seam | `make synth-small` |
 | whole large build | not run on this RTL, last run before the jet peak key and the far-tower label slots | `make synth-large` |
 
@@ -155,7 +155,7 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_props_seeds` | small build | not run, floorplan only | | | | | | |
 | `cct_calib` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_jet` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
-| `cct_props_gather` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
+| `cct_props_gather` | 4 eta, 1 lane | 27,746 | 9,198 um<sup>2</sup> | 45 % | +467 / +1,464 ps | +54 / +23 ps | 0 | 116 min, 8.8 GB |
 | `cct_queue_frame` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_csr_spy` | 8 eta, 2 lanes | not run | | | | | | |
 | `cct_props_far` | 8 eta, 2 lanes, 8 labels | not run, floorplan only | | | | | | |
