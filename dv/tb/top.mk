@@ -25,23 +25,35 @@ TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk
 TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS=$(JOBS) \
 	TB_DIR=$(TB_DIR) TB_CASES=$(TB_CASES) dv/tb/run_top.sh
 
-# Missing-ET accuracy of the expanded events, printed whether or not the simulation passed. A
-# summary older than the stimulus is left from an earlier expansion and is not used.
+# Missing-ET accuracy of the expanded events, printed whether or not the simulation passed, and
+# failing where an event is beyond either tolerance. A summary older than the stimulus is left from
+# an earlier expansion and is not used.
 MET_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
-	&& awk '/^missing ET (magnitude|angle):/ {print; found++} END {exit found != 2}' \
-	  $(TB_CASES)/$(1)/summary.txt \
-	|| { echo "$(1): no missing-ET accuracy from this expansion in $(TB_CASES)/$(1)"; false; }
+	&& awk '/^missing ET (magnitude|angle):/ {print; found++; if (/NOT MET/) missed++} \
+	  END {exit found != 2 || missed}' $(TB_CASES)/$(1)/summary.txt \
+	|| { echo "$(1): missing-ET target not met, or no accuracy from this expansion in" \
+	  "$(TB_CASES)/$(1)"; false; }
 
-# Centroid accuracy and the scipy check, each with the entries listed under it, and the same age
-# check
+# Centroid accuracy and the scipy check, each with the entries listed under it and the same age
+# check, failing on a centroid beyond 1/16 tower or a failed check
 CLUSTER_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
-	&& awk '/^(centroids|scipy check): / {print; found++; listed = 1; next} \
-	  listed && /^  / {print; next} {listed = 0} END {exit found != 2}' \
+	&& awk '/^centroids: / && !/ 0 beyond 1\/16/ {missed++} \
+	  /^scipy check: / && !/ 0 failures/ {missed++} \
+	  /^(centroids|scipy check): / {print; found++; listed = 1; next} \
+	  listed && /^  / {print; next} {listed = 0} END {exit found != 2 || missed}' \
 	  $(TB_CASES)/$(1)/summary.txt \
-	|| { echo "$(1): no centroid accuracy or scipy check from this expansion in $(TB_CASES)/$(1)"; \
-	  false; }
+	|| { echo "$(1): centroid target not met, scipy check failed, or no report from this" \
+	  "expansion in $(TB_CASES)/$(1)"; false; }
+
+# Convergence against the target, failing while it is not met
+CONVERGENCE_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
+	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
+	&& awk '/^convergence / {found = 1; if (/NOT MET/) missed = 1} END {exit !found || missed}' \
+	  $(TB_CASES)/$(1)/summary.txt \
+	|| { echo "$(1): convergence target not met, or no figure from this expansion in" \
+	  "$(TB_CASES)/$(1)"; false; }
 
 # Events with the far-drop flag among the expanded events, with the same age check
 FAR_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
@@ -90,7 +102,8 @@ test-convergence: tb-build
 	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE); status=$$?; \
 	  $(call CLUSTER_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
-	  $(call FAR_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
+	  $(call FAR_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
+	  $(call CONVERGENCE_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
 
 # COVERAGE BUILDS
 # Line, branch and cover-point counters, in folders of their own so that the long runs above keep
