@@ -215,7 +215,8 @@ sines:
   (CORDIC, under Energy sums), and such events are counted as not compared
 
 Misses of the centroid and missing-ET targets, and a convergence below its target, are listed in
-``summary.txt`` and fail the expansion only with ``--strict``, which no make target passes.
+``summary.txt``. The long-run targets fail on them (Long runs), while the expansion itself fails on
+them only with ``--strict``.
 
 When the model loads, it steps the sweep schedule row by row and fails if a pass reads a row in or
 before the cycle its predecessor writes it, needs its seam row before it is written, or loses a row
@@ -592,11 +593,12 @@ figures.
   It fails on any check, when no frame arrives, and when the convergence figure is missing.
 
 Each target also prints the missing-ET lines and the count of far-drop events from ``summary.txt``,
-and fails if they are missing or older than the stimulus. ``test-convergence`` appends the
-convergence figure and the unconverged events to its ``measure.txt``. The frame headers are compared
-with the model, and the figure of the model therefore holds for the design. The convergence target
-(99.9 %), the centroid target and the missing-ET targets do not fail a run, and the README compares
-each figure with its target.
+and ``test-showers`` and ``test-convergence`` print the centroid line and the SciPy check. A target
+fails if a line is missing or older than the stimulus, if an event is beyond a missing-ET
+tolerance, if a centroid is beyond 1/16 tower, or if the SciPy check reports a failure.
+``test-convergence`` appends the convergence figure and the unconverged events to its
+``measure.txt`` and fails while convergence is below the 99.9 % target. The frame headers are
+compared with the model, and the figure of the model therefore holds for the design.
 
 A second 10,000-event high-occupancy set (``occupancy_holdout_10k``), with the same options and a
 generator seed fixed before its first expansion, runs as ``make test-convergence HOLDOUT=1``.
