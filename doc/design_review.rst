@@ -503,7 +503,8 @@ across the phi seam, made from the requirements and the architecture notes alone
        drop it in the split and the properties where its component holds a higher label) are in the
        architecture notes, "Seed tie rule", and in the known issues.
      - ``seam_ties`` and ``small_seam_ties`` (``make test-top``) run each pattern at the seam and
-       rotated away from it, with the planned seeds pinned by the frame, and the column beside 63
+       rotated away from it, with the planned seeds pinned by the frame (a seed set one tie away
+       gives another frame, apart from moves among seeds past the 64th), and the column beside 63
        and 64 other seeds with the seed-overflow flag and counter.
    * - 51
      - An equal diagonal pair at (71, e) and (0, e+1) beside a higher tower at (1, e+2) gives no

@@ -734,7 +734,7 @@ window centre.
   ``W * 2^32 + C * 2^19 + X * 2 + B``. No part saturates, and a saturated tower counts 8191 in
   every part.
 * A centre is a local maximum when its key beats the keys of every other centre in the 9x9 box
-  around it with the seed tie rule by relative position. Centres in rows ``p-4`` to ``p-1``, and
+  around it with the tie rule by relative position. Centres in rows ``p-4`` to ``p-1``, and
   centres of row p at ``e-4`` to ``e-1``, must have a strictly lower key. Centres in rows
   ``p+1`` to ``p+4``, and centres of row p at ``e+1`` to ``e+4``, must have a lower or equal
   key. The tie rule therefore decides only between centres whose four parts are all equal.

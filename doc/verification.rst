@@ -195,6 +195,10 @@ the sweep function of the model. An event that the model reports converged is ch
 * The final labels must be a fixed point, and four more sweeps (forward from the pass-3 break row
   and from row 0, reverse from the pass-4 break row and from row 71) must change nothing.
 
+On every event a brute-force search over the towers, written apart from the model's seed finder,
+compares each neighbour by raster order and must give the model's seed positions, seed-overflow
+flag and initial labels (``check_seeds``).
+
 An event reported unconverged must differ from the merged components. On all events labels must only
 grow from pass to pass and in the queue and stay inside the mask, and the clusters' full-width E
 plus the unclustered ET must equal the total ET. Each centroid must be the correctly rounded value
