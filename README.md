@@ -90,8 +90,8 @@ figures. No release is marked (known issues).
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,654 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
-| convergence, set of generator seed 202, which chose the break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed | `make test-convergence` |
-| convergence, second set, which chose nothing | at least 99.9 % on the high-occupancy set | not run | `make test-convergence HOLDOUT=1` |
+| convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence` |
+| convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
 | far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy, 0 of 20,000 shower and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
 | centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
