@@ -345,7 +345,7 @@ Queue pushes
 
 Every unconverged event of the high-occupancy set issues all 80 pops. We measured in the model
 where those pops go and what three changes to the pushes would give. The figures cover all
-10,000 events of the set and come from these runs:
+10,000 events of the set under the seed tie rule of these notes and come from these runs:
 
 .. code-block:: sh
 
@@ -374,12 +374,12 @@ The unchanged queue (variant ``fifo``) gives the 13 unconverged events of
      - 11
      - 166
    * - all 10,000
-     - 19,304
-     - 8,623
+     - 19,301
+     - 8,622
      - 1
      - 2,023
      - 57
-     - 6,543
+     - 6,542
 
 "Other" is a tower pushed by a pop whose remaining neighbours were already at or above its new
 label by the time it was popped. The 13 events have 9 to 28 empty pops each.

@@ -379,7 +379,7 @@ across the phi seam, made from the requirements and the architecture notes alone
        tower whose entry issues meanwhile writes the bit back, so the tower is never pushed again
        and the event ends unconverged where pops done one after another converge.
      - high
-     - No queued bit is built. The study of the queue model found one duplicate push in 19,304
+     - No queued bit is built. The study of the queue model found one duplicate push in 19,301
        pops of the high-occupancy set, and the queued bit, a drop of entries known to be useless
        without a frame read, and serving higher labels first each leave the same 13 events
        unconverged (Queue pushes in the architecture notes).
