@@ -84,22 +84,22 @@ figures. No release is marked (known issues).
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640 cycles, no variation | L = 630 in both builds on every frame of the 131 CI cases, variation 0. Of the 5,711 frames 5,654 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
+| latency | at most 640 cycles, no variation | L = 630 in both builds on every frame of the 135 CI cases, variation 0. Of the 5,775 frames 5,718 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
-| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,654 exact frames of the CI cases, both builds | `make test-top` |
+| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles, every event converged | `make test-showers` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,718 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence` |
 | convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
-| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of 10,000 high-occupancy, 0 of 20,000 shower and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` |
-| centroids | within 1/16 tower of a float model | 0 of 289,562 high-occupancy clusters beyond 1/16 tower (largest 0.034) and 0 of 52,942 shower clusters (largest 0.033) | `make test-convergence`, `make test-showers` |
-| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged high-occupancy events and all 20,000 shower events | `make test-convergence`, `make test-showers` |
-| missing ET | magnitude within 2 LSB, angle within one table step | worst 0.501 counts and 0.582 angle units (one step is 14.2) on the high-occupancy set, 0.501 counts and 0.585 units on the showers, against NumPy float sums with exact cosines | `make test-convergence`, `make test-showers` |
-| coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (737 of 746), 98.7 % of branches (995 of 1,008), all 9 cover points, five exclusions with reasons | `make coverage` |
-| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26), 270 s of proof time | `make formal` |
-| mutants | every row caught or proved equivalent, at most two waived | 84 rows, 80 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
-| CI time | half an hour | 1,283 s of wall time and 4,432 s of processor time on four cores (`taskset -c 4-7`) shared with other jobs, every target passing. Wall and processor time per target: lint 32 and 64 s, elab 177 and 224 s, test 466 and 1,815 s, formal 87 and 313 s, coverage 5 and 5 s, mutants 516 and 2,011 s | `.ci/run` |
+| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of each 10,000 high-occupancy set, 0 of 20,000 shower and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
+| centroids | within 1/16 tower of a float model | 0 beyond 1/16 tower of 289,561 and 289,146 clusters of the two high-occupancy sets (largest 0.034 in each) and of 52,942 shower clusters (largest 0.033) | `make test-convergence` (both sets), `make test-showers` |
+| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 and 9,980 converged events of the two high-occupancy sets and on all 20,000 shower events | `make test-convergence` (both sets), `make test-showers` |
+| missing ET | magnitude within 2 LSB, angle within one table step | worst 0.502 counts and 0.585 angle units (one step is 14.2) over both high-occupancy sets, the showers and the mixed set, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
+| coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (739 of 748), 98.7 % of branches (999 of 1,012), all 11 cover points, five exclusions with reasons | `make coverage` |
+| formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
+| mutants | every row caught or proved equivalent, at most two waived | 91 rows, 87 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
+| CI time | half an hour | 3,384 s of wall time and 6,371 s of processor time on four cores (`taskset -c 0-3`) shared with two layouts and four long simulations, every target passing. Wall and processor time per target: lint 102 and 85 s, elab 443 and 284 s, test 1,244 and 2,477 s, formal 226 and 506 s, coverage 9 and 8 s, mutants 1,360 and 3,011 s | `.ci/run` |
 
 ## Synthesis
 
