@@ -208,17 +208,21 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
   rule at the phi seam (gate-level table).
 - Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
   last synthesized before the seed tie rule at the phi seam (synthesis table).
-- Convergence is 99.87 % against 99.9 %, because every unconverged event uses all 80 pops
-  (architecture notes, Queue pushes).
-- CI on two cores is estimated at about 37 minutes, half the processor time of `.ci/run`, because
-  the unit and mutant builds take most of it. The aim is half an hour.
-- `queue_copies_large` took 467 s of its 600 s limit on two loaded cores, so it can time out.
+- Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
+  that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
+  (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
+- CI on two cores is estimated at about 53 minutes, half the processor time of the last `.ci/run`
+  (6,371 s on a machine shared with two layouts, which inflates it), against the half-hour aim,
+  because the unit tests, the top-level cases and the mutant copies take most of it.
+- `queue_copies_large` has taken up to 467 s of its 600 s limit on two loaded cores (224 s in the
+  last CI run), so a heavily loaded machine can time it out.
 - Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
   `CNT_FAR_DROP`, because a row has eight label slots.
-- Seeds of plateaus that close round phi come from the tie rule by raster position, which the CI
-  and long-run figures above do not include.
-- A plateau that crosses the seam without closing gives two seeds in one component (rows 70 and
-  0), because no local rule can tell it from a closed ring.
+- A plateau of three or more rows that crosses the phi seam without closing gives a second seed in
+  row 0 (a saturated column over rows 70 to 0 gives two clusters of half its ET), and equal ET
+  across the seam gives other seeds than the same pattern rotated in phi, because no local tie
+  rule can tell such a plateau from one that closes round phi (architecture notes, Seed tie rule).
+  The component-level remedy described there is not built.
 - Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
   because the shares carry four fraction bits.
 - The missing-ET angle is compared only at float magnitudes of one count or more, because below
