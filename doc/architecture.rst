@@ -515,11 +515,10 @@ within each row:
      - 7 (maximum)
      - 85 and 85
 
-Of the 720,000 high-occupancy rows, 19,737 hold four runs, 4,861 five, 894 six, 159 seven, 18
-eight and one nine. By distinct far labels the same rows hold 334,034 one, 102,859 two, 9,281
-three, 235 four and 2 five. Each further label is rarer than the one before by a growing factor
-(3.2, 11.1, 39.5 and 117.5). The showers hold at most two labels in a row. With three run records
-per row, 8,028 high-occupancy and 2,367 mixed events would lose far-tower energy.
+Of the 720,000 high-occupancy rows, 19,744 hold four runs, 4,859 five, 896 six, 159 seven, 18
+eight and one nine, and no row holds more than five far labels. The showers hold at most two
+labels in a row, so eight label slots per row leave a margin of three over the worst row of the
+sets.
 
 The eta width allows far more. A converged event has at most 20 runs in a row of the large build
 (8 in the small build), because touching mask towers carry one label, and an unconverged event up
