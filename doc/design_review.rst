@@ -525,5 +525,7 @@ across the phi seam, made from the requirements and the architecture notes alone
      - low
      - The seed rule is one of the decisions in the architecture notes. ``make test-convergence``
        runs on the new rule on the set that chose the break rows and on a second set, and the
-       README gives both.
-     - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``.
+       README gives both. The queue study and the far-record study ran again under the new rule,
+       and the architecture notes give their figures (a few pops and rows moved, no conclusion).
+     - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``,
+       ``python3 -m dv.model.queue_study`` and ``python3 -m dv.model.far_study``.
