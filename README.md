@@ -148,6 +148,7 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_split` | 4 eta, 1 lane | 25,589 | 9,905 um<sup>2</sup> | 43 % | +895 / +1,497 ps | +51 / +20 ps | 0 | 114 min, 9.3 GB |
 | `cct_pileup` | 8 eta, 2 lanes, 20 ps hold margin | 25,922 | 9,374 um<sup>2</sup> | 42 % | +1,027 / +1,779 ps | +62 / +15 ps | 0 | 65 min, 9.4 GB |
 | `cct_split_delay` | small build | 26,384 | 19,200 um<sup>2</sup> | 44 % | +882 / +1,373 ps | +61 / +49 ps | 0 | 195 min, 10.4 GB |
+| `cct_props_gather` | 4 eta, 1 lane | 27,746 | 9,198 um<sup>2</sup> | 45 % | +467 / +1,464 ps | +54 / +23 ps | 0 | 116 min, 8.8 GB |
 | `cct_sums` | small build | 31,568 | 9,888 um<sup>2</sup> | 43 % | +335 / +1,420 ps | +47 / +20 ps | 0 | 126 min, 9.6 GB |
 | `cct_seed` | small build | not run on this RTL, laid out before the seed tie rule at the phi seam | | | | | | |
 | `cct_ingest` | small build | not run, floorplan only | | | | | | |
@@ -155,7 +156,6 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_props_seeds` | small build | not run, floorplan only | | | | | | |
 | `cct_calib` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_jet` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
-| `cct_props_gather` | 4 eta, 1 lane | 27,746 | 9,198 um<sup>2</sup> | 45 % | +467 / +1,464 ps | +54 / +23 ps | 0 | 116 min, 8.8 GB |
 | `cct_queue_frame` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_csr_spy` | 8 eta, 2 lanes | not run | | | | | | |
 | `cct_props_far` | 8 eta, 2 lanes, 8 labels | not run, floorplan only | | | | | | |
@@ -202,8 +202,9 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
 ## Known issues
 
 - No release is marked, because the next three items are open and convergence misses its target.
-- Twelve units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
-  laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit.
+- Eleven units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
+  laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, so
+  two run at a time and the runs span several working days.
 - `make gate` has not been run on this RTL, because all netlists it reads predate the seed tie
   rule at the phi seam (gate-level table).
 - Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
