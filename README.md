@@ -203,8 +203,8 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
 
 - No release is marked, because the next three items are open and convergence misses its target.
 - Eleven units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
-  laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, so
-  two run at a time and the runs span several working days.
+  laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, and
+  only two fit the memory at a time.
 - `make gate` has not been run on this RTL, because all netlists it reads predate the seed tie
   rule at the phi seam (gate-level table).
 - Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
