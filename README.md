@@ -186,14 +186,15 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 and macro words at X with the inputs idle, and each control output of `dv/gate/units.txt` must be
 known 200 cycles after reset (700 on the whole netlist). In the Verilator runs each kept unit is
 verilated in a separate process under a plain module name, because Verilator 5.052 flattens a
-hierarchical block whose name is escaped. Every netlist was last made from RTL before the seed
-tie rule at the phi seam, so none of them gives a result for this RTL.
+hierarchical block whose name is escaped. The rows marked not run were last run on RTL before the
+seed tie rule at the phi seam or the reset gating of the register block's enables.
 
 | netlist | check | result | make target |
 | --- | --- | --- | --- |
 | flop models, the platform's in Icarus and ours in Verilator (no RTL) | shift chains | pass | `make gate-flops` |
-| `cct_ingest` of `make synth-unit` | reset withheld, X must be seen | not run on this RTL | `make gate-self` |
-| the nine `GATE_UNITS` of `make synth-unit` (large parameters) | reset from X | not run on this RTL | `make gate-units` |
+| `cct_ingest` of `make synth-unit` | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
+| `cct_ingest`, `cct_sums`, `cct_csr_spy`, `cct_sort_out` and `cct_jet` of `make synth-unit` (large parameters) | reset from X | pass, 14, 1, 17, 4 and 2 outputs known for 200 cycles | `make gate-units GATE_UNITS="cct_ingest cct_sums cct_csr_spy cct_sort_out cct_jet"` |
+| `cct_seed`, `cct_sweep`, `cct_pileup` and `cct_queue_readout` of `make synth-unit` (large parameters) | reset from X | not run on this RTL | `make gate-units` |
 | the 16 `GATE_PARTS` of the small build, with macros | reset from X | not run on this RTL | `make gate-small-units` |
 | the 12 `GATE_TOP_PARTS` of the small build, each inside the RTL top | `small_registers` | not run on this RTL | `make gate-top-units` |
 | whole small build of `make synth-small` | reset from X | not run on this RTL | `make gate-small` |
@@ -205,8 +206,9 @@ tie rule at the phi seam, so none of them gives a result for this RTL.
 - Eleven units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
   laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, and
   only two fit the memory at a time.
-- `make gate` has not been run on this RTL, because all netlists it reads predate the seed tie
-  rule at the phi seam (gate-level table).
+- `make gate` has not been run on this RTL as one target. Its whole-netlist checks need the netlist
+  of `make synth-small`, which needs the machine's memory to itself, and only the unit reset checks
+  in the gate-level table ran beside the layouts.
 - Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
   last synthesized before the seed tie rule at the phi seam (synthesis table).
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
