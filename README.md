@@ -43,13 +43,9 @@ small build (72 by 16 towers, four lanes) shares the RTL, the schedule and L.
   frame. The register map is in the interface specification and the C header in
   `sw/include/cct_regs.h`.
 
-| folder | contents |
-| --- | --- |
-| `rtl/` | RTL, the `large.f` and `small.f` file lists and the trig table generator (`rtl/gen`) |
-| `dv/` | unit and top-level testbenches, reference model, cases, proofs, coverage, mutants, gate-level checks |
-| `doc/` | interface specification, architecture notes, design review, verification notes |
-| `syn/` | synthesis, timing and layout scripts for ASAP7 |
-| `sw/include/` | register header |
+RTL and its file lists are in `rtl/`, testbenches, model, cases, proofs, coverage, mutants and
+gate-level checks in `dv/`, the documents in `doc/`, synthesis and layout scripts in `syn/` and the
+register header in `sw/include/`.
 
 ## Building and testing
 
@@ -103,15 +99,13 @@ figures. No release is marked (known issues).
 
 ## Synthesis
 
-`make synth-unit` maps one unit with its RAMs as flops. `make synth` maps each kept unit of a
-build in a separate Yosys process (`SYNTH_JOBS` at a time, to bound memory), tiles each RAM over
-4,096 bits onto `fakeregfile` macros and times the joined netlist in OpenSTA. Timing is pre-layout
-at the ASAP7 RVT slow corner on data pins only. The reset is left to layout, because it is one
-unbuffered net until the reset tree is built. A synthesis or layout row stands for this RTL only
-where the unit's sources have changed since its run in named widths, comments and the place of
-assertions alone. Assertions sit under `` `ifndef SYNTHESIS ``, the named widths keep their values,
-and the Yosys RTLIL of both builds was compared across the width and comment edits and found
-identical apart from source positions.
+`make synth-unit` maps one unit with its RAMs as flops, and `make synth` maps each kept unit of a
+build in its own Yosys process, tiles each RAM over 4,096 bits onto `fakeregfile` macros and times
+the joined netlist in OpenSTA. Timing is pre-layout at the ASAP7 RVT slow corner on data pins
+only, because the reset is one unbuffered net until layout builds its tree. A row stands for this
+RTL where the unit's sources are unchanged since its run, or changed only in comments, named widths
+that keep their values and assertions under `` `ifndef SYNTHESIS `` (Yosys RTLIL of both builds
+compared identical apart from source positions).
 
 | unit | worst setup slack at 2.5 ns | make target |
 | --- | --- | --- |
