@@ -138,7 +138,7 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_queue_readout` | small build | 2,685 | 854 um<sup>2</sup> | 46 % | +1,153 / +1,339 ps | +14 / +43 ps | 0 | 13 min, 1.8 GB |
 | `cct_sort_out_fifo` | product size, 20 % utilization | 2,750 | 5,847 um<sup>2</sup> | 22 % | +1,224 / +1,372 ps | +17 / +12 ps | 0 | 50 min, 3.4 GB |
-| `cct_sweep` | small build, pass 2, 2 um halo | 20,995 | 7,484 um<sup>2</sup> | 42 % | +1,350 / +1,635 ps | +18 / +17 ps | 0 | 176 min, 8.3 GB |
+| `cct_sweep` | small build, pass 2 | 21,355 | 7,484 um<sup>2</sup> | 43 % | +1,228 / +1,633 ps | +46 / +18 ps | 0 | 196 min, 10.6 GB |
 | `cct_split` | 4 eta, 1 lane | 25,589 | 9,905 um<sup>2</sup> | 43 % | +895 / +1,497 ps | +51 / +20 ps | 0 | 114 min, 9.3 GB |
 | `cct_pileup` | 8 eta, 2 lanes, 20 ps hold margin | 25,922 | 9,374 um<sup>2</sup> | 42 % | +1,027 / +1,779 ps | +62 / +15 ps | 0 | 65 min, 9.4 GB |
 | `cct_split_delay` | small build | 26,384 | 19,200 um<sup>2</sup> | 44 % | +882 / +1,373 ps | +61 / +49 ps | 0 | 195 min, 10.4 GB |
@@ -187,8 +187,7 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
 | --- | --- | --- | --- |
 | flop models, the platform's in Icarus and ours in Verilator (no RTL) | shift chains | pass | `make gate-flops` |
 | `cct_ingest` of `make synth-unit` | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
-| `cct_ingest`, `cct_sums`, `cct_csr_spy`, `cct_sort_out` and `cct_jet` of `make synth-unit` (large parameters) | reset from X | pass, 14, 1, 17, 4 and 2 outputs known for 200 cycles | `make gate-units GATE_UNITS="cct_ingest cct_sums cct_csr_spy cct_sort_out cct_jet"` |
-| `cct_seed`, `cct_sweep`, `cct_pileup` and `cct_queue_readout` of `make synth-unit` (large parameters) | reset from X | not run on this RTL | `make gate-units` |
+| the nine `GATE_UNITS` of `make synth-unit` (large parameters) | reset from X | pass, every control output known for 200 cycles. In the one run of all nine the kernel stopped the compile of `cct_jet` for memory beside two layouts, and `cct_jet` passed in a smaller run with four of the others | `make gate-units`, `make gate-units GATE_UNITS="cct_ingest cct_sums cct_csr_spy cct_sort_out cct_jet"` |
 | the 16 `GATE_PARTS` of the small build, with macros | reset from X | not run on this RTL | `make gate-small-units` |
 | the 12 `GATE_TOP_PARTS` of the small build, each inside the RTL top | `small_registers` | not run on this RTL | `make gate-top-units` |
 | whole small build of `make synth-small` | reset from X | not run on this RTL | `make gate-small` |
@@ -197,8 +196,7 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
 ## Known issues
 
 - No release is marked, because the next three items are open and convergence misses its target.
-- Eleven units have no passing layout, and `cct_seed` and `cct_sweep` with the 5 um halo are not
-  laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, and
+- Eleven units have no passing layout, and `cct_seed` is not laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, and
   only two fit the memory at a time.
 - `make gate` has not been run on this RTL as one target. Its whole-netlist checks need the netlist
   of `make synth-small`, which needs the machine's memory to itself, and only the unit reset checks
