@@ -162,7 +162,8 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   there for the clock buffers of the macros.
 - `cct_sort_out_fifo` goes at 20 % utilization, because at 40 % its tile halos fill the core.
 - Hold is repaired with a 20 ps margin, because routing left `cct_pileup` at -5.9 ps at the fast
-  corner with none. The other passing rows were laid out without it.
+  corner with none. `cct_queue_readout`, `cct_sort_out_fifo`, `cct_split`, `cct_split_delay` and
+  `cct_sums` were laid out without it.
 - `cct_pileup`, `cct_sums` and `cct_split` were continued with `PNR_KEEP=1`, and their run times
   add the stages of both runs.
 - Units well past 30,000 cells in the small build go reduced (`cct_pileup` is 49,205). 4 eta and 1
@@ -196,8 +197,8 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
 ## Known issues
 
 - No release is marked, because the next three items are open and convergence misses its target.
-- Eleven units have no passing layout, and `cct_seed` is not laid out on this RTL, because routing takes one to three hours and up to 10.4 GB per unit, and
-  only two fit the memory at a time.
+- Eleven units have no passing layout, and `cct_seed` is not laid out on this RTL, because routing
+  takes one to three hours and up to 10.6 GB per unit, and only two fit the memory at a time.
 - `make gate` has not been run on this RTL as one target. Its whole-netlist checks need the netlist
   of `make synth-small`, which needs the machine's memory to itself, and only the unit reset checks
   in the gate-level table ran beside the layouts.
