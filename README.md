@@ -75,8 +75,10 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 ## Measured results
 
-Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
-figures. No release is marked (known issues).
+Every figure comes from the make target beside it, run with seed 1 on this RTL. Targets are the
+requirements' figures. No release is marked (known issues). The `make test-top`, coverage, formal,
+mutant and CI time figures come from one `.ci/run` on a clean clone, and the commits after it
+changed only documents and the report checks of the long runs, which CI does not run.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
