@@ -151,7 +151,8 @@ those of the ``*_cases.py`` files and the images of ``events.py``, ``jet_events.
 written by hand and reports the accesses that disagree. ``far_study`` counts the far runs and labels
 per row of a case, ``far_variants`` counts the events whose frame changes under test bugs in a copy
 of the far stage, and ``queue_study`` measures convergence under other queue rules (``QueueVariant``
-in ``event.py``), which only the study uses.
+in ``event.py``), which only the study uses. ``make study-far`` and ``make study-queue`` run the
+two studies behind the figures of the architecture notes.
 
 Open behaviour
 ~~~~~~~~~~~~~~
@@ -866,6 +867,10 @@ target                runs, and passes when
                       nothing (not in CI)
 ``tb-build``          the top-level binaries without coverage counters, and ``unit-bin-<unit>`` a
                       unit binary as the mutants build it
+``study-queue``       ``queue_study`` with every queue variant on ``occupancy_10k``, printed into
+                      ``build/study/queue.txt`` (not in CI)
+``study-far``         ``far_study`` on ``occupancy_10k``, ``showers_20k``, ``latency_20k`` and
+                      ``far_worst``, printed into ``build/study/far.txt`` (not in CI)
 ====================  ==============================================================================
 
 A top-level target expands its cases into ``build/cases/<case>`` and runs them on ``JOBS`` workers,

@@ -16,6 +16,7 @@ from .event import far_runs, process_event
 
 QUANTILE = 0.9999
 DRAIN_RATES = (1, 2, 3, 4)
+EARLIER_RECORDS = 3  # run records per row of the earlier far stage
 
 
 def far_event(raw, lane_fail, settings):
@@ -83,6 +84,7 @@ def study(name, spec, workers, limit):
     event_labels = np.array([e.stats["event_labels"] for e in events])
     converged_rows, any_rows = bounds(build.num_eta)
     histogram = np.bincount(rows)
+    label_histogram = np.bincount(row_labels)
 
     lines = [
         f"{name}: {len(events)} events of {spec['events']} (seed {spec['seed']}, build "
@@ -97,6 +99,10 @@ def study(name, spec, workers, limit):
         f"  records per event merged by label in each row: max {merged_event.max()}, 99.99th "
         f"percentile {quantile(merged_event)}",
         "  rows by records: " + ", ".join(f"{n}: {c}" for n, c in enumerate(histogram) if c),
+        f"  events with a row of more than {EARLIER_RECORDS} records: "
+        f"{sum(int(r.max()) > EARLIER_RECORDS for r in records)}",
+        "  rows by far labels: " + ", ".join(f"{n}: {c}"
+                                             for n, c in enumerate(label_histogram) if c),
     ]
     for rate in DRAIN_RATES:
         tail = [drain_tail(r, rate) for r in records]
