@@ -407,7 +407,8 @@ Sweeps and queue
   at eta 20, at eta 0 and on the top ring, each seeded at row 53, side fans of 10 and 17 towers,
   the deadline chain and its one-row-longer twin.
 * ``deadline`` and ``small_deadline`` run twelve deadline chains back to back, and both engines
-  reach the deadline with the last pop in issue cycle 174.
+  reach the deadline with the last pop in issue cycle 174 (D - 6). The self-test of
+  ``make test-model`` checks that cycle on the chain at eta 2 of the large build.
 * ``queue_repeats`` and ``small_queue_repeats`` raise towers twice before they issue and raise
   candidates in the staging buffer or the FIFO, and issue all 80 pops, each image on both engines.
 * ``queue_overflow`` and ``small_queue_overflow`` overflow the FIFO with candidate ladders (and in
