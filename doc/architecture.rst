@@ -56,10 +56,10 @@ Schedule
 The cycles below are counted from the T0 of each event, and both builds give the same ones. An
 assertion in ``cct_top`` checks the first cycle of the ingest, calibrated, replay, seed, pass and
 final-label streams and of the jets and sums against this table in every top-level run
-(``make test-top``). The last rows, the sweeps' first writes, the queue window and the flag
-report were read in simulation of nine CI cases with a probe that is not kept in the repository.
-The clusters finish after a number of cycles that depends on the data, and L is checked on every
-output frame.
+(``make test-top``). The last rows, the sweeps' first writes, the queue window, the flag report
+and the cycle of the clusters at the top level were read in simulation of nine CI cases with a
+probe that is not kept in the repository, and no target reproduces them. The clusters finish
+after a number of cycles that depends on the data, and L is checked on every output frame.
 
 .. list-table::
    :header-rows: 1
@@ -231,13 +231,14 @@ on 27 ``fakeregfile`` tiles instead of 15, still fewer than the 65 of the seed r
 Sweep schedule and queue deadline
 ---------------------------------
 
-With all four passes broken between rows 71 and 0 and a 90-cycle queue window from the first
-pass-4 row, pass 4 delivers row 0 last, so work that has to cross the seam gets about 13 issue
-cycles, which is three steps of a pop chain. That schedule left 2.66 % of the high-occupancy
-events unconverged although no event reached the pop budget. Moving the break alone does not
-help, because whatever row pass 4 delivers last has the same problem. We therefore give the queue
-a deadline of up to 180 cycles after the first pass-4 row and pay for it by starting every pass
-before its predecessor has finished.
+The first release broke all four passes between rows 71 and 0 and gave the queue a 90-cycle
+window from the first pass-4 row. Pass 4 then delivers row 0 last, so work that has to cross the
+seam gets about 13 issue cycles, which is three steps of a pop chain. In
+``make test-convergence`` that schedule left 2.66 % of the high-occupancy events unconverged
+although no event reached the pop budget. No target builds the first release, so this figure is
+not reproduced. Moving the break alone does not help, because whatever row pass 4 delivers last
+has the same problem. We therefore give the queue a deadline of up to 180 cycles after the first
+pass-4 row and pay for it by starting every pass before its predecessor has finished.
 
 Overlapped passes
 ~~~~~~~~~~~~~~~~~
@@ -266,18 +267,21 @@ Overlapped passes
   a second frame buffer.
 * The break rows were chosen in the reference model at equal queue deadlines, on the 10,000-event
   high-occupancy set of ``make test-convergence`` with generator seed 202. There 0, 30, 66, 30
-  converges 99.87 % at D = 180, and the sets that reached 99.88 % to 99.90 % need a second frame
-  buffer behind pass 1 and 3 to 15 more cycles of latency. The second 10,000-event set of
-  ``make test-convergence`` took no part in the choice.
-* At D = 180 every unconverged event of that set has used all 80 pops, so the pop budget is the
-  limit. A budget of 90 would give 99.92 %, but the pop budget is 80 (interface specification,
-  Queue), and the target of 99.9 % is missed by three events in 10,000.
+  converges 99.87 % at D = 180, as ``make test-convergence`` measures on this RTL, and the sets
+  that reached 99.88 % to 99.90 % need a second frame buffer behind pass 1 and 3 to 15 more
+  cycles of latency. The second 10,000-event set of ``make test-convergence`` took no part in the
+  choice.
+* At D = 180 every unconverged event of that set has used all 80 pops (``make study-queue``), so
+  the pop budget is the limit. A budget of 90 would give 99.92 %, but the pop budget is 80
+  (interface specification, Queue), and the target of 99.9 % is missed by three events in
+  10,000.
 * Breaks inside the detector can slow some events. A one-column mask line at eta 20 over rows 0
   to 53 with its seed at row 53 converges in pass 4 with these breaks, but needs 104 to 152 queue
   cycles with some of the other sets measured.
-* These model figures, and those of the queue and far-tower studies below, were taken with the tie
-  rule by relative position at the seam. That rule and the present one differ only where a tower
-  and its neighbour across rows 71 and 0 have equal ET.
+* The figures of the other break sets, of a pop budget of 90 and of the line above come from runs
+  of the reference model made while the break rows were chosen. No target reproduces them, and
+  they were taken with the tie rule by relative position at the seam. That rule and the present
+  one differ only where a tower and its neighbour across rows 71 and 0 have equal ET.
 
 Two queue engines
 ~~~~~~~~~~~~~~~~~
@@ -337,24 +341,18 @@ Pop chain
 
 A pop's pushes land at the end of the third cycle after its issue. In the model, pushes landing
 one or two cycles after the issue give the same convergence at D = 180, because the pop budget
-and not the chain length limits the events that do not finish. No bypass from the raise to the
-issue stage is built.
+and not the chain length limits the events that do not finish. The model has no switch for
+this, so no target reproduces the run. No bypass from the raise to the issue stage is built.
 
 Queue pushes
 ~~~~~~~~~~~~
 
 Every unconverged event of the high-occupancy set issues all 80 pops. We measured in the model
 where those pops go and what three changes to the pushes would give. The figures cover all
-10,000 events of the set under the seed tie rule of these notes and come from these runs:
-
-.. code-block:: sh
-
-   python3 -m dv.model.queue_study --variants fifo,queued,covered,queued-covered,label,queued-label,bound
-   python3 -m dv.model.queue_study --variants fifo,raising
-   python3 -m dv.model.queue_study --variants fifo,staged
-
-The unchanged queue (variant ``fifo``) gives the 13 unconverged events of
-``make test-convergence``, so the study runs the same events as the top-level run.
+10,000 events of the set under the seed tie rule of these notes, and ``make study-queue`` prints
+them, one variant of ``queue_study`` after another, into ``build/study/queue.txt``. The
+unchanged queue (variant ``fifo``) gives the 13 unconverged events of ``make test-convergence``,
+so the study runs the same events as the top-level run.
 
 .. list-table:: Pops that raised nothing, unchanged queue
    :header-rows: 1
@@ -448,11 +446,12 @@ and convergence on this set is 99.87 % against the target of 99.9 %.
 Centroids and far records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Floored integer shares would move low-energy shared clusters by up to 0.131 tower, so the
-centroid moments weight each shared tower by its share with fraction bits, and the divider's
-denominator is the matching fractional weight sum, zero case included. Cluster ET, the shape and
-the ET balance keep the integer shares. Dividing fractional moments by the integer ET would be
-wrong by most of a tower in shared clusters.
+Floored integer shares moved low-energy shared clusters by up to 0.131 tower in
+``make test-convergence`` on the first release, which no target builds any more. The
+centroid moments therefore weight each shared tower by its share with fraction bits, and the
+divider's denominator is the matching fractional weight sum, zero case included. Cluster ET, the
+shape and the ET balance keep the integer shares. Dividing fractional moments by the integer ET
+would be wrong by most of a tower in shared clusters.
 
 The weights cost the back end the following:
 
@@ -477,19 +476,16 @@ Far-tower energy
 
 Far towers reach their pools merged by label, eight labels per row, at the rate of the rows.
 Rows of dense events hold up to nine runs of far towers, so three run records per row would drop
-far-tower energy into unclustered ET in most high-occupancy events (figures below).
+far-tower energy into unclustered ET in 8,028 of the 10,000 high-occupancy events and 2,367 of
+the 20,000 mixed events (``make study-far``).
 
 Figures
 ~~~~~~~
 
 The reference model splits every event of the generated sets and counts the run records
 (maximal runs of far towers with one final label in a row), and the same records merged by label
-within each row:
-
-.. code-block:: none
-
-   python3 -m dv.model.far_study dv/tests/cases/occupancy_10k.json \
-       dv/tests/cases/showers_20k.json dv/tests/cases/latency_20k.json --workers 3
+within each row. ``make study-far`` runs ``far_study`` on the sets and prints the figures below into
+``build/study/far.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -524,7 +520,8 @@ The eta width allows far more. A converged event has at most 20 runs in a row of
 (8 in the small build), because touching mask towers carry one label, and an unconverged event up
 to 40 (16). Constructed images reach 20 runs with 20 distinct labels in 67 rows (1,340
 records), or with two labels alternating in 65 rows (1,358 records), and are the ``far_worst``
-cases of the top-level tests.
+cases of the top-level tests. On the large ``far_worst`` case ``make study-far`` gives at most
+1,358 records per event, and 1,340 when they are merged by label in each row.
 
 Candidates
 ~~~~~~~~~~
@@ -533,9 +530,10 @@ Candidates
   many records as the row has runs (at least nine, with margin twelve), and a buffer of up to 137
   records per event, written with a row's records in one cycle and read at several per cycle, sits
   behind it in each event parity. The drain itself is not the difficulty on these sets, because a
-  drain of four records per cycle ends 3 cycles after the last row on the worst event. The
-  difficulty is the width of the front end and of the buffer's write port, which grow with the runs
-  of the worst row, and the worst case of the eta width (1,358 records) is beyond any buffer.
+  drain of four records per cycle ends 3 cycles after the last row on the worst event
+  (``make study-far``). The difficulty is the width of the front end and of the buffer's write
+  port, which grow with the runs of the worst row, and the worst case of the eta width (1,358
+  records) is beyond any buffer.
 * **Records merged by label before they are buffered.** A row then carries at most its distinct
   far labels, five on these sets, and 97 records per event. With eight label slots per row the
   whole row's records reach the pools in the row's pipeline slot, so the buffer shrinks to the
@@ -566,10 +564,12 @@ Assertions check in every run that the valid slots of a row hold distinct labels
 slot 0, that each far tower matches at most one slot, and that the slot ETs of a row plus its
 dropped ET equal its far ET.
 
-Eight slots are three above the largest row of the sets. If the factor keeps growing, a row with
-six labels is expected well under once in the 720,000 high-occupancy rows and one with nine far
-less often. This is an extrapolation from the two five-label rows and the 235 four-label rows, not
-a measurement.
+Eight slots are three above the largest row of the sets. By distinct far labels the 720,000
+high-occupancy rows hold 334,023 one, 102,857 two, 9,281 three, 235 four and 2 five
+(``make study-far``), so each further label is rarer than the one before by a growing factor
+(3.2, 11.1, 39.5 and 117.5). If the factor keeps growing, a row with six labels is expected well
+under once in these rows and one with nine far less often. This is an extrapolation from the two
+five-label rows and the 235 four-label rows, not a measurement.
 The small build's rows are 16 towers wide, so its converged events can never hold more than eight
 far labels in a row.
 
@@ -596,8 +596,10 @@ The seed records of row 71 are in 13 cycles after share row 71 when the seed row
 backlog. The FIFO takes one cycle per row and ``ceil(n/4)`` for a row of n seeds, so it can fall
 behind the rows by at most the sum of ``ceil(n/4) - 1`` over the rows, which is below
 ``64 / 4`` = 16 for the 64 labelled seeds. The seed records are therefore in by +104 + 15 = +119
-at the latest (+104 to +113 in the unit test, whose last rows hold up to 64 seeds). The finalize
-takes 35 cycles from its start, so the clusters are valid by +155 at the latest.
+at the latest. The finalize takes 35 cycles from its start, so the clusters are valid by +155 at
+the latest. In the unit test (``make test-unit-cluster``), whose last rows hold up to 64 seeds,
+the clusters come 140 to 149 cycles after the first readout row, so the seed records are in at
++104 to +113.
 
 Two limits hold this:
 
@@ -752,7 +754,8 @@ mapper takes the pins of the tiles for one small load, so an array more than eig
 drives its enables and addresses through a buffer tree of one root and one leaf per eight tiles
 (``cct_ram_fanout``). The seed row FIFO of the properties stage is the widest array, with 65 tiles
 in the large build, and without the tree its write and read enables took about 2 ns before
-placement.
+placement. That figure is from a synthesis of the RTL before the tree and is not reproduced by a
+target.
 
 Spy
 ---
