@@ -151,7 +151,8 @@ those of the ``*_cases.py`` files and the images of ``events.py``, ``jet_events.
 written by hand and reports the accesses that disagree. ``far_study`` counts the far runs and labels
 per row of a case, ``far_variants`` counts the events whose frame changes under test bugs in a copy
 of the far stage, and ``queue_study`` measures convergence under other queue rules (``QueueVariant``
-in ``event.py``), which only the study uses.
+in ``event.py``), which only the study uses. ``make study-far`` and ``make study-queue`` run the
+two studies behind the figures of the architecture notes.
 
 Open behaviour
 ~~~~~~~~~~~~~~
@@ -406,7 +407,8 @@ Sweeps and queue
   at eta 20, at eta 0 and on the top ring, each seeded at row 53, side fans of 10 and 17 towers,
   the deadline chain and its one-row-longer twin.
 * ``deadline`` and ``small_deadline`` run twelve deadline chains back to back, and both engines
-  reach the deadline with the last pop in issue cycle 174.
+  reach the deadline with the last pop in issue cycle 174 (D - 6). The self-test of
+  ``make test-model`` checks that cycle on the chain at eta 2 of the large build.
 * ``queue_repeats`` and ``small_queue_repeats`` raise towers twice before they issue and raise
   candidates in the staging buffer or the FIFO, and issue all 80 pops, each image on both engines.
 * ``queue_overflow`` and ``small_queue_overflow`` overflow the FIFO with candidate ladders (and in
@@ -866,6 +868,10 @@ target                runs, and passes when
                       nothing (not in CI)
 ``tb-build``          the top-level binaries without coverage counters, and ``unit-bin-<unit>`` a
                       unit binary as the mutants build it
+``study-queue``       ``queue_study`` with every queue variant on ``occupancy_10k``, printed into
+                      ``build/study/queue.txt`` (not in CI)
+``study-far``         ``far_study`` on ``occupancy_10k``, ``showers_20k``, ``latency_20k`` and
+                      ``far_worst``, printed into ``build/study/far.txt`` (not in CI)
 ====================  ==============================================================================
 
 A top-level target expands its cases into ``build/cases/<case>`` and runs them on ``JOBS`` workers,
