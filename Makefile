@@ -240,20 +240,24 @@ mutants-relocate:
 # Figures of the architecture notes that come from the reference model alone, printed and kept
 # under build/study. They take no RTL and are not in CI.
 STUDY_DIR := $(BUILD)/study
-STUDY_QUEUE_VARIANTS := fifo,queued,queued-free,covered,queued-covered,label,queued-label,bound,raising,staged
+COMMA := ,
+SPACE := $(subst ,, )
+STUDY_QUEUE_VARIANTS := fifo queued queued-free covered queued-covered label queued-label bound \
+	raising staged
 STUDY_FAR_CASES := occupancy_10k showers_20k latency_20k far_worst
 
 .PHONY: study-queue study-far
 
 study-queue:
 	mkdir -p $(STUDY_DIR)
-	python3 -m dv.model.queue_study --workers $(JOBS) --variants $(STUDY_QUEUE_VARIANTS) \
-	  | tee $(STUDY_DIR)/queue.txt
+	python3 -m dv.model.queue_study --workers $(JOBS) --variants $(subst $(SPACE),$(COMMA),$(strip $(STUDY_QUEUE_VARIANTS))) \
+	  >$(STUDY_DIR)/queue.txt; status=$$?; cat $(STUDY_DIR)/queue.txt; exit $$status
 
 study-far:
 	mkdir -p $(STUDY_DIR)
 	python3 -m dv.model.far_study --workers $(JOBS) \
-	  $(addprefix dv/tests/cases/,$(addsuffix .json,$(STUDY_FAR_CASES))) | tee $(STUDY_DIR)/far.txt
+	  $(addprefix dv/tests/cases/,$(addsuffix .json,$(STUDY_FAR_CASES))) >$(STUDY_DIR)/far.txt; \
+	  status=$$?; cat $(STUDY_DIR)/far.txt; exit $$status
 
 
 # COVERAGE
