@@ -271,7 +271,8 @@ Registers
 
 Byte addresses. Reserved bits read as zero and ignore writes. Byte strobes are honoured. Any
 address not listed answers ``SLVERR`` (reads return zero). A write to a read-only register (RO
-or RO snapshot) answers ``OKAY`` and changes nothing. The software view is in
+or RO snapshot) answers ``OKAY`` and changes nothing, and a read of the write-only ``CTRL``
+answers ``OKAY`` with zero. The software view is in
 ``sw/include/cct_regs.h``.
 
 .. list-table::
