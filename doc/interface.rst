@@ -1024,8 +1024,10 @@ Refused commands
   * READ_IN while IN_CAPTURED is clear, or READ_OUT while OUT_CAPTURED is clear. This refuses a
     readout of a buffer that is being captured.
 
-  Command bits act only if byte 0 is strobed. A write with no command bit set answers ``OKAY``.
-  ``SPY_CTRL.DISARM`` is always accepted. It clears ARMED and TRIGGERED and stops any capture
+  Command bits act only if byte 0 is strobed, and a write without byte 0 counts no command bit,
+  so it answers ``OKAY`` and has no effect. A write with no command bit set answers ``OKAY``.
+  ``SPY_CTRL.DISARM`` alone is accepted in every state, and with another command bit it is refused
+  as above. It clears ARMED and TRIGGERED and stops any capture
   under way, and a buffer whose capture had already ended keeps its captured bit. OUT_DROPPED is
   kept in the same way and is cleared only by ARM and reset, while a drop of the spy event's frame
   after the DISARM leaves it clear. A readout in progress is not affected by DISARM.
