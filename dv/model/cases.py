@@ -12,6 +12,7 @@ from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
 from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
+from .port_cases import PORT_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1244,6 +1245,7 @@ CASES = {
     **MEETING_CASES,
     **PATH_CASES,
     **CONTROL_CASES,
+    **PORT_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
