@@ -327,9 +327,10 @@ def spy_commit_case(sc, count):
 def reset_mid_frame_case(sc, count):
     """One reset that cuts an output frame after 20 beats with the next frame queued behind it,
     a lane frame set in the middle of its rows, the spy's input capture, a write response and
-    a read response held by their READY. The upstream runs on, the block locks again on the
-    first header that the quiet count allows, and the frames after it start with their header
-    beat at event number 0."""
+    a read response held by their READY. The next header set comes in the last cycle of the
+    internal reset and must be ignored. The upstream runs on, the block locks again on the
+    header set after it, and the frames after it start with their header beat at event
+    number 0."""
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 800))
@@ -340,13 +341,15 @@ def reset_mid_frame_case(sc, count):
     sent = 20
     sc.records.append(Backpressure(release + sent, 200))
     reset = release + sent + SLOT_CYCLES + 5
-    length = 3
-    sc.records.append(Reset(reset, length))
-    # The reset cycle must fall inside a lane frame and inside the spy slot's capture
+    # The reset falls inside a lane frame and inside the spy slot's capture
     spy = max(i for i, t in enumerate(t0s) if t < reset)
     phase = (reset - t0s[spy]) % SLOT_CYCLES
     if not 2 <= phase <= 70:
         raise ValueError("the reset misses the rows of a lane frame")
+    # The header of the next slot falls in the last cycle of the internal reset
+    ignored = t0s[spy + 1] - 1
+    length = ignored - RESET_SYNC_CYCLES + 1 - reset
+    sc.records.append(Reset(reset, length))
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[spy] - 20)
     sc.write(reg.SETTING_ADDR["nbr_thr"], 12, at=reset - 4, stall=length + 2)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=reset - 2, stall=length + 2)
@@ -363,6 +366,8 @@ def reset_mid_frame_case(sc, count):
     sc.read(reg.COUNTER_ADDR["events"], at=ready + 8)
     hcycles = [t - 1 for t in t0s]
     relock = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
+    if ready != ignored + 1 or relock != ignored + SLOT_CYCLES:
+        raise ValueError("the header set in the internal reset is not the one before the lock")
     if len([h for h in hcycles if h > relock]) < 3:
         raise ValueError("the reset mid-frame case needs more slots after the reset")
     sc.locks = [first_h, relock]
