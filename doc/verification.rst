@@ -521,6 +521,10 @@ Lanes, lock and resync
 * ``small_crossing_orbit`` and ``small_crossing_wrap`` take crossing IDs to and past ``ORBIT_LEN``
   and 12 bits with steps of 0, 1000, 4000 and 4095.
 * ``small_status`` reads ``STATUS`` through lock, resync and reset.
+* ``commit_errors`` and ``small_commit_errors`` apply commits at slots whose lanes fail: a new
+  ``BCID_STEP`` where one lane still carries the crossing ID of the old step, new gains and
+  ``PU_CUT`` where a lane of those rings has a bad CRC, and the old step with a mask row where one
+  lane is silent and another carries a wrong lane number.
 
 Registers, commits and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -551,6 +555,17 @@ Registers, commits and reset
 * ``small_reset_cut_write`` resets after one write channel, with accesses right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
 * ``small_reset_drop`` resets after a drop, after which the next frame has no header bit 43.
+* ``reset_mid_frame`` resets the large build while a frame is 20 beats out with the next one
+  queued, inside a lane frame and a spy capture, with a write and a read response held. The next
+  header set comes in the last cycle of the internal reset and must be ignored.
+* ``address_decode`` and ``small_address_decode`` write in traffic every unmapped address one
+  address bit away from ``CTRL``, ``LANE_ENABLE``, a setting, ``SPY_CTRL``, ``SPY_MATCH`` or a
+  table entry, and the byte offsets 1 to 3 of ``CTRL``, ``SPY_CTRL`` and ``LANE_ENABLE``, with data
+  that would act there and an uncommitted change in the shadow set. Writes with no byte strobed
+  follow on each kind of register.
+* ``counter_wraps`` and ``small_counter_wraps`` start every frame counter and every lane error
+  counter at 2\ :sup:`64` - 1 and step each past the wrap (deposits), with a silent slot on every
+  lane, flagged and dropped frames and a resync frame.
 
 ``commits`` carries ``"boundary_check"``. Its expansion evaluates the events either side of each
 settings change under both sets and fails unless some change alters a frame both one slot early and
@@ -579,6 +594,9 @@ Output FIFO and spy
   ``BCID_STEP`` change, and ``small_spy_hold`` holds an input readout for 3,000 cycles.
 * ``small_spy_disarm_wait`` and ``small_spy_disarm_drop`` disarm while the spy frame waits in the
   FIFO, and ``small_spy_disarm_drop`` then drops the next frame.
+* ``spy_commit`` and ``small_spy_commit`` arm the spy on the crossing ID that a new
+  ``BCID_STEP`` predicts at the slot where its commit applies, then arm it with a commit pending
+  and commit again after the spy event's T0, which must leave the spy frame on the set before.
 
 Long runs
 ---------
