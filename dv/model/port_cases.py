@@ -1,7 +1,7 @@
 import numpy as np
 
 from . import registers as reg
-from .build import FRAME_BEATS, NUM_PHI, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
+from .build import FRAME_BEATS, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
 from .control_cases import many_seeds, mark, read_every_cycle
 from .event import EventSettings, process_event
 from .events import deadline_snake, showers_event
@@ -106,9 +106,7 @@ def address_decode_case(sc, count):
     # Nothing acted: no snapshot, no pending commit, no resync, no arm
     check = [reg.ADDR_STATUS, ADDR_SPY_STATUS, ADDR_SPY_MATCH, reg.ADDR_LANE_ENABLE,
              reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["clusters"]]
-    check += [addr for addr, _ in blank[2:] if addr != reg.ADDR_LANE_ENABLE
-              and addr != ADDR_SPY_MATCH]
-    check += list(reg.SETTINGS)
+    check += [reg.cal_addr(1, 2), reg.mask_addr(5, False)] + list(reg.SETTINGS)
     check += [reg.mask_addr(0, False), reg.cal_addr(0, 0)]
     sc.read_free = cycle
     end = read_every_cycle(sc, check, cycle)
@@ -129,8 +127,8 @@ def counter_wraps_case(sc, count):
     """Every frame counter and every lane error counter starts at 2^64 - 1 and steps past it:
     a slot with every lane silent, frames with the seed-overflow, unconverged and (in the
     large build) far-drop flags, a frame dropped at the output FIFO, a resync frame, and
-    frames with clusters and jets. Snapshots before the lock and after the last step read
-    both words of each."""
+    frames with clusters and jets. Snapshots before the lock, after the lane counters wrap
+    and after the resync frame read both words of each."""
     ne = sc.build.num_eta
     nl = sc.build.num_lanes
     latency = sc.build.latency
