@@ -494,13 +494,15 @@ Lanes, lock and resync
   window and arms the spy in a resync.
 * ``lock_crossing`` and ``small_lock_crossing`` give crossing IDs that differ in the opening cycle,
   the last window cycle and three cycles in.
-* ``small_lock_discard`` fails attempts on a cut frame, a gap and a bad CRC, with a good frame set
-  in the failing cycle (no window) and in the next (lock).
-* ``small_late_lock`` locks 4 cycles late with the skew-0 lane disabled, then resyncs.
+* ``lock_discard`` and ``small_lock_discard`` fail attempts on a cut frame, a gap and a bad CRC,
+  with a good frame set in the failing cycle (no window) and in the next (lock).
+* ``late_lock`` and ``small_late_lock`` lock 4 cycles late with the skew-0 lane disabled, then
+  resync.
 * ``lanes_off`` and ``small_lanes_off`` drive ``LANE_ENABLE`` 0, one enabled lane and slots with no
   lane enabled.
 * ``small_lane_skew`` reads ``LANE_SKEW`` after failing, disabled and late lanes, and
-  ``small_lane_counters`` snaps the counters either side of their step at T0 + 90.
+  ``lane_counters`` and ``small_lane_counters`` snap the counters either side of their step at
+  T0 + 90.
 * ``small_inner_header`` drives mode 8 strobes in and round the window and on the trailer, and
   ``small_lane_period`` gaps, lanes 16 and 17 cycles late and extra headers at the period edges.
 * ``lane_soak`` and ``small_lane_soak`` draw faults of all modes and skews, with spy captures.
@@ -520,7 +522,7 @@ Lanes, lock and resync
   frame.
 * ``small_crossing_orbit`` and ``small_crossing_wrap`` take crossing IDs to and past ``ORBIT_LEN``
   and 12 bits with steps of 0, 1000, 4000 and 4095.
-* ``small_status`` reads ``STATUS`` through lock, resync and reset.
+* ``status`` and ``small_status`` read ``STATUS`` through lock, resync and reset.
 * ``commit_errors`` and ``small_commit_errors`` apply commits at slots whose lanes fail: a new
   ``BCID_STEP`` where one lane still carries the crossing ID of the old step, new gains and
   ``PU_CUT`` where a lane of those rings has a bad CRC, and the old step with a mask row where one
@@ -535,15 +537,16 @@ Registers, commits and reset
 * ``axi`` presents AW and W up to five cycles apart, ``READY`` stalls up to 40 cycles, held
   accesses, and a write and a read in every cycle.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
-* ``small_counter_edges`` snaps counters at a release and sends ``COMMIT`` with ``SNAPSHOT`` while
-  pending.
-* ``small_pending_writes`` and ``small_pending_pairs`` drive the writes a pending commit allows and
-  refuses, and ``p`` writes and ``COMMIT`` chains round the clearing.
+* ``counter_edges`` and ``small_counter_edges`` snap counters at a release and send ``COMMIT`` with
+  ``SNAPSHOT`` while pending.
+* ``small_pending_writes`` drives the writes a pending commit allows and refuses, and
+  ``pending_pairs`` and ``small_pending_pairs`` drive ``p`` writes and ``COMMIT`` chains round the
+  clearing.
 * ``small_commit_dead_slot`` commits at a slot with all lanes disabled or silent.
-* ``small_ctrl_bits`` reads ``STATUS`` in each cycle and writes ``CTRL`` reserved bits and combined
-  commands.
-* ``small_read_before_write`` reads beside writes that change the value, and
-  ``small_verdict_access`` accesses in the verdict cycle of a lock.
+* ``ctrl_bits`` and ``small_ctrl_bits`` read ``STATUS`` in each cycle and write ``CTRL`` reserved
+  bits and combined commands.
+* ``read_before_write`` and ``small_read_before_write`` read beside writes that change the value,
+  and ``verdict_access`` and ``small_verdict_access`` access in the verdict cycle of a lock.
 * ``table_reads`` and ``small_table_reads`` read shadow entries through commits and events, and
   write and read one address in one cycle.
 * ``reset_tables`` and ``small_reset_tables`` reset into a spy capture and read all entries right
@@ -552,7 +555,8 @@ Registers, commits and reset
 * ``reset`` resets twice in traffic with an access in the first cycle after each.
 * ``small_reset_transfer`` and ``small_reset_cut_edges`` cut a frame after 15 or 39 beats with
   another queued, with held responses and a readout.
-* ``small_reset_cut_write`` resets after one write channel, with accesses right after the reset.
+* ``reset_cut_write`` and ``small_reset_cut_write`` reset after one write channel, with accesses
+  right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
 * ``small_reset_drop`` resets after a drop, after which the next frame has no header bit 43.
 * ``reset_mid_frame`` resets the large build while a frame is 20 beats out with the next one
@@ -574,8 +578,8 @@ one slot late. A swap at the wrong event then changes a compared frame.
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
 
-* ``backpressure`` holds ``TREADY`` low to drop one and then three frames, and
-  ``small_release_held`` brings it back 39 and 40 cycles before a release.
+* ``backpressure`` holds ``TREADY`` low to drop one and then three frames, and ``release_held``
+  and ``small_release_held`` bring it back 39 and 40 cycles before a release.
 * ``small_fifo_edges`` and ``small_fifo_toggle`` release with 39 beats free (dropped) and 41 (kept),
   and toggle ``TREADY`` over four frames.
 * ``flag_drops`` and ``small_flag_drops`` drop flagged frames three in a row with snapshots, and
@@ -586,8 +590,8 @@ Output FIFO and spy
   ``SPY_MATCH`` and wait for a match that never comes.
 * ``small_spy_disarm``, ``small_spy_disarm_t0`` and ``small_spy_rearm`` send ``DISARM`` or a second
   ``ARM`` two cycles after the spy event's T0, one cycle after it and in it.
-* ``small_disarm_dropped`` disarms and arms round a dropped spy frame, and
-  ``small_spy_event_commands`` reads ``SPY_EVENT`` round commands.
+* ``small_disarm_dropped`` disarms and arms round a dropped spy frame, and ``spy_event_commands``
+  and ``small_spy_event_commands`` read ``SPY_EVENT`` round commands.
 * ``small_cycle_edges`` writes ``LANE_ENABLE`` and ``ARM`` at a T0 and ``DISARM`` at capture edges.
 * ``small_spy_queue`` holds spy frames in the FIFO, after a drop and after a wrap.
 * ``small_spy_readout`` issues readout commands at readout edges, ``small_spy_step`` matches at a

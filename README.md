@@ -237,8 +237,6 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   because the quiet count keeps the next window shut for 32 cycles.
 - The lock rule does not say whether headers of disabled lanes are compared, so the model compares
   enabled lanes only.
-- `small_spy_event_commands` and `small_reset_cut_write` run on the small build only, because the
-  specification gives their rules alike for both builds.
 - The testbench checks the ready levels of a split write only where a reset cuts it.
 - Mutant rows 4 and 26 are waived and rows 69 and 74 closed by eqy, with reasons in the table.
   Eight rows left the table because their lines are gone.
