@@ -537,6 +537,11 @@ Registers, commits and reset
 * ``axi`` presents AW and W up to five cycles apart, ``READY`` stalls up to 40 cycles, held
   accesses, and a write and a read in every cycle.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
+* ``held_responses`` and ``small_held_responses`` hold responses with ``BREADY`` or ``RREADY`` low
+  while what they report changes: ``SLVERR`` writes and reads, a shadow write refused while a
+  commit is pending and held past the clearing with a ``COMMIT`` presented meanwhile, and reads of
+  ``STATUS``, a setting, ``LANE_SKEW``, ``SPY_STATUS`` and a counter held across a T0, a write to
+  the setting, the skew update, an ``ARM`` and a ``SNAPSHOT``.
 * ``counter_edges`` and ``small_counter_edges`` snap counters at a release and send ``COMMIT`` with
   ``SNAPSHOT`` while pending.
 * ``small_pending_writes`` drives the writes a pending commit allows and refuses, and

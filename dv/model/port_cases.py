@@ -8,7 +8,7 @@ from .events import deadline_snake, showers_event
 from .far_cases import far_columns
 from .link import MODE_BCID, MODE_CRC, MODE_LANE_NUMBER, MODE_SILENT
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, \
-    FIRST_WORD_LATEST, OUT_WORDS, READ_OUT
+    DISARM, FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT
 from .stimulus import Backpressure, Deposit, LaneMod, Reset, Slot
 
 TOP = 2 ** 64
@@ -372,10 +372,76 @@ def reset_mid_frame_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# RESPONSES HELD BY READY
+
+def held_responses_case(sc, count):
+    """Responses held by BREADY or RREADY low while the state they report changes underneath:
+    SLVERR writes to an unmapped address and refused SPY_CTRL commands, an unmapped read, a
+    shadow write refused while a commit is pending and held until long after the pending bit
+    clears, with a COMMIT presented meanwhile and taken with that response, and reads of
+    STATUS, a setting, LANE_SKEW, SPY_STATUS and a counter held across a T0, a write to the
+    setting, the LANE_SKEW update, an ARM and a SNAPSHOT. Each response must stay as it was
+    when its access was taken."""
+    first_h = sc.setup(sc.options)
+    if count < 12:
+        raise ValueError("the held responses case needs at least 12 slots")
+
+    # Before the lock
+    sc.write(0x0014, 1, stall=6)
+    sc.write(ADDR_SPY_CTRL, ARM | READ_IN, stall=4)
+    sc.write(ADDR_SPY_CTRL, READ_IN, stall=3)
+    sc.read(0x3000, stall=6)
+    sc.read(reg.ADDR_ID, stall=2)
+    first_h = max(first_h, sc.write_free + 60, sc.read_free + 60)
+
+    skew_lane = 1
+    skew_slot = 6
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 600),
+                       mods=lambda i: [LaneMod(skew_lane, 5, 0, 0)] if i == skew_slot else [])
+    for t0 in t0s:
+        sc.intended[t0] = 0
+
+    # A refused shadow write held across the clearing of the pending bit, and a COMMIT presented
+    # meanwhile, taken with that response and acting then. A STATUS read held the same way.
+    sc.setting("seed_thr", 55, at=t0s[1] + 40)
+    sc.commit(at=t0s[1] + 50)
+    apply = t0s[2]
+    refused = sc.write(reg.SETTING_ADDR["seed_thr"], 90, at=apply - 2, stall=45)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=refused + 46, early=20)
+    status = sc.read(reg.ADDR_STATUS, at=apply - 1, stall=45)
+    sc.read(reg.ADDR_STATUS, at=status + 46, early=10)
+
+    # A setting read held while it is written
+    base = t0s[5]
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 10, stall=8)
+    sc.setting("seed_thr", 45, at=base + 12)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 20)
+
+    # SPY_STATUS held across an ARM, a refused READ_OUT held, and LANE_SKEW held across its
+    # update at T0+90
+    base = t0s[skew_slot]
+    sc.read(ADDR_SPY_STATUS, at=base + 20, stall=10)
+    sc.write(ADDR_SPY_CTRL, ARM, at=base + 22)
+    sc.read(ADDR_SPY_STATUS, at=base + 32)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=base + 40)
+    sc.read(ADDR_SPY_STATUS, at=base + 42)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=base + 50, stall=30)
+    sc.read(reg.ADDR_LANE_SKEW + 4 * skew_lane, at=base + 80, stall=15)
+    sc.read(reg.ADDR_LANE_SKEW + 4 * skew_lane, at=base + 100)
+
+    # A counter read held across a SNAPSHOT that changes it
+    sc.snapshot(at=t0s[8] + 10)
+    counter = sc.read(reg.COUNTER_ADDR["events"], at=t0s[9] + 5, stall=20)
+    sc.snapshot(at=t0s[9] + 8)
+    sc.read(reg.COUNTER_ADDR["events"], at=counter + 25)
+    sc.finish(t0s[-1])
+
+
 PORT_CASES = {
     "address_decode": address_decode_case,
     "counter_wraps": counter_wraps_case,
     "commit_errors": commit_errors_case,
     "spy_commit": spy_commit_case,
     "reset_mid_frame": reset_mid_frame_case,
+    "held_responses": held_responses_case,
 }
