@@ -576,9 +576,10 @@ Registers, commits and reset
   counter at 2\ :sup:`64` - 1 and step each past the wrap (deposits), with a silent slot on every
   lane, flagged and dropped frames and a resync frame.
 
-``commits`` carries ``"boundary_check"``. Its expansion evaluates the events either side of each
-settings change under both sets and fails unless some change alters a frame both one slot early and
-one slot late. A swap at the wrong event then changes a compared frame.
+``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``commit_errors`` and
+``spy_commit`` in both builds. Their expansion evaluates the events either side of each settings
+change under both sets and fails unless some change alters a frame both one slot early and one slot
+late. A swap at the wrong event then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
