@@ -564,9 +564,9 @@ Registers, commits and reset
   right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
 * ``small_reset_drop`` resets after a drop, after which the next frame has no header bit 43.
-* ``reset_mid_frame`` resets the large build while a frame is 20 beats out with the next one
-  queued, inside a lane frame and a spy capture, with a write and a read response held. The next
-  header set comes in the last cycle of the internal reset and must be ignored.
+* ``reset_mid_frame`` and ``small_reset_mid_frame`` reset while a frame is 20 beats out with the
+  next one queued, inside a lane frame and a spy capture, with a write and a read response held.
+  The next header set comes in the last cycle of the internal reset and must be ignored.
 * ``address_decode`` and ``small_address_decode`` write in traffic every unmapped address one
   address bit away from ``CTRL``, ``LANE_ENABLE``, a setting, ``SPY_CTRL``, ``SPY_MATCH`` or a
   table entry, and the byte offsets 1 to 3 of ``CTRL``, ``SPY_CTRL`` and ``LANE_ENABLE``, with data

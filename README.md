@@ -78,7 +78,7 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 Every figure comes from the make target beside it, run with seed 1 on this RTL. Targets are the
 requirements' figures. No release is marked (known issues). The `make test-top`, coverage, formal,
 mutant and CI time figures come from one `.ci/run` on a clean clone. The commits after it changed
-documents and the report checks of the long runs, which CI does not run, and added 23 top-level CI
+documents and the report checks of the long runs, which CI does not run, and added 24 top-level CI
 cases. Those passed when run alone with `dv/tb/run_top.sh` on the instrumented builds of
 `make test-top` and are not in the figures below.
 
