@@ -77,8 +77,10 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 Every figure comes from the make target beside it, run with seed 1 on this RTL. Targets are the
 requirements' figures. No release is marked (known issues). The `make test-top`, coverage, formal,
-mutant and CI time figures come from one `.ci/run` on a clean clone, and the commits after it
-changed only documents and the report checks of the long runs, which CI does not run.
+mutant and CI time figures come from one `.ci/run` on a clean clone. The commits after it changed
+documents and the report checks of the long runs, which CI does not run, and added 24 top-level CI
+cases. Those passed when run alone with `dv/tb/run_top.sh` on the instrumented builds of
+`make test-top` and are not in the figures below.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -237,8 +239,6 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   because the quiet count keeps the next window shut for 32 cycles.
 - The lock rule does not say whether headers of disabled lanes are compared, so the model compares
   enabled lanes only.
-- `small_spy_event_commands` and `small_reset_cut_write` run on the small build only, because the
-  specification gives their rules alike for both builds.
 - The testbench checks the ready levels of a split write only where a reset cuts it.
 - Mutant rows 4 and 26 are waived and rows 69 and 74 closed by eqy, with reasons in the table.
   Eight rows left the table because their lines are gone.
