@@ -10,6 +10,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
 from .control_cases import CONTROL_CASES
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
+from .limit_cases import LIMIT_CASES
 from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .jet_cases import JET_CASES
@@ -1240,6 +1241,7 @@ CASES = {
     "lock": lock_case,
     **JET_CASES,
     **FAR_CASES,
+    **LIMIT_CASES,
     **EDGE_CASES,
     **MEETING_CASES,
     **PATH_CASES,
