@@ -72,6 +72,13 @@ SEAM_PATTERNS = [
 HALF_RINGS = (2, 8, 13)
 HALF_ROWS = range(6, 66, 7)
 
+# A column of 20-count towers over rows 30 to 66 at eta 5, with the leading seed at row 30 and
+# the seed of the final label at row 66. Its far towers form a pool that the leading seed takes
+# 36 rows from the label's seed, where the phi difference wraps to -36.
+COLUMN_ETA = 5
+COLUMN_ROWS = (30, 66)
+COLUMN_SEEDS = (200, 100)
+
 
 def half_sites():
     """Seed positions with their pattern and axis."""
@@ -88,6 +95,9 @@ def half_image(ne):
     for (phi, eta), _, towers in half_sites():
         for dphi, deta, value in towers:
             image[(phi + dphi) % NUM_PHI, eta + deta] = value
+    first, last = COLUMN_ROWS
+    image[first:last + 1, COLUMN_ETA] = 20
+    image[[first, last], COLUMN_ETA] = COLUMN_SEEDS
     return image
 
 
@@ -110,13 +120,18 @@ def full_images(ne):
 
 def single_counts(ne):
     """Towers of one and two counts for thresholds of zero: a lone 1, an equal pair, 1 beside
-    2, and a 1 at both eta edges."""
+    2, and a 1 at both eta edges. A seed of 1 two rings from a saturated seed in the same
+    component is second on the saturated tower with a share of 0, so its cluster has E = 0 and
+    the sat bit."""
     image = blank(ne)
     image[10, 5] = 1
     image[20, 5:7] = 1
     image[30, 5:7] = (1, 2)
     image[40, 0] = 1
     image[50, ne - 1] = 1
+    image[60, 5] = SAT
+    image[61, 6] = 1
+    image[60, 7] = 1
     return image
 
 
@@ -215,6 +230,18 @@ def check_limits(ne, phases):
     if not {1139, 1148}.issubset({c.phi16 for c in result.clusters}):
         fail(5, "no centroid wraps below phi 0")
 
+    # The pool must reach the leading seed, and a difference of +36 would move its centroid
+    first, last = COLUMN_ROWS
+    lead = clusters.get((first, COLUMN_ETA))
+    pool = 20 * (last - first - 5)
+    if lead is None or result.final[first, COLUMN_ETA] != result.final[last, COLUMN_ETA] \
+            or lead.energy != COLUMN_SEEDS[0] + 40 + pool:
+        fail(5, "the column's pool does not reach its leading seed")
+    moved = lead.mphi + 16 * pool * NUM_PHI
+    if (16 * first + (32 * moved + lead.weight) // (2 * lead.weight)) % (16 * NUM_PHI) \
+            == lead.phi16:
+        fail(5, "the column's centroid does not show the sign of the pool's phi difference")
+
     result = results[FAILED_EVENT]
     if result.sat_flag or any(c.sat for c in result.clusters) \
             or any(j.sat for j in result.jets) or len(result.clusters) != 3 \
@@ -235,6 +262,8 @@ def check_limits(ne, phases):
     if not any(c.energy == 1 for c in result.clusters) \
             or not any(j.energy == 1 for j in result.jets) or result.ht == 0:
         fail(14, "single counts at zero thresholds give no cluster, jet or HT")
+    if not any(c.energy == 0 and c.sat and (c.phi, c.eta) == (60, 7) for c in result.clusters):
+        fail(14, "the seed beside the saturated tower has no cluster with E = 0 and sat")
 
 
 def data_limits_case(sc, count):
