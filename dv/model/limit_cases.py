@@ -138,7 +138,6 @@ def single_counts(ne):
 # SATURATION ON A FAILED LANE
 
 FAILED_LANE = 1  # rings 4 to 7
-FAILED_EVENT = 10
 
 
 def failed_saturation(ne):
@@ -154,16 +153,72 @@ def failed_saturation(ne):
     return image
 
 
+# JETS FIVE TOWERS FROM A SATURATED TOWER
+
+# A saturated tower five rings below a jet centre in one row, and five rows before one across the
+# seam. A tower of 8191 at the far side of each window and a small one between the saturated
+# tower and the centre keep the jet on its centre, so the saturated tower lies just outside the
+# window and the jet's sat bit stays clear with J far below 65535.
+BESIDE_JETS = [(20, 5), (3, 12)]
+
+
+def beside_saturation(ne):
+    image = blank(ne)
+    image[20, 0] = SAT
+    image[20, [3, 5, 9]] = (50, 100, ET_MAX)
+    image[21, 9] = 10
+    image[70, 12] = SAT
+    image[[73 % NUM_PHI, 75 % NUM_PHI, 79 % NUM_PHI], 12] = (50, 100, ET_MAX)
+    image[79 % NUM_PHI, 13] = 10
+    return image
+
+
+# FULL ROWS OF JET CANDIDATES
+
+# Rows whose window sums peak every five rings, from an integer program over the key and checked
+# in the model: eight candidates from eta 0 and eight up to eta 39 in the large build. Four in a
+# small-build row cannot all win at both eta edges, so the small build gets the most it allows,
+# three, from eta 1 and from eta 4.
+CANDIDATE_ROWS = {
+    40: {20: [60, 60, 60, 60, 60, 0, 0, 0, 0, 61, 2, 2, 2, 1, 232, 0, 0, 0, 2, 62,
+              1, 1, 1, 232, 1, 0, 0, 1, 62, 3, 0, 0, 1, 0, 234, 0, 0, 62, 3, 2],
+         50: [18, 0, 0, 59, 0, 1, 1, 221, 1, 2, 14, 0, 60, 0, 0, 1, 220, 3, 3, 4,
+              8, 61, 0, 0, 0, 220, 2, 5, 5, 6, 62, 0, 0, 0, 0, 60, 60, 60, 59, 61]},
+    16: {20: [2, 2, 2, 2, 2, 290, 0, 0, 0, 1, 4, 0, 0, 0, 0, 295],
+         50: [1, 0, 0, 0, 1, 297, 1, 0, 0, 0, 1, 0, 0, 2, 3, 294]},
+}
+CANDIDATE_ETAS = {40: {20: range(0, 40, 5), 50: range(4, 40, 5)},
+                  16: {20: range(1, 16, 5), 50: range(4, 16, 5)}}
+
+
+def candidate_rows(ne):
+    image = blank(ne)
+    for row, towers in CANDIDATE_ROWS[ne].items():
+        image[row] = towers
+    return image
+
+
 def limit_phases(ne):
+    """Settings and named events of each phase."""
     full = full_images(ne)
     empty = full["empty"]
     return [
-        ({}, [full["saturated"], full["lattice"], empty, empty, density_thresholds(ne),
-              half_image(ne), full["maximum"], empty, empty, empty, failed_saturation(ne)]),
-        ({"seed_thr": ET_MAX}, [full["maximum"], full["saturated"]]),
-        ({"seed_thr": 40, "nbr_thr": ET_MAX}, [full["lattice"]]),
-        ({"seed_thr": 0, "nbr_thr": 0, "jet_thr": 0, "ht_thr": 0}, [single_counts(ne)]),
+        ({}, [("saturated", full["saturated"]), ("lattice", full["lattice"]),
+              ("empty", empty), ("empty", empty), ("density", density_thresholds(ne)),
+              ("halves", half_image(ne)), ("maximum", full["maximum"]), ("empty", empty),
+              ("empty", empty), ("empty", empty), ("failed", failed_saturation(ne)),
+              ("beside", beside_saturation(ne)), ("candidates", candidate_rows(ne))]),
+        ({"seed_thr": ET_MAX}, [("unclustered", full["maximum"]),
+                                ("unclustered", full["saturated"])]),
+        ({"seed_thr": 40, "nbr_thr": ET_MAX}, [("unmasked", full["lattice"])]),
+        ({"seed_thr": 0, "nbr_thr": 0, "jet_thr": 0, "ht_thr": 0},
+         [("single", single_counts(ne))]),
     ]
+
+
+def failed_event(phases):
+    names = [name for _, events in phases for name, _ in events]
+    return names.index("failed")
 
 
 # PLAN CHECKS
@@ -171,43 +226,51 @@ def limit_phases(ne):
 def check_limits(ne, phases):
     """Each event must show the edge that it is built for in the model."""
     settings = EventSettings.identity(ne)
-    results = []
-    for values, images in phases:
-        for name, value in values.items():
-            setattr(settings, name, value)
-        for image in images:
-            lane_fail = 1 << FAILED_LANE if len(results) == FAILED_EVENT else 0
-            results.append(process_event(image.astype(np.int64), lane_fail, settings))
+    failed = failed_event(phases)
+    events = []
+    for values, named in phases:
+        for setting, value in values.items():
+            setattr(settings, setting, value)
+        for name, image in named:
+            lane_fail = 1 << FAILED_LANE if len(events) == failed else 0
+            events.append((name, process_event(image.astype(np.int64), lane_fail, settings)))
     top_bit = (NUM_PHI * ne * ET_MAX).bit_length()
 
     def fail(number, text):
-        raise ValueError(f"limit event {number}: {text}")
+        raise ValueError(f"limit event {number} ({events[number][0]}): {text}")
 
-    for number in (0, 1, 6):
-        if not results[number].clusters or not results[number].jets:
+    def each(name):
+        return [(number, result) for number, (kind, result) in enumerate(events) if kind == name]
+
+    # Empty events two later reuse the full event's cluster bank, and eight later its stored
+    # jets and sums
+    for name, distances in (("saturated", (2, 8)), ("lattice", (2, 8)), ("maximum", (2,))):
+        [(number, result)] = each(name)
+        if not result.clusters or not result.jets:
             fail(number, "a full-scale event without clusters or jets")
-    for number in (2, 3, 7, 8, 9):
-        result = results[number]
+        if any(events[number + later][0] != "empty" for later in distances):
+            fail(number, "an event planned empty after it is not")
+    for number, result in each("empty"):
         if result.clusters or result.jets or result.total_et:
             fail(number, "an empty event is not empty")
 
-    result = results[4]
+    [(number, result)] = each("density")
     if not all(result.rho[:CARPET_RINGS] > 0):
-        fail(4, "a ring of the carpet has no density")
+        fail(number, "a ring of the carpet has no density")
     if list(result.seed_positions) != DENSITY_SEEDS:
-        fail(4, f"seeds {result.seed_positions}, built for {DENSITY_SEEDS}")
+        fail(number, f"seeds {result.seed_positions}, built for {DENSITY_SEEDS}")
     if not all(result.final[spot] >= 0 for spot in DENSITY_LABELLED) \
             or any(result.final[spot] >= 0 for spot in DENSITY_UNLABELLED):
-        fail(4, "a tower on NBR_THR or SEED_THR is labelled against the plan")
+        fail(number, "a tower on NBR_THR or SEED_THR is labelled against the plan")
     if not all(result.mask[spot] for spot in ((5, 2), (40, 12))):
-        fail(4, "a tower above NBR_THR is outside the mask")
+        fail(number, "a tower above NBR_THR is outside the mask")
     full = [c for c in result.clusters if (c.phi, c.eta) == (50, 8)]
     if result.sat_flag or full[0].sat or full[0].energy != ET_MAX - result.rho[8]:
-        fail(4, "the raw 8191 tower is not subtracted as an unsaturated tower")
+        fail(number, "the raw 8191 tower is not subtracted as an unsaturated tower")
 
-    result = results[5]
+    [(number, result)] = each("halves")
     if result.rho.any():
-        fail(5, "the centroid event has a density")
+        fail(number, "the centroid event has a density")
     clusters = {(c.phi, c.eta): c for c in result.clusters}
     signs = set()
     for (phi, eta), axis, towers in half_sites():
@@ -215,20 +278,20 @@ def check_limits(ne, phases):
             phi, eta, axis = phi, eta + 2, "eta"
         cluster = clusters.get((phi, eta))
         if cluster is None:
-            fail(5, f"no cluster at ({phi}, {eta})")
+            fail(number, f"no cluster at ({phi}, {eta})")
         moments = {"eta": [cluster.meta], "phi": [cluster.mphi],
                    "both": [cluster.meta, cluster.mphi]}[axis]
         if not all(on_half(m, cluster.weight) for m in moments):
-            fail(5, f"the cluster at ({phi}, {eta}) is off the half in {axis}")
+            fail(number, f"the cluster at ({phi}, {eta}) is off the half in {axis}")
         if axis != "eta":
             signs.add(np.sign(cluster.mphi))
-        if len(towers) == 4 and towers[-1][0] == 3 and not result.far[(phi + 3) % NUM_PHI,
-                                                                       eta]:
-            fail(5, f"the far tower of ({phi}, {eta}) is not far")
+        if len(towers) == 4 and towers[-1][0] == 3 \
+                and not result.far[(phi + 3) % NUM_PHI, eta]:
+            fail(number, f"the far tower of ({phi}, {eta}) is not far")
     if signs != {-1, 1}:
-        fail(5, "the phi halves miss a sign")
+        fail(number, "the phi halves miss a sign")
     if not {1139, 1148}.issubset({c.phi16 for c in result.clusters}):
-        fail(5, "no centroid wraps below phi 0")
+        fail(number, "no centroid wraps below phi 0")
 
     # The pool must reach the leading seed, and a difference of +36 would move its centroid
     first, last = COLUMN_ROWS
@@ -236,45 +299,67 @@ def check_limits(ne, phases):
     pool = 20 * (last - first - 5)
     if lead is None or result.final[first, COLUMN_ETA] != result.final[last, COLUMN_ETA] \
             or lead.energy != COLUMN_SEEDS[0] + 40 + pool:
-        fail(5, "the column's pool does not reach its leading seed")
+        fail(number, "the column's pool does not reach its leading seed")
     moved = lead.mphi + 16 * pool * NUM_PHI
     if (16 * first + (32 * moved + lead.weight) // (2 * lead.weight)) % (16 * NUM_PHI) \
             == lead.phi16:
-        fail(5, "the column's centroid does not show the sign of the pool's phi difference")
+        fail(number, "the column's centroid does not show the sign of the pool's phi difference")
 
-    result = results[FAILED_EVENT]
+    [(number, result)] = each("failed")
     if result.sat_flag or any(c.sat for c in result.clusters) \
             or any(j.sat for j in result.jets) or len(result.clusters) != 3 \
             or not any(abs(j.eta - 5) <= 4 for j in result.jets):
-        fail(FAILED_EVENT, "saturation on the failed lane reaches the frame, or the clusters and "
-                           "jets beside it are missing")
+        fail(number, "saturation on the failed lane reaches the frame, or the clusters and jets "
+                     "beside it are missing")
 
-    for number in (11, 12, 13):
-        result = results[number]
+    [(number, result)] = each("beside")
+    jets = {(j.phi, j.eta): j for j in result.jets}
+    if not all(spot in jets and not jets[spot].sat and jets[spot].energy <= 65535
+               for spot in BESIDE_JETS) or not result.sat_flag:
+        fail(number, "a jet five towers from a saturated tower is missing or has its sat bit")
+
+    # Each row alone gives exactly its planned centres, and together more than 12 candidates
+    # in the large build
+    [(number, result)] = each("candidates")
+    for row, towers in CANDIDATE_ROWS[ne].items():
+        image = blank(ne)
+        image[row] = towers
+        alone = process_event(image, 0, EventSettings.identity(ne))
+        if sorted((j.phi, j.eta) for j in alone.jets) != \
+                [(row, eta) for eta in CANDIDATE_ETAS[ne][row]]:
+            fail(number, f"row {row} gives other jet centres than planned")
+    planned = sum(len(etas) for etas in CANDIDATE_ETAS[ne].values())
+    if result.jet_candidates != planned or len(result.jets) != min(12, planned):
+        fail(number, f"{result.jet_candidates} jet candidates, built for {planned}")
+
+    for number, result in each("unclustered") + each("unmasked"):
         if result.clusters or result.unclustered_et != result.total_et \
                 or result.unclustered_et.bit_length() != top_bit:
             fail(number, f"unclustered ET {result.unclustered_et} is not the whole event at "
                          f"{top_bit} bits")
-    if results[13].mask.any():
-        fail(13, "a tower is in the mask at NBR_THR 8191")
+    for number, result in each("unmasked"):
+        if result.mask.any():
+            fail(number, "a tower is in the mask at NBR_THR 8191")
 
-    result = results[14]
+    [(number, result)] = each("single")
     if not any(c.energy == 1 for c in result.clusters) \
             or not any(j.energy == 1 for j in result.jets) or result.ht == 0:
-        fail(14, "single counts at zero thresholds give no cluster, jet or HT")
+        fail(number, "single counts at zero thresholds give no cluster, jet or HT")
     if not any(c.energy == 0 and c.sat and (c.phi, c.eta) == (60, 7) for c in result.clusters):
-        fail(14, "the seed beside the saturated tower has no cluster with E = 0 and sat")
+        fail(number, "the seed beside the saturated tower has no cluster with E = 0 and sat")
 
 
 def data_limits_case(sc, count):
     """Full-scale and empty events at the distances at which the banks and the stored jets and
     sums are reused, thresholds on towers with a pile-up density, centroids on exact halves
-    (negative, far and shared, across the seam), saturation on a failed lane only, unclustered
-    ET of the whole detector at SEED_THR and NBR_THR 8191, and thresholds of zero."""
+    (negative, far and shared, across the seam), saturation on a failed lane only, jets five
+    towers from a saturated one, full rows of jet candidates, unclustered ET of the whole
+    detector at SEED_THR and NBR_THR 8191, and thresholds of zero."""
     ne = sc.build.num_eta
     phases = limit_phases(ne)
     check_limits(ne, phases)
-    phased_case(sc, count, phases, {FAILED_EVENT: FAILED_LANE})
+    images = [(values, [image for _, image in events]) for values, events in phases]
+    phased_case(sc, count, images, {failed_event(phases): FAILED_LANE})
 
 
 LIMIT_CASES = {
