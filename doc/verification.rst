@@ -334,6 +334,37 @@ Physics traffic
   more, every threshold to 0, the seed and neighbour thresholds to 8190 and ``PU_CUT`` to 8191.
 * ``density_soak`` and ``small_density_soak`` draw rings of soft and hard towers round ``PU_CUT``
   16, which puts subtracted towers on the thresholds and on 0.
+* ``data_limits`` and ``small_data_limits`` (17 events each) gather limits of the event path in
+  directed events, described below.
+
+The limit cases follow saturated, full-scale and lattice events with empty ones two and eight
+events later, where the cluster banks and the stored jets and sums of an event number are used
+again. On a soft carpet that leaves a density of 11 in each of the first 16 rings, towers sit on
+``SEED_THR`` and ``NBR_THR`` after subtraction, one count above each and one below ``SEED_THR``,
+and a raw tower of 8191 without the saturation bit is subtracted like any other. One event places
+15 clusters whose centroids fall exactly half way between two sixteenths of a tower:
+
+* in eta and in phi, towards lower and higher values, and at full scale
+* through a far tower three rows from its seed, and through towers shared by two seeds
+* across the seam, down to ``phi16`` 1148 and 1139 from row 0, and from row 71 into row 0
+
+The same event holds a column over rows 30 to 66 whose pool goes to the leading seed 36 rows from
+the seed of its label, where the phi difference wraps to -36. A failed lane then carries the only
+saturated towers of an event, inside jet windows and beside seeds, and no flag or sat bit may
+come from them. Two jets sit exactly five towers from a saturated tower, in eta and across the
+seam in phi, with J far below 65535 and the sat bit clear. Two rows of the large build hold eight
+jet candidates each, one from eta 0 and one up to eta 39, which fills the per-row candidate list
+and leaves four of the 16 candidates beyond the 12 jets. A small-build row cannot hold four
+candidates (eta 0, 5, 10 and 15), because the window sums at eta 0 and 10 leave the column at
+eta 15 empty, and a candidate there cannot then beat its neighbour at eta 14. The small build
+gets two rows of three.
+
+At ``SEED_THR`` 8191 and at ``NBR_THR`` 8191 the whole detector stays unclustered, at 8191,
+saturated or as a lattice of 8191 and 8100, so that unclustered ET needs its top bit (bit 24 in
+the large build, bit 23 in the small one). Single counts at thresholds of zero close the case,
+with a seed of 1 that shares a saturated tower with a share of 0, which gives a cluster of E = 0
+with its sat bit. The expansion checks each of these outcomes in the model before it writes the
+stimulus, and each row of candidates alone must give its planned centres.
 
 Seeds
 ~~~~~
