@@ -227,8 +227,6 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   that it is rounding noise.
 - The spy stays armed for a `SPY_MATCH` crossing ID that never comes, because the specification
   gives the arm no time-out.
-- No case has a saturated tower exactly five towers from a jet centre with J at most 65535, which
-  needs an area term that keeps the jet off it, or eight candidates in one large-build row.
 - Most hold buffers sit on input-port paths, because the minimum input delay (125 ps) is below the
   clock insertion delay at the fast corner.
 - The finalize starts the odd bank first when both are ready in one cycle, which the event spacing
