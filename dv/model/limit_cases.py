@@ -46,7 +46,8 @@ def density_thresholds(ne):
 
 # Each pattern is a seed and its towers as (dphi, deta, ET), with the axis whose weighted mean
 # lands exactly half way between two sixteenths of a tower. All towers sit at or above PU_CUT,
-# so the density stays zero. The shared patterns were found by a search over the split.
+# so the density stays zero. The shared patterns come from python3 -m dv.model.limit_search
+# halves.
 HALF_PATTERNS = [
     ("eta", [(0, 0, 46), (0, 1, 18)]),                                  # +4.5
     ("eta", [(0, 0, 46), (0, -1, 18)]),                                 # -4.5
@@ -175,10 +176,10 @@ def beside_saturation(ne):
 
 # FULL ROWS OF JET CANDIDATES
 
-# Rows whose window sums peak every five rings, from an integer program over the key and checked
+# Rows whose keys peak every five rings, from python3 -m dv.model.limit_search rows and checked
 # in the model: eight candidates from eta 0 and eight up to eta 39 in the large build. Four in a
-# small-build row cannot all win at both eta edges, so the small build gets the most it allows,
-# three, from eta 1 and from eta 4.
+# small-build row cannot all win at both eta edges (the search finds no such row), so the small
+# build gets the most it allows, three, from eta 1 and from eta 4.
 CANDIDATE_ROWS = {
     40: {20: [60, 60, 60, 60, 60, 0, 0, 0, 0, 61, 2, 2, 2, 1, 232, 0, 0, 0, 2, 62,
               1, 1, 1, 232, 1, 0, 0, 1, 62, 3, 0, 0, 1, 0, 234, 0, 0, 62, 3, 2],
