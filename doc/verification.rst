@@ -151,7 +151,8 @@ those of the ``*_cases.py`` files and the images of ``events.py``, ``jet_events.
 written by hand and reports the accesses that disagree. ``far_study`` counts the far runs and labels
 per row of a case, ``far_variants`` counts the events whose frame changes under test bugs in a copy
 of the far stage, and ``queue_study`` measures convergence under other queue rules (``QueueVariant``
-in ``event.py``), which only the study uses.
+in ``event.py``), which only the study uses. ``python3 -m dv.model.limit_search rows`` and
+``halves`` derive again the candidate rows and the shared centroid patterns of the limit cases.
 
 Open behaviour
 ~~~~~~~~~~~~~~
