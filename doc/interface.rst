@@ -700,14 +700,17 @@ that it receives:
   difference from seed s to the seed whose own label is F, modulo 72 into -36 to 35.
 * ``eta16 = floor((32 M_eta + W) / (2W))`` and
   ``phi16 = (16 phi_s + floor((32 M_phi + W) / (2W))) mod 1152``, with floor towards minus
-  infinity. With ``W = 0`` both are the seed's own position times 16. The weights change only
+  infinity. With ``W = 0`` both are the seed's own position times 16. A cluster that spans more
+  than half the phi ring has its differences wrapped all the same, so its centroid can lie away
+  from the centre of its energy. The weights change only
   the centroids, and ET, shape, sat and the ET balance use the integer shares.
 * ``E3``, ``B5`` and ``B9`` are the sums of ET over the 3x3, 5x5 and 9x9 boxes centred on the
   seed (phi wrapping, towers beyond the eta edges zero).
 * ``shape = min(255, floor(128 E3 / E))``, 0 when ``E = 0``.
 * ``iso = min(16383, B9 - B5)``.
 * ``sat`` is set if any saturated tower gives s a share (as sole candidate or as one of the two
-  sharers) or lies in an accumulated record of a pool that s receives, or if E is above 65535.
+  sharers, even a share that rounds to zero) or lies in an accumulated record of a pool that s
+  receives, or if E is above 65535.
 * The reported ``et`` is ``min(65535, E)``.
 
 Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET of towers
