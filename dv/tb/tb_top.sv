@@ -138,6 +138,30 @@ module tb_top
       .rready      (rready)
   );
 
+  // PROTOCOL MONITOR
+  // Port signals only, so it stays independent of the stimulus plan.
+  tb_axil_monitor u_axil_monitor (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awaddr (awaddr),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .araddr (araddr),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
   tb_stream_sink u_sink (
       .clk         (clk),
       .cycle       (cycle),
@@ -523,6 +547,7 @@ module tb_top
   always @(negedge clk) begin
     if (end_cycle >= 0 && cycle == end_cycle + 1) begin
       u_axil.finish();
+      u_axil_monitor.finish();
       u_spy.finish();
       u_scoreboard.finish(target, case_name, slots, min_frames, min_exact);
       $display("stimulus: %0d slots, %0d lane frame sets built, TREADY low in %0d cycles", slots,

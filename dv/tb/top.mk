@@ -18,7 +18,8 @@ TOP_CONVERGENCE_CASE ?= $(if $(filter 1,$(HOLDOUT)),occupancy_holdout_10k,occupa
 TB_DIR ?= build/tb
 TB_CASES ?= build/cases
 TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_lane_bfm.sv dv/tb/tb_axil_master.sv \
-	dv/tb/tb_stream_sink.sv dv/tb/tb_spy_sink.sv dv/tb/tb_scoreboard.sv dv/tb/tb_top.sv
+	dv/tb/tb_axil_monitor.sv dv/tb/tb_stream_sink.sv dv/tb/tb_spy_sink.sv dv/tb/tb_scoreboard.sv \
+	dv/tb/tb_top.sv
 TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal --top-module tb_top
 TB_DEPENDS := $(TB_SOURCES) $(wildcard rtl/*.sv) rtl/common.f dv/tb/top.mk

@@ -1,0 +1,289 @@
+module tb_axil_monitor
+  import tb_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] awaddr,
+    input logic        awvalid,
+    input logic        awready,
+    input logic [31:0] wdata,
+    input logic [ 3:0] wstrb,
+    input logic        wvalid,
+    input logic        wready,
+    input logic [ 1:0] bresp,
+    input logic        bvalid,
+    input logic        bready,
+    input logic [15:0] araddr,
+    input logic        arvalid,
+    input logic        arready,
+    input logic [31:0] rdata,
+    input logic [ 1:0] rresp,
+    input logic        rvalid,
+    input logic        rready
+);
+
+  // STATE
+  longint        edge_index = 0;
+  logic          rst_n_last = 1'b0;  // rst_n at the previous edge
+  logic          rst_n_before = 1'b0;  // rst_n at the edge before that
+  bit            was_reset = 1'b1;  // previous edge was inside the internal reset
+
+  bit            aw_alone = 1'b0;  // AW taken, W not yet
+  bit            w_alone = 1'b0;  // W taken, AW not yet
+  longint        alone_at;
+  bit            write_owed = 1'b0;  // write took effect, response not yet taken
+  longint        write_at;
+  bit            read_owed = 1'b0;
+  longint        read_at;
+  logic   [ 1:0] held_bresp;
+  logic   [ 1:0] held_rresp;
+  logic   [31:0] held_rdata;
+
+  bit            aw_waiting = 1'b0;  // AWVALID high without AWREADY at the previous edge
+  bit            w_waiting = 1'b0;
+  bit            ar_waiting = 1'b0;
+  logic   [15:0] held_awaddr;
+  logic   [31:0] held_wdata;
+  logic   [ 3:0] held_wstrb;
+  logic   [15:0] held_araddr;
+
+  // TALLIES
+  longint        checked_edges = 0;
+  longint        joint_writes = 0;
+  longint        aw_first_writes = 0;
+  longint        w_first_writes = 0;
+  longint        widest_split = 0;
+  longint        reads = 0;
+  longint        held_writes = 0;
+  longint        held_reads = 0;
+  longint        taken_at_response = 0;  // channels accepted in the cycle a response was taken
+  longint        reset_edges = 0;
+  longint        cut_writes = 0;
+  longint        withdrawn = 0;
+
+  function automatic void flag(input string rule, input string text);
+    fail($sformatf("AXI monitor, %s: %s at cycle %0d", rule, text, edge_index));
+  endfunction
+
+  function automatic string levels();
+    return $sformatf(
+        "awvalid %0d awready %0d wvalid %0d wready %0d bvalid %0d bready %0d",
+        awvalid,
+        awready,
+        wvalid,
+        wready,
+        bvalid,
+        bready
+    );
+  endfunction
+
+  function automatic bit legal_response(input logic [1:0] resp);
+    return resp == 2'd0 || resp == 2'd2;
+  endfunction
+
+  // RESET
+  // The internal reset covers every edge that samples rst_n low and the two edges after it.
+  // Nothing may be offered then, and a pending response or half-taken write is forgotten.
+  function automatic void check_reset();
+    if (awready || wready || arready || bvalid || rvalid) begin
+      flag("reset", $sformatf(
+           "%s arready %0d rvalid %0d in the internal reset", levels(), arready, rvalid));
+    end
+    if (aw_alone || w_alone) cut_writes++;
+    if (write_owed) withdrawn++;
+    if (read_owed) withdrawn++;
+    aw_alone   = 1'b0;
+    w_alone    = 1'b0;
+    write_owed = 1'b0;
+    read_owed  = 1'b0;
+    aw_waiting = 1'b0;
+    w_waiting  = 1'b0;
+    ar_waiting = 1'b0;
+    reset_edges++;
+  endfunction
+
+  // MASTER HANDSHAKE
+  // A presented channel stays presented with the same payload until its ready takes it. The
+  // first edge after a reset has nothing to compare with.
+  function automatic void check_master(input bit compare);
+    if (compare && aw_waiting && (!awvalid || awaddr != held_awaddr)) begin
+      flag("AXI4 handshake", $sformatf(
+           "AW withdrawn or changed before AWREADY (awvalid %0d, awaddr 0x%04h, was 0x%04h)",
+           awvalid,
+           awaddr,
+           held_awaddr
+           ));
+    end
+    if (compare && w_waiting && (!wvalid || wdata != held_wdata || wstrb != held_wstrb)) begin
+      flag("AXI4 handshake", $sformatf("W withdrawn or changed before WREADY (wvalid %0d)", wvalid
+           ));
+    end
+    if (compare && ar_waiting && (!arvalid || araddr != held_araddr)) begin
+      flag("AXI4 handshake", $sformatf(
+           "AR withdrawn or changed before ARREADY (arvalid %0d)", arvalid));
+    end
+    aw_waiting  = awvalid && !awready;
+    w_waiting   = wvalid && !wready;
+    ar_waiting  = arvalid && !arready;
+    held_awaddr = awaddr;
+    held_wdata  = wdata;
+    held_wstrb  = wstrb;
+    held_araddr = araddr;
+  endfunction
+
+  // WRITE CHANNELS
+  function automatic void check_write();
+    bit waits, taken, aw_taken, w_taken;
+
+    // Response one cycle after the write takes effect, held until BREADY
+    if (write_owed) begin
+      if (!bvalid) begin
+        flag("write response", (edge_index == write_at + 1) ? $sformatf(
+             "BVALID low one cycle after the write took effect at cycle %0d", write_at) : $sformatf(
+             "BVALID dropped before BREADY, write took effect at cycle %0d", write_at));
+      end
+      if (!legal_response(bresp)) flag("write response", $sformatf("BRESP %0d", bresp));
+      if (edge_index > write_at + 1 && bresp != held_bresp) begin
+        flag("write response", $sformatf(
+             "BRESP changed from %0d to %0d before BREADY", held_bresp, bresp));
+      end
+      held_bresp = bresp;
+    end else if (bvalid) begin
+      flag("write response", "BVALID without a write taking effect in the cycle before");
+    end
+    waits = write_owed && !bready;
+    taken = write_owed && bready;
+
+    // Ready levels
+    if (waits) begin
+      if (awready || wready) flag("write ready", {"ready high while a response waits, ", levels()});
+    end else if (taken) begin
+      if ((awvalid && !awready) || (wvalid && !wready)) begin
+        flag("write ready", {"channel not taken in the cycle BREADY takes the response, ", levels()
+             });
+      end
+    end else if (aw_alone) begin
+      if (awready || !wready) begin
+        flag("split write", $sformatf("AW taken alone at cycle %0d, then %s", alone_at, levels()));
+      end
+    end else if (w_alone) begin
+      if (!awready || wready) begin
+        flag("split write", $sformatf("W taken alone at cycle %0d, then %s", alone_at, levels()));
+      end
+    end else if (!awready || !wready) begin
+      flag("write ready", {"idle write side not ready, ", levels()});
+    end
+
+    // Acceptance
+    aw_taken = awvalid && awready;
+    w_taken  = wvalid && wready;
+    if (taken) begin
+      write_owed = 1'b0;
+      if (aw_taken || w_taken) taken_at_response++;
+    end
+    if ((aw_taken || aw_alone) && (w_taken || w_alone)) begin
+      if (aw_alone) begin
+        aw_first_writes++;
+        if (edge_index - alone_at > widest_split) widest_split = edge_index - alone_at;
+      end else if (w_alone) begin
+        w_first_writes++;
+        if (edge_index - alone_at > widest_split) widest_split = edge_index - alone_at;
+      end else begin
+        joint_writes++;
+      end
+      aw_alone   = 1'b0;
+      w_alone    = 1'b0;
+      write_owed = 1'b1;
+      write_at   = edge_index;
+    end else if (aw_taken || w_taken) begin
+      aw_alone = aw_taken;
+      w_alone  = w_taken;
+      alone_at = edge_index;
+    end
+    if (waits && edge_index == write_at + 1) held_writes++;
+  endfunction
+
+  // READ CHANNELS
+  // The read side never waits for the write side.
+  function automatic void check_read();
+    bit waits, taken;
+
+    if (read_owed) begin
+      if (!rvalid) begin
+        flag("read response", (edge_index == read_at + 1) ? $sformatf(
+             "RVALID low one cycle after the read was taken at cycle %0d", read_at) : $sformatf(
+             "RVALID dropped before RREADY, read taken at cycle %0d", read_at));
+      end
+      if (!legal_response(rresp)) flag("read response", $sformatf("RRESP %0d", rresp));
+      if (edge_index > read_at + 1 && (rresp != held_rresp || rdata != held_rdata)) begin
+        flag("read response", $sformatf(
+             "RDATA 0x%08h RRESP %0d changed to 0x%08h %0d before RREADY",
+             held_rdata,
+             held_rresp,
+             rdata,
+             rresp
+             ));
+      end
+      held_rresp = rresp;
+      held_rdata = rdata;
+    end else if (rvalid) begin
+      flag("read response", "RVALID without a read taken in the cycle before");
+    end
+    waits = read_owed && !rready;
+    taken = read_owed && rready;
+
+    if (waits) begin
+      if (arready) flag("read ready", "ARREADY high while a read response waits");
+    end else if (taken) begin
+      if (arvalid && !arready)
+        flag("read ready", "AR not taken in the cycle RREADY takes the response");
+    end else if (!arready) begin
+      flag("read ready", $sformatf("idle read side not ready (arvalid %0d)", arvalid));
+    end
+
+    if (taken) begin
+      read_owed = 1'b0;
+      if (arvalid) taken_at_response++;
+    end
+    if (arvalid && arready) begin
+      read_owed = 1'b1;
+      read_at   = edge_index;
+      reads++;
+    end
+    if (waits && edge_index == read_at + 1) held_reads++;
+  endfunction
+
+  // SAMPLING
+  // Edge 0 may still show the random initial state, so it is not checked.
+  always @(posedge clk) begin
+    if (!rst_n || !rst_n_last || !rst_n_before) begin
+      if (edge_index > 0) check_reset();
+      was_reset = 1'b1;
+    end else begin
+      check_master(!was_reset);
+      check_write();
+      check_read();
+      checked_edges++;
+      was_reset = 1'b0;
+    end
+    rst_n_before <= rst_n_last;
+    rst_n_last   <= rst_n;
+    edge_index   <= edge_index + 1;
+  end
+
+  // END OF TEST
+  function automatic void finish();
+    if (checked_edges == 0) fail("AXI monitor: no edge outside reset was checked");
+    $display("AXI monitor: %0d cycles checked, %0d writes with AW and W together, %0d AW first, %s",
+             checked_edges, joint_writes, aw_first_writes,
+             $sformatf("%0d W first (up to %0d cycles apart)", w_first_writes, widest_split));
+    $display("AXI monitor: %0d reads, %0d write and %0d read responses held, %0d %s", reads,
+             held_writes, held_reads, taken_at_response,
+             "channels taken in the cycle of a response");
+    if (reset_edges > 0) begin
+      $display("AXI monitor: %0d reset cycles, %0d writes cut after one channel, %0d %s",
+               reset_edges, cut_writes, withdrawn, "responses withdrawn");
+    end
+  endfunction
+
+endmodule
