@@ -24,6 +24,7 @@ file                    contents
                         schedule
 ``tb_axil_master.sv``   ``W`` and ``R`` accesses with channel order and ``READY`` stalls, acceptance
                         and response checks
+``tb_axil_monitor.sv``  AXI4-Lite protocol of the register port, from the port signals alone
 ``tb_stream_sink.sv``   ``TREADY`` from the ``B`` records, stream protocol and ``TLAST``
 ``tb_scoreboard.sv``    expected frames, beat comparison, exact timing, event sequence, stall
                         watchdog and ``MEASURE`` lines
@@ -100,6 +101,12 @@ AXI acceptance    a ready is low in the cycle its channel is due or high earlier
 AXI response      a response does not rise one cycle after the access takes effect, drops or changes
                   before its ``READY``, differs in ``BRESP``, ``RRESP`` or the compared ``RDATA``
                   bits, or comes without an access
+AXI protocol      an idle ready is low, a channel taken alone sees its own ready high or the other
+                  one low before the write takes effect, a ready is high while its response waits
+                  or low for a channel presented in the cycle its response is taken, a response
+                  does not rise in the cycle after its access takes effect, drops or changes before
+                  its ``READY``, comes without an access or is neither ``OKAY`` nor ``SLVERR``, or
+                  the master withdraws or changes a channel before its ``READY``
 reset             an AXI ready or valid, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
                   that samples ``rst_n`` low or at the two edges after it
 stream            a beat offered without ``TREADY`` changes or disappears, or ``TLAST`` is not on
@@ -121,6 +128,14 @@ files             a line cannot be read, records are out of order, ``E`` is miss
                   overlaps, ``N`` or ``L`` disagrees with the build, or ``spy.txt`` is missing or
                   short
 ================  ==================================================================================
+
+The AXI protocol check is made by ``tb_axil_monitor``, which sees only the register port and
+``rst_n`` and counts the internal reset itself. It therefore applies to every transfer of every
+case, whatever the stimulus planned. Its rules are those of the interface specification
+(Registers, AXI4-Lite rules and Reset), and the hold of a presented channel is the AXI4 rule for
+the master. It leaves a ready open in the cycle its response is taken when its channel is not
+presented, because the specification gives no level there. A passing run prints the monitor's
+counts of joint and split writes, held responses and channels taken in the cycle of a response.
 
 A frame is exact when the output FIFO is empty at its release and ``TREADY`` is high for its 40
 beats from T0 + L. Any other frame waits behind another frame or a stall and its time depends on the
