@@ -80,7 +80,10 @@ requirements' figures. No release is marked (known issues). The `make test-top`,
 mutant and CI time figures come from one `.ci/run` on a clean clone. The commits after it changed
 documents and the report checks of the long runs, which CI does not run, and added 24 top-level CI
 cases. Those passed when run alone with `dv/tb/run_top.sh` on the instrumented builds of
-`make test-top` and are not in the figures below.
+`make test-top` and are not in the figures below. The protocol monitor of the register port
+(`tb_axil_monitor`) came later still. With it, all 159 CI cases (82 small, 77 large) passed in one
+`dv/tb/run_top.sh` run per build on the uninstrumented builds of `make tb-build`, and so did the
+nine register and spy cases outside CI. The monitor has not been through `.ci/run`.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -239,7 +242,6 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   because the quiet count keeps the next window shut for 32 cycles.
 - The lock rule does not say whether headers of disabled lanes are compared, so the model compares
   enabled lanes only.
-- The testbench checks the ready levels of a split write only where a reset cuts it.
 - Mutant rows 4 and 26 are waived and rows 69 and 74 closed by eqy, with reasons in the table.
   Eight rows left the table because their lines are gone.
 - The order proofs run at eta 4, because the offsets do not depend on eta except in the sums. The
