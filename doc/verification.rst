@@ -130,7 +130,7 @@ files             a line cannot be read, records are out of order, ``E`` is miss
 ================  ==================================================================================
 
 The AXI protocol check is made by ``tb_axil_monitor``, which sees only the register port and
-``rst_n`` and counts the internal reset itself. It therefore applies to every transfer of every
+``rst_n`` and derives the internal reset itself. It therefore applies to every transfer of every
 case, whatever the stimulus planned. Its rules are those of the interface specification
 (Registers, AXI4-Lite rules and Reset), and the hold of a presented channel is the AXI4 rule for
 the master. It leaves a ready open in the cycle its response is taken when its channel is not
