@@ -81,9 +81,9 @@ mutant and CI time figures come from one `.ci/run` on a clean clone. The commits
 documents and the report checks of the long runs, which CI does not run, and added 24 top-level CI
 cases. Those passed when run alone with `dv/tb/run_top.sh` on the instrumented builds of
 `make test-top` and are not in the figures below. The protocol monitor of the register port
-(`tb_axil_monitor`) came later still. With it, all 159 CI cases (82 small, 77 large) passed in one
-`dv/tb/run_top.sh` run per build on the uninstrumented builds of `make tb-build`, and so did the
-nine register and spy cases outside CI. The monitor has not been through `.ci/run`.
+(`tb_axil_monitor`) came later still. With it, every CI case of both builds passed with
+`dv/tb/run_top.sh` on the uninstrumented builds of `make tb-build`, and so did the nine register
+and spy cases outside CI. The monitor has not been through `.ci/run`.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
