@@ -473,7 +473,8 @@ AXI4-Lite rules
   two come. A response is held with ``bresp`` (or ``rdata`` and ``rresp``) stable until
   ``bready`` (``rready``) takes it. While a write response waits, ``awready`` and ``wready`` are
   low. A write presented then is accepted in the cycle in which ``bready`` takes the response,
-  and acts in that cycle. The read channel works the same way with ``rready``, and the write and
+  and acts in that cycle. The readies are high in that cycle whether or not a channel is
+  presented. The read channel works the same way with ``rready``, and the write and
   read channels do not wait for each other.
 
 Reset
@@ -491,7 +492,8 @@ Reset
   frames behind it are lost. The receiver must discard a frame cut in this way. The first frame
   after reset starts with its header beat. A write or read response that has not been taken is
   withdrawn (``bvalid`` and ``rvalid`` low from the cycle in which ``rst_n`` is low), and the
-  access gets no response. Its effect, if it had one, is undone by the reset.
+  access gets no response. Its effect, if it had one, is undone by the reset. A write channel
+  accepted alone before the reset is forgotten.
 
 Calibration
 -----------
