@@ -118,7 +118,9 @@ warm_one() {
 # EQUIVALENCE
 # A row whose test is eqy is closed by proofs instead of a test. Each of its configurations in
 # dv/mutants/eqy compares the tree (gold) with the faulted copy (gate) and must end in PASS. A
-# proof that fails, ends undecided or cannot run leaves the row a survivor, never a kill. Each
+# configuration that reads one module alone gets the parameters of a named instance in each tree
+# from dv/mutants/eqy/config.py. A proof that fails, ends undecided or cannot run (including a
+# parameter look-up that fails) leaves the row a survivor, never a kill. Each
 # proof runs under its own time limit and an address-space cap (in KiB), so that two rows proved
 # side by side fit a small CI machine.
 prove_one() {
@@ -135,7 +137,11 @@ prove_one() {
   for config in "${configs[@]}"; do
     name=$(basename "$config" .eqy)
     proof=$work/eqy-$name
-    sed "s|@GOLD@|$PWD|g; s|@GATE@|$(cd "$copy" && pwd)|g" "$config" >"$proof.eqy"
+    if ! python3 dv/mutants/eqy/config.py "$PWD" "$(cd "$copy" && pwd)" "$config" >"$proof.eqy" \
+      2>"$proof.config.log"; then
+      verdict=survived detail="$name not configured (log in $proof.config.log)"
+      return
+    fi
     (
       ulimit -v "$eqy_memory"
       exec timeout "$eqy_limit" eqy -f -j 1 -d "$proof" "$proof.eqy"
