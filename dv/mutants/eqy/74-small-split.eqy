@@ -1,14 +1,20 @@
+# WIDTHS
+# The divider is read alone with the parameters of this instance, which slang finds in
+# the cluster of each tree. Its payload struct becomes a vector of the same width.
+# probe -D SYNTHESIS --top cluster_wrap -G SmallBuild=1 rtl/cct_pkg.sv rtl/cct_ram_1r1w.sv rtl/cct_div.sv rtl/cct_split_delay.sv rtl/cct_split.sv rtl/cct_props_gather.sv rtl/cct_props_far.sv rtl/cct_props_seeds.sv rtl/cct_props_final.sv rtl/cct_props.sv rtl/cct_cluster.sv dv/unit/cluster/cluster_wrap.sv dv/mutants/eqy/divider_probe.sv
+# instance cluster_wrap.u_cluster.u_split.g_div[0].u_div
+
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy -G SmallBuild=1 @GOLD@/rtl/cct_pkg.sv @GOLD@/rtl/cct_ram_1r1w.sv @GOLD@/rtl/cct_div.sv @GOLD@/rtl/cct_split_delay.sv @GOLD@/rtl/cct_split.sv @GOLD@/rtl/cct_props_gather.sv @GOLD@/rtl/cct_props_far.sv @GOLD@/rtl/cct_props_seeds.sv @GOLD@/rtl/cct_props_final.sv @GOLD@/rtl/cct_props.sv @GOLD@/rtl/cct_cluster.sv @GOLD@/dv/unit/cluster/cluster_wrap.sv --top cluster_wrap
-hierarchy -top cct_div$cluster_wrap.u_cluster.u_split.g_div[0].u_div
-rename cct_div$cluster_wrap.u_cluster.u_split.g_div[0].u_div divider_small_split
+read_slang -D SYNTHESIS --keep-hierarchy @GOLD_PARAMS@ @GOLD@/rtl/cct_div.sv @GOLD@/dv/mutants/eqy/divider_top.sv --top divider_top
+hierarchy -top cct_div$divider_top.u_div
+rename cct_div$divider_top.u_div divider_small_split
 prep -top divider_small_split
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy -G SmallBuild=1 @GATE@/rtl/cct_pkg.sv @GATE@/rtl/cct_ram_1r1w.sv @GATE@/rtl/cct_div.sv @GATE@/rtl/cct_split_delay.sv @GATE@/rtl/cct_split.sv @GATE@/rtl/cct_props_gather.sv @GATE@/rtl/cct_props_far.sv @GATE@/rtl/cct_props_seeds.sv @GATE@/rtl/cct_props_final.sv @GATE@/rtl/cct_props.sv @GATE@/rtl/cct_cluster.sv @GATE@/dv/unit/cluster/cluster_wrap.sv --top cluster_wrap
-hierarchy -top cct_div$cluster_wrap.u_cluster.u_split.g_div[0].u_div
-rename cct_div$cluster_wrap.u_cluster.u_split.g_div[0].u_div divider_small_split
+read_slang -D SYNTHESIS --keep-hierarchy @GATE_PARAMS@ @GATE@/rtl/cct_div.sv @GATE@/dv/mutants/eqy/divider_top.sv --top divider_top
+hierarchy -top cct_div$divider_top.u_div
+rename cct_div$divider_top.u_div divider_small_split
 prep -top divider_small_split
 memory_map
 
