@@ -834,8 +834,32 @@ and the faulted copy as gate with hierarchy kept. Each proof must pass within ``
 engine's FIFO drop test to equality when a pop leaves in the same cycle, where the fallback write
 count equals the push count, and is proved on the engine with its submodules as black boxes. Row 74
 changes how ``cct_div`` sizes a numerator as wide as the quotient, which no instance is, and is
-proved on one divider of each kind through ``dv/unit/cluster/cluster_wrap.sv``. Both are proved in
-both builds.
+proved on one divider of each kind (the split's divider and the phi, eta and shape dividers of the
+final properties). Both are proved in both builds.
+
+The row 74 proofs read ``cct_div`` alone under ``dv/mutants/eqy/divider_top.sv``, not the cluster.
+Before each proof ``dv/mutants/eqy/config.py`` elaborates ``dv/unit/cluster/cluster_wrap.sv`` of
+each tree in slang with ``divider_probe.sv`` bound to every divider, and passes the widths that the
+probe prints for the instance named in the template to that side's read. The payload struct becomes
+a vector of the same width, because the divider only delays it. The module, its outputs, the
+partitioning and the ``sat`` strategy (temporal induction of depth 2) are those of a read through
+the cluster, which took about 24 s for each side of each proof. A look-up that does not find the instance leaves the row a
+survivor. Row 69 already reads only the engine, its package and its two submodules.
+
+We measured the two rows with ``taskset -c 0,1 make JOBS=2 mutants IDS="69 74"`` on a shared
+machine, so wall times vary with its load. The processor time is the sum of eqy's own figure over a
+row's proofs, and it leaves out the slang look-ups, which take about a second for each proof.
+
+===  ======  =============  ==================
+row  proofs  wall time (s)  processor time (s)
+===  ======  =============  ==================
+69   2       162            108
+74   8       197            130
+===  ======  =============  ==================
+
+The whole target took 198 s of wall time and 261 s of processor time (user and system). With
+the cluster read for each side, the same target took 331 and 470 s, with 203 and 330 s of wall time
+and 122 and 333 s of processor time for rows 69 and 74.
 
 A waiver states why no test can catch the row. Row 4 is equivalent, because mirrored box offsets add
 the same columns. Row 26 leaves a combinational sum unassigned. Verilator cannot settle the model
