@@ -13,6 +13,10 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+STAGES = ("1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
+          "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
+          "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
+          "5_3_fillcell", "6_1_fill", "6_1_merge", "6_report")
 
 
 class Missing(Exception):
@@ -38,8 +42,10 @@ def stage_usage(log_dir):
     peak_kb = 0
     logs = sorted(path for path in log_dir.glob("*.log")
                   if not path.name.endswith(".tmp.log") and not path.name.startswith("pnr_report"))
-    if not logs:
-        raise Missing(f"no stage logs in {log_dir}")
+    # A missing stage would drop its time and memory from the row without a trace.
+    for stage in STAGES:
+        if not (log_dir / f"{stage}.log").is_file():
+            raise Missing(f"no {stage} log in {log_dir}")
     for log in logs:
         lines = [line for line in read(log).splitlines() if line.startswith("Elapsed time:")]
         if len(lines) != 1:
@@ -133,7 +139,13 @@ def unit_result(work):
     params = read(work / "params.txt")
     eta = re.search(r"num_eta:(\d+)", params)
     lanes = re.search(r"num_lanes:(\d+)", params)
-    size = f"{eta.group(1)} eta, {lanes.group(1)} lanes" if eta and lanes else "small build"
+    size = f"{eta.group(1)} eta, {lanes.group(1)} lane" if eta and lanes else "small build"
+    if lanes and lanes.group(1) != "1":
+        size += "s"
+    # The unit's own parameters, such as NumClusters
+    others = re.sub(r"Cfg (cct_pkg::CfgSmall|'\{[^}]*\})", "", params).split()
+    if others:
+        size += ", " + " ".join(others)
     return {
         "unit": unit,
         "size": size,
