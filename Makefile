@@ -293,13 +293,29 @@ PNR_PARAMS_cct_sort_out_bitonic := NumItems 32 KeyWidth 16 LayersPerStage 2
 PNR_PARAMS_cct_csr_spy := Cfg $(call PNR_CFG,8,2)
 PNR_PARAMS_cct_sort_out := NumClusters 16
 
-.PHONY: pnr pnr-unit
+# LAYOUT LANES
+# make pnr runs PNR_JOBS units side by side, as many as the available memory holds at
+# PNR_UNIT_GB each and at most one for every two cores. The routed units peaked at up to 10.6 GB
+# in detailed routing. The lanes share the cores unless PNR_CORES is given, and a lane takes the
+# next unit of PNR_UNITS when its last one ends.
+PNR_UNIT_GB ?= 10
+PNR_JOBS ?= $(shell awk -v unit=$(PNR_UNIT_GB) -v cores=$$(nproc) '/^MemAvailable:/ { \
+	  jobs = int($$2 / 1048576 / unit); if (jobs > int(cores / 2)) jobs = int(cores / 2); \
+	  print (jobs < 1) ? 1 : jobs }' /proc/meminfo)
+
+.PHONY: pnr pnr-unit $(addprefix pnr-lane-,$(PNR_UNITS))
 
 pnr:
+	jobs=$(PNR_JOBS); \
+	export PNR_CORES=$${PNR_CORES:-$$(( $$(nproc) / jobs ))}; \
+	echo "pnr: $(words $(PNR_UNITS)) units on $$jobs lanes of $$PNR_CORES cores"; \
 	status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; done; \
+	$(MAKE) --no-print-directory -k -j $$jobs $(addprefix pnr-lane-,$(PNR_UNITS)) || status=1; \
 	python3 syn/pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
 	exit $$status
+
+$(addprefix pnr-lane-,$(PNR_UNITS)): pnr-lane-%:
+	syn/pnr/run.sh $* $(BUILD)/pnr/$* "$(PNR_PARAMS_$*)"
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>" >&2; exit 1; }

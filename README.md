@@ -177,6 +177,11 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   network is laid out on its own as `cct_sort_out_bitonic`.
 - `cct_cluster`, the whole `cct_queue` and the top level are not laid out.
 
+`make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
+`PNR_UNIT_GB` (10 GB) a unit and from the core count, and the lanes share the cores. A lane takes
+the next unit of `PNR_UNITS` as it frees up. The summary fails on any missing report, section,
+stage log or unparsed line.
+
 ## Gate level
 
 `make gate` runs the checks below with the ASAP7 cell models. The reset check starts all flops
