@@ -271,27 +271,50 @@ coverage-report: coverage-top coverage-units
 # build's configuration. A unit goes at a reduced configuration where the small build is well past
 # about 30,000 cells after the flow's synthesis, the size that routes in about an hour. The cluster
 # properties go as their four parts, and the output unit at a reduced cluster count beside its
-# sorting network and output FIFO, some of them at reduced sizes of their own parameters.
-# PNR_PARAMS_<unit> adds top-level parameters as
-# name and value pairs, and a Cfg among them replaces the small build's. The runs take hours, so
-# this target stays outside CI.
-PNR_UNITS := cct_sort_out_fifo cct_queue_readout cct_seed cct_split_delay cct_sweep cct_jet \
-	cct_props_gather cct_split cct_pileup cct_sums cct_ingest cct_calib cct_props_far \
-	cct_props_seeds cct_props_final cct_queue_engine cct_sort_out_bitonic cct_csr_spy cct_sort_out \
-	cct_queue_frame
+# sorting network and output FIFO. PNR_PARAMS_<unit> adds top-level parameters as name and value
+# pairs, and a Cfg among them replaces the small build's. The runs take hours, so this target
+# stays outside CI.
+#
+# The units without a passing layout come first and the routed ones after them, each group largest
+# first, so that the lanes of make pnr end close together. The first group is ordered by cells
+# after the flow's synthesis and the second by the run times of its last layouts.
+PNR_UNITS := cct_queue_frame cct_jet cct_csr_spy cct_sort_out_bitonic cct_queue_engine \
+	cct_props_final cct_props_seeds cct_props_far cct_calib cct_ingest cct_sort_out cct_seed \
+	cct_sweep cct_split_delay cct_sums cct_props_gather cct_split cct_pileup cct_sort_out_fifo \
+	cct_queue_readout
 PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
+
+# REDUCED CONFIGURATIONS
+# Cell counts are after the flow's synthesis, from runs stopped after the floorplan. A unit is
+# reduced where it is more than about a quarter past 30,000 cells.
+# A Cfg must be changed here and not on the make command line, because make would pass it on to
+# the flow's nested make calls, which split it at its quote.
+# Pass 2 of the sweep
 PNR_PARAMS_cct_sweep := Forward 0 BreakRow 30 NextBreak 66
+# Smallest Cfg, still 38,977 cells, since the unit has no size parameter of its own
 PNR_PARAMS_cct_jet := Cfg $(call PNR_CFG,4,1)
+# 112,211 cells in the small build
 PNR_PARAMS_cct_props_gather := Cfg $(call PNR_CFG,4,1)
+# Size of the earlier layouts, whose small build was not taken through the flow
 PNR_PARAMS_cct_split := Cfg $(call PNR_CFG,4,1)
+# 49,205 cells in the small build
 PNR_PARAMS_cct_pileup := Cfg $(call PNR_CFG,8,2)
+# Smallest Cfg, 32,812 cells, since its tables grow with the eta count
 PNR_PARAMS_cct_calib := Cfg $(call PNR_CFG,4,1)
-PNR_PARAMS_cct_queue_frame := Cfg $(call PNR_CFG,4,1)
+# Smallest Cfg with the fewest copies and engines, still 41,044 cells, against 60,321 with three
+# copies and two engines
+PNR_PARAMS_cct_queue_frame := Cfg $(call PNR_CFG,4,1) Copies 2 Engines 1
+# 148,687 cells in the small build
 PNR_PARAMS_cct_props_far := Cfg $(call PNR_CFG,8,2) NumLabels 8
+# 201,997 cells in the small build
 PNR_PARAMS_cct_props_final := NumLanes 1 NumLabels 16
+# 36,737 cells, against 203,712 for the network of 64 clusters with 32-bit keys
 PNR_PARAMS_cct_sort_out_bitonic := NumItems 32 KeyWidth 16 LayersPerStage 2
-PNR_PARAMS_cct_csr_spy := Cfg $(call PNR_CFG,8,2)
-PNR_PARAMS_cct_sort_out := NumClusters 16
+# Smallest Cfg, still 37,561 cells against 38,520 at 8 eta and 2 lanes, since the registers
+# barely shrink with the lane count
+PNR_PARAMS_cct_csr_spy := Cfg $(call PNR_CFG,4,1)
+# 20,216 cells and 28 RAM tiles, because 16 clusters give 39,449 cells
+PNR_PARAMS_cct_sort_out := NumClusters 8
 
 # LAYOUT LANES
 # make pnr runs PNR_JOBS units side by side, as many as the available memory holds at

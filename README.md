@@ -152,11 +152,11 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_props_seeds` | small build | not run, floorplan only | | | | | | |
 | `cct_calib` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_jet` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
-| `cct_queue_frame` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
-| `cct_csr_spy` | 8 eta, 2 lanes | not run | | | | | | |
+| `cct_queue_frame` | 4 eta, 1 lane, 2 copies, 1 engine | not run, floorplan only | | | | | | |
+| `cct_csr_spy` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_props_far` | 8 eta, 2 lanes, 8 labels | not run, floorplan only | | | | | | |
 | `cct_props_final` | small build, 1 lane, 16 labels | not run, floorplan only | | | | | | |
-| `cct_sort_out` | small build, 16 clusters | not run, floorplan only | | | | | | |
+| `cct_sort_out` | small build, 8 clusters | not run, floorplan only | | | | | | |
 | `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | not run, floorplan only | | | | | | |
 
 - `cct_sweep` is pass 2 (`Forward 0 BreakRow 30 NextBreak 66`). The config gives a 5 um macro
@@ -168,19 +168,23 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   `cct_sums` were laid out without it.
 - `cct_pileup`, `cct_sums` and `cct_split` were continued with `PNR_KEEP=1`, and their run times
   add the stages of both runs.
-- Units well past 30,000 cells in the small build go reduced (`cct_pileup` is 49,205). 4 eta and 1
-  lane is the smallest configuration the package allows, and `cct_jet` (38,977 cells) and
-  `cct_queue_frame` (60,321) stay above the size that routes in an hour even there.
+- Units well past 30,000 cells in the small build go reduced (`cct_pileup` is 49,205), and the
+  Makefile's layout section gives the reason beside each one.
+- 4 eta and 1 lane is the smallest configuration the package allows. `cct_jet` has no other size
+  parameter, `cct_csr_spy` is mostly registers that do not scale with the lanes, and
+  `cct_queue_frame` is also at its fewest copies and engines, but all three stay well above the
+  size that routes in an hour. A smaller layout of any of them needs an RTL change.
 - `cct_props` goes as four parts, because its gather, far and finalize parts alone are 112,211,
   148,687 and 201,997 cells in the small build. Its event banks (1,146 flops) are in no part.
-- `cct_sort_out` goes at 16 clusters, because its 64-input network alone is 203,712 cells, and the
-  network is laid out on its own as `cct_sort_out_bitonic`.
+- `cct_sort_out` goes at 8 clusters, because its 64-input network alone is 203,712 cells and 16
+  clusters are still well past the aim. The network is laid out on its own as
+  `cct_sort_out_bitonic`.
 - `cct_cluster`, the whole `cct_queue` and the top level are not laid out.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
 `PNR_UNIT_GB` (10 GB) a unit and from the core count, and the lanes share the cores. A lane takes
-the next unit of `PNR_UNITS` as it frees up. The summary fails on any missing report, section,
-stage log or unparsed line.
+the next unit of `PNR_UNITS` as it frees up, so the list starts with the units still to be laid
+out, largest first. The summary fails on any missing report, section, stage log or unparsed line.
 
 ## Gate level
 
