@@ -140,7 +140,7 @@ def unit_result(work):
     eta = re.search(r"num_eta:(\d+)", params)
     lanes = re.search(r"num_lanes:(\d+)", params)
     size = f"{eta.group(1)} eta, {lanes.group(1)} lane" if eta and lanes else "small build"
-    if lanes and lanes.group(1) != "1":
+    if eta and lanes and lanes.group(1) != "1":
         size += "s"
     # The unit's own parameters, such as NumClusters
     others = re.sub(r"Cfg (cct_pkg::CfgSmall|'\{[^}]*\})", "", params).split()
