@@ -106,30 +106,59 @@ and spy cases outside CI. The monitor has not been through `.ci/run`.
 
 ## Synthesis
 
-`make synth-unit` maps one unit with its RAMs as flops, and `make synth` maps each kept unit of a
-build in its own Yosys process, tiles each RAM over 4,096 bits onto `fakeregfile` macros and times
-the joined netlist in OpenSTA. Timing is pre-layout at the ASAP7 RVT slow corner on data pins
-only, because the reset is one unbuffered net until layout builds its tree. A row stands for this
-RTL where the unit's sources are unchanged since its run, or changed only in comments, named widths
-that keep their values and assertions under `` `ifndef SYNTHESIS `` (Yosys RTLIL of both builds
-compared identical apart from source positions).
+`make synth` elaborates a whole build once, maps each kept unit in its own Yosys process with the
+kept units below it as black boxes, tiles each RAM over 4,096 bits onto `fakeregfile` macros and
+times the joined netlist in OpenSTA. Timing is pre-layout at the ASAP7 RVT slow corner, at 2.5 ns
+on data pins, with paths from the reset synchronizer left to layout because the reset is one
+unbuffered net until layout builds its tree. Both builds ran on this RTL with no layout beside
+them.
 
-| unit | worst setup slack at 2.5 ns | make target |
-| --- | --- | --- |
-| `cct_calib` | +646 ps | `make synth-unit UNIT=cct_calib` |
-| `cct_pileup` | +861 ps | `make synth-unit UNIT=cct_pileup` |
-| `cct_seed` | +1,269 ps | `make synth-unit UNIT=cct_seed` |
-| `cct_sweep` (pass 2) | +1,514 ps | `make synth-unit UNIT=cct_sweep SYNTH_PARAMS="Forward=0 BreakRow=30 NextBreak=66"` |
-| `cct_queue` (two engines, three copies) | +888 ps | `make synth-unit UNIT=cct_queue` |
-| `cct_split` (with the divider) | +898 ps | `make synth-unit UNIT=cct_split SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_jet` | +895 ps | `make synth-unit UNIT=cct_jet` |
-| `cct_ingest` | +1,482 ps | `make synth-unit UNIT=cct_ingest` |
-| `cct_csr_spy` | +643 ps | `make synth-unit UNIT=cct_csr_spy` |
-| `cct_props` | not run on this RTL, stopped after 20 minutes to leave memory to two layouts in detailed routing | `make synth-unit UNIT=cct_props SYNTH_FILES=rtl/cct_div.sv` |
-| `cct_sums` | +287 ps | `make synth-unit UNIT=cct_sums` |
-| `cct_sort_out` (with the jet and sums store) | +1,169 ps | `make synth-unit UNIT=cct_sort_out` |
-| whole small build | not run on this RTL, last run before the reset gating of the register enables and the seed tie rule at the phi seam | `make synth-small` |
-| whole large build | not run on this RTL, last run before the jet peak key and the far-tower label slots | `make synth-large` |
+| build | cells | flops | macros | worst setup slack | run time, peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| small | 1,523,315 | 211,922 | 114 `fakeregfile` | +639 ps (`cct_queue_engine` 0) | Yosys 31 min on two parts at a time, 2.0 GB per part; OpenSTA 3 min, 5.2 GB | `make synth-small` |
+| large | 2,909,729 | 392,981 | 225 `fakeregfile` | -263 ps, not met (register write into the calibration shadow table, below) | Yosys 106 min on four parts at a time, 3.1 GB per part; OpenSTA 7 min, 9.9 GB | `make synth-large` |
+
+Cells include the macros and leave out the kept units below. Slack is the worst setup slack of
+the unit's endpoints.
+
+| unit | small: cells | flops | macros | slack | large: cells | flops | macros | slack |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cct_ingest` | 30,203 | 5,346 | 0 | +1,436 ps | 72,702 | 12,948 | 0 | +1,449 ps |
+| `cct_calib` | 118,262 | 20,199 | 0 | +829 ps | 291,667 | 49,839 | 0 | -263 ps |
+| `cct_pileup` | 46,367 | 3,924 | 4 | +1,030 ps | 92,958 | 4,320 | 22 | +1,021 ps |
+| `cct_seed` | 10,312 | 1,206 | 0 | +1,524 ps | 26,030 | 2,766 | 0 | +1,203 ps |
+| `cct_sweep` pass 1 | 19,932 | 1,695 | 2 | +1,785 ps | 58,652 | 3,975 | 5 | +1,765 ps |
+| `cct_sweep` pass 2 | 19,821 | 1,695 | 2 | +1,765 ps | 59,371 | 3,975 | 5 | +1,743 ps |
+| `cct_sweep` pass 3 | 19,998 | 1,695 | 2 | +1,797 ps | 58,814 | 3,975 | 5 | +1,751 ps |
+| `cct_sweep` pass 4 | 19,871 | 1,675 | 0 | +1,779 ps | 58,404 | 3,955 | 0 | +1,759 ps |
+| `cct_queue` | 4,670 | 867 | 0 | +1,393 ps | 11,242 | 1,600 | 0 | +961 ps |
+| `cct_queue_engine` 0 | 31,836 | 4,449 | 0 | +639 ps | 49,295 | 6,048 | 0 | +789 ps |
+| `cct_queue_engine` 1 | 31,902 | 4,449 | 0 | +651 ps | 49,495 | 6,048 | 0 | +588 ps |
+| `cct_queue_frame` | 200,864 | 27,648 | 0 | +1,522 ps | 495,065 | 69,120 | 0 | +1,532 ps |
+| `cct_queue_readout` | 2,292 | 431 | 0 | +1,190 ps | 4,922 | 815 | 0 | +1,070 ps |
+| `cct_split_delay` | 16,410 | 3,432 | 18 | +1,794 ps | 21,986 | 3,624 | 42 | +1,829 ps |
+| `cct_split` | 103,575 | 20,100 | 0 | +1,101 ps | 262,478 | 50,268 | 0 | +1,104 ps |
+| `cct_props` | 449,621 | 55,338 | 43 | +916 ps | 708,553 | 81,272 | 81 | +783 ps |
+| `cct_jet` | 127,221 | 20,743 | 11 | +1,081 ps | 311,348 | 49,271 | 27 | +1,056 ps |
+| `cct_sums` | 26,747 | 3,091 | 0 | +1,074 ps | 29,060 | 3,595 | 0 | +1,030 ps |
+| `cct_sort_out` | 209,014 | 25,881 | 28 | +1,172 ps | 208,271 | 25,881 | 28 | +1,161 ps |
+| `cct_csr_spy` | 34,391 | 8,056 | 4 | +841 ps | 39,410 | 9,684 | 10 | -132 ps |
+| top-level glue | 6 | 2 | 0 | +1,491 ps | 6 | 2 | 0 | +381 ps |
+
+- The large build misses by 263 ps on 29,869 endpoints (TNS -5,294 ns), all of them register
+  writes: the calibration and mask shadow tables, the spy frame buffer and the snapshot and
+  active registers of `cct_csr_spy`. The worst path starts at `aw_held_q` of the register block
+  and passes the AND gate of `aw_ready`, whose other input is the synchronized reset. OpenSTA
+  gives that gate the slew of the unbuffered reset net (13.3 ns), so the buffer behind it takes
+  1,735 ps. The register block is the only unit that uses the reset as logic, to hold its
+  readies low in reset. The remedy is to take that term from a replica of the synchronizer's
+  last stage that drives only these gates, so that it is timed as a data path. It is not built.
+- The small build has the same three gates and meets the period, with +829 ps on the calibration
+  tables.
+- Most of the large build's Yosys time is the `cct_queue` glue, whose part took 67 minutes, 53 of
+  them in ABC.
+- `make synth-unit UNIT=<module>` maps one unit alone with its RAMs as flops, for the layout's
+  sizes and quick checks. Its figures are not repeated here.
 
 ## Layout
 
@@ -212,14 +241,16 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
 
 ## Known issues
 
-- No release is marked, because the next three items are open and convergence misses its target.
+- No release is marked, because the layouts and the gate-level checks are not complete, the large
+  build misses the period and convergence misses its target.
 - Eleven units have no passing layout, and `cct_seed` is not laid out on this RTL, because routing
   takes one to three hours and up to 10.6 GB per unit, and only two fit the memory at a time.
 - `make gate` has not been run on this RTL as one target. Its whole-netlist checks need the netlist
   of `make synth-small`, which needs the machine's memory to itself, and only the unit reset checks
   in the gate-level table ran beside the layouts.
-- Whole-design synthesis (`make synth`) has not been run on this RTL, because both builds were
-  last synthesized before the seed tie rule at the phi seam (synthesis table).
+- The large build misses 2.5 ns by 263 ps in `make synth-large`, on register writes whose path
+  passes a gate with the unbuffered synchronized reset on its other input (Synthesis). The small
+  build meets it.
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
@@ -237,6 +268,12 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   The component-level remedy described there is not built.
 - Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
   because the shares carry four fraction bits.
+- A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
+  into -36 to 35, so the centroid can lie away from the centre of its energy (interface
+  specification, Cluster properties).
+- The equivalence proofs of mutant rows 69 and 74 warn of thousands of undriven wires from the
+  divider's arrays after `memory_map`. Whether eqy takes them as free inputs, which would loosen
+  the proofs, has not been checked.
 - The missing-ET angle is compared only at float magnitudes of one count or more, because below
   that it is rounding noise.
 - The spy stays armed for a `SPY_MATCH` crossing ID that never comes, because the specification
