@@ -203,9 +203,15 @@ module tb_lane_bfm
   endfunction
 
   // DRIVER
-  // Idle cycles carry random data and occasional start strobes without valid.
+  // Idle cycles carry random data and occasional start strobes without valid. The lanes are
+  // gathered first and the outputs written whole, because Verilator keeps only the last of several
+  // non-blocking writes to parts of one vector when the loop is left rolled in a process that waits
+  // (--unroll-count 1, or more lanes than the unroll limit).
   task automatic drive(input longint at);
-    int index;
+    int                        index;
+    logic [NumLanes-1:0]       valid;
+    logic [NumLanes-1:0]       start;
+    logic [NumLanes-1:0][63:0] data;
     index = int'(at % RingSize);
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (ring[lane][index].used) begin
@@ -213,16 +219,19 @@ module tb_lane_bfm
           fail($sformatf(
                "lane %0d schedule holds cycle %0d at cycle %0d", lane, ring[lane][index].at, at));
         end
-        lane_valid[lane] <= ring[lane][index].valid;
-        lane_start[lane] <= ring[lane][index].start;
-        lane_data[lane]  <= ring[lane][index].data;
+        valid[lane] = ring[lane][index].valid;
+        start[lane] = ring[lane][index].start;
+        data[lane] = ring[lane][index].data;
         ring[lane][index].used = 1'b0;
       end else begin
-        lane_valid[lane] <= 1'b0;
-        lane_start[lane] <= ($urandom_range(7) == 0);
-        lane_data[lane]  <= {$urandom(), $urandom()};
+        valid[lane] = 1'b0;
+        start[lane] = ($urandom_range(7) == 0);
+        data[lane]  = {$urandom(), $urandom()};
       end
     end
+    lane_valid <= valid;
+    lane_start <= start;
+    lane_data  <= data;
     driven_until = at;
   endtask
 
