@@ -268,6 +268,11 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   The component-level remedy described there is not built.
 - Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
   because the shares carry four fraction bits.
+- With `+verilator+rand+reset+2`, seeds 3, 8 and 11 stop `small_showers` at the first clock edge
+  on two reset-time assertions of the register block and the spy. Verilator applies a unit's
+  asynchronous reset only on an edge of the synchronized reset, which never comes when the
+  synchronizer's last flop starts at 0, so the units keep their random state until the first edge
+  samples it. CI runs seed 1, which does not hit it.
 - A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
