@@ -37,6 +37,12 @@ Cycle n is the n-th rising edge of ``clk``. The drivers present the values of cy
 edge n-1 and the monitors sample at edge n. Checks skip edge 0, where the outputs may still show the
 random initial state.
 
+Processes of the testbench that wait on an edge write whole variables with non-blocking
+assignments, never parts of a vector in a loop. Where Verilator keeps such a loop rolled (above 64
+passes, or under ``--unroll-count 1``), every pass shares one set of delayed-assignment temporaries
+and only the last write lands. The lane model once drove only its last lane in a build with
+``--unroll-count 1``.
+
 Stimulus
 ~~~~~~~~
 
