@@ -144,7 +144,8 @@ The event layer lives in ``event.py`` (calibration to frame), ``jets.py`` and ``
 timing layer in ``block.py``, ``link.py``, ``spy.py`` and ``registers.py``, with the constants in
 ``build.py`` and the file formats in ``stimulus.py``. ``cases.py`` holds the case builders with
 those of the ``*_cases.py`` files and the images of ``events.py``, ``jet_events.py`` and
-``jet_layouts.py``. ``check.py`` and ``jet_check.py`` hold the independent checks, and
+``jet_layouts.py``. The builders that plan resyncs lay out their slot runs and find the takeover
+with ``slots.py``. ``check.py`` and ``jet_check.py`` hold the independent checks, and
 ``selftest.py`` with ``far_selftest.py`` and ``meeting_selftest.py`` the self-test.
 
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus

@@ -17,6 +17,7 @@ from .port_cases import PORT_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
+from .slots import takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
 from .stimulus import (Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, SpyBackpressure,
@@ -630,9 +631,7 @@ def resync_case(sc, count):
         # Frames of the new phase before the takeover are driven but belong to no slot
         verdict = t0_new + 73
         last_old = max(t for t in range(t0_timer, verdict, SLOT_CYCLES))
-        takeover = t0_new + SLOT_CYCLES
-        while takeover <= verdict or takeover < last_old + SLOT_CYCLES:
-            takeover += SLOT_CYCLES
+        takeover = takeover_t0(h, last_old)
         while h + 1 + SLOT_CYCLES < takeover:
             h += SLOT_CYCLES
             bcid = sc.next_bcid(bcid)

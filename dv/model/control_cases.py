@@ -8,6 +8,7 @@ from .events import deadline_snake, showers_event
 from .far_cases import far_columns
 from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_GAP,
                    MODE_INNER_HEADER, MODE_LANE_NUMBER, MODE_SILENT, build_timelines)
+from .slots import SlotRuns, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
 from .stimulus import Backpressure, Deposit, LaneMod, Reset, Slot, SpyBackpressure
@@ -291,20 +292,9 @@ def ctrl_bits_case(sc, count):
     and RESYNC with SNAPSHOT during the search that follows."""
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 1100
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    run(first_h, 11)
+    upstream = SlotRuns(sc, 1100)
+    hcycles = upstream.hcycles
+    upstream.run(first_h, 11)
     t0s = [c + 1 for c in hcycles[1:]]
     every = reg.CTRL_COMMIT | reg.CTRL_RESYNC | reg.CTRL_SNAPSHOT
     counters = (reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["clusters"])
@@ -348,16 +338,12 @@ def ctrl_bits_case(sc, count):
     counts(resync_t0[0] + 42)
     h_new = resync_t0[0] - 1 + 50
     verdict = h_new + FRAME_WORDS
-    takeover = h_new + 1 + SLOT_CYCLES
-    while takeover <= verdict or takeover < resync_t0[-1] + SLOT_CYCLES:
-        takeover += SLOT_CYCLES
+    takeover = takeover_t0(h_new, resync_t0[-1])
     if not resync_t0[-1] < verdict:
         raise ValueError("the new lock is decided before the second resync slot")
-    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-    run(h_new, max(6, count - 10))
-    for c in hcycles:
-        sc.frame(c, bcids[c])
-        sc.intended[c + 1] = 0
+    upstream.resume(2)
+    upstream.run(h_new, max(6, count - 10))
+    upstream.send()
     sc.locks = [first_h, h_new]
     sc.resync_frames = resync_t0
     last = hcycles[-1] + 1
@@ -528,40 +514,27 @@ def resync_drops_case(sc, count):
     the cycle of a drop and the cycle after it."""
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 3300
-    bcids = {}
+    upstream = SlotRuns(sc, 3300)
+    hcycles = upstream.hcycles
     locks = [first_h]
     resync_frames = []
 
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
     def resync(last_old, shift, slots):
         """Resync after the slot at T0 last_old. Returns the resync T0s and the takeover."""
-        nonlocal bcid
         sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=last_old + 20)
         old = [last_old + SLOT_CYCLES, last_old + 2 * SLOT_CYCLES]
         h_new = old[0] - 1 + shift
         verdict = h_new + FRAME_WORDS
-        takeover = h_new + 1 + SLOT_CYCLES
-        while takeover <= verdict or takeover < old[-1] + SLOT_CYCLES:
-            takeover += SLOT_CYCLES
+        takeover = takeover_t0(h_new, old[-1])
         if not old[-1] < verdict:
             raise ValueError("the second resync slot is not produced")
         locks.append(h_new)
         resync_frames.extend(old)
-        bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-        run(h_new, slots)
+        upstream.resume(2)
+        upstream.run(h_new, slots)
         return old, takeover
 
-    run(first_h, 9)
+    upstream.run(first_h, 9)
     t0s = [h + 1 for h in hcycles[1:]]
 
     # Frames 5 and 6 wait, frame 7 is dropped and the first resync frame carries bit 43
@@ -585,9 +558,7 @@ def resync_drops_case(sc, count):
     sc.read(reg.COUNTER_ADDR["dropped"], at=drop + 3)
     sc.read(reg.COUNTER_ADDR["resync"], at=drop + 5)
 
-    for c in hcycles:
-        sc.frame(c, bcids[c])
-        sc.intended[c + 1] = 0
+    upstream.send()
     sc.locks = locks
     sc.resync_frames = resync_frames
     if len(hcycles) < count:
@@ -1119,20 +1090,9 @@ def resync_flags_case(sc, count):
         if not getattr(process_event(image.astype(np.int64), fail, identity), flag):
             raise ValueError(f"an image built for the {flag} flag does not set it")
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 2222
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    run(first_h, 9)
+    upstream = SlotRuns(sc, 2222)
+    hcycles = upstream.hcycles
+    upstream.run(first_h, 9)
     t0s = [h + 1 for h in hcycles[1:]]
     images = {t0s[i]: image for i, (image, _, _) in plan.items()}
     mods = {t0s[i]: [LaneMod(lane, 0, MODE_CRC, 0x5)] for i, (_, _, lane) in plan.items()
@@ -1140,10 +1100,10 @@ def resync_flags_case(sc, count):
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0s[7] + 20)
     resync_t0 = [t0s[7] + SLOT_CYCLES, t0s[7] + 2 * SLOT_CYCLES]
     h_new = resync_t0[0] - 1 + 60
-    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-    run(h_new, max(8, count - 6))
+    upstream.resume(2)
+    upstream.run(h_new, max(8, count - 6))
     for c in hcycles:
-        sc.frame(c, bcids[c], images.get(c + 1), mods.get(c + 1, []))
+        sc.frame(c, upstream.bcids[c], images.get(c + 1), mods.get(c + 1, []))
         sc.intended[c + 1] = sum(1 << m.lane for m in mods.get(c + 1, []))
     sc.locks = [first_h, h_new]
     sc.resync_frames = resync_t0
@@ -1232,20 +1192,9 @@ def resync_tables_case(sc, count):
     probes = {(4 + 9 * s, ring): [300, 700, 1200, 1900][s] for s in range(4)}
     probes[(40, 2)] = 800
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 1750
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    run(first_h, 8)
+    upstream = SlotRuns(sc, 1750)
+    hcycles = upstream.hcycles
+    upstream.run(first_h, 8)
     last_old = hcycles[-1] + 1
     resync_t0 = [last_old + SLOT_CYCLES, last_old + 2 * SLOT_CYCLES]
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=last_old + 20)
@@ -1271,10 +1220,10 @@ def resync_tables_case(sc, count):
     verdict = h_new + FRAME_WORDS
     if not resync_t0[-1] < verdict:
         raise ValueError("the second resync slot is not produced")
-    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-    run(h_new, max(8, count - 6))
+    upstream.resume(2)
+    upstream.run(h_new, max(8, count - 6))
     for c in hcycles:
-        sc.frame(c, bcids[c], mark(showers_event(sc.rng, ne), probes))
+        sc.frame(c, upstream.bcids[c], mark(showers_event(sc.rng, ne), probes))
         sc.intended[c + 1] = 0
     sc.locks = [first_h, h_new]
     sc.resync_frames = resync_t0

@@ -7,6 +7,7 @@ from .event import EventSettings, process_event
 from .events import showers_event
 from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_LANE_NUMBER,
                    MODE_SILENT)
+from .slots import SlotRuns, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   READ_IN, READ_OUT, UNSURE_OUT)
 from .stimulus import Backpressure, LaneMod, Reset
@@ -418,9 +419,7 @@ def resync_commits_case(sc, count):
     bcid = sc.next_bcid(bcid, 2)
     sc.frame(h_new, bcid)
     verdict = h_new + FRAME_WORDS
-    takeover = h_new + 1 + SLOT_CYCLES
-    while takeover <= verdict or takeover < resync_t0[-1] + SLOT_CYCLES:
-        takeover += SLOT_CYCLES
+    takeover = takeover_t0(h_new, resync_t0[-1])
     if not resync_t0[-1] < verdict < resync_t0[-1] + SLOT_CYCLES:
         raise ValueError("the resync does not end after three resync slots")
     sc.commit(at=verdict + 2)
@@ -696,18 +695,8 @@ def resync_edges_case(sc, count):
     ne = sc.build.num_eta
     first_h = sc.setup(sc.options)
     per_run = max(4, count // 4)
-    hcycles = []
-    bcid = 2600
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
+    upstream = SlotRuns(sc, 2600)
+    hcycles = upstream.hcycles
 
     # Lock, and a commit in the cycle after its verdict with new gains on ring 5
     verdict = first_h + FRAME_WORDS
@@ -716,7 +705,7 @@ def resync_edges_case(sc, count):
     sc.setting("seed_thr", 30, at=first_h + 50)
     sc.commit(at=verdict + 1)
     sc.setting("nbr_thr", 7, at=verdict + 7)
-    h = run(first_h, per_run + 1)
+    h = upstream.run(first_h, per_run + 1)
 
     # RESYNC in the T0 cycle of the last slot of the run: the upstream moves 30 cycles later
     command = h - SLOT_CYCLES + 1
@@ -726,8 +715,8 @@ def resync_edges_case(sc, count):
     h_new = command - 1 + SLOT_CYCLES + 30
     locks.append(h_new)
     resync_frames += [command + SLOT_CYCLES, command + 2 * SLOT_CYCLES]
-    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-    h = run(h_new, per_run + 3)
+    upstream.resume(2)
+    h = upstream.run(h_new, per_run + 3)
 
     # RESYNC in the cycle before a T0 (or earlier by the option), with the upstream already
     # silent at that T0
@@ -739,8 +728,8 @@ def resync_edges_case(sc, count):
     h_new = first_resync - 1 + 60
     locks.append(h_new)
     resync_frames += [first_resync, first_resync + SLOT_CYCLES]
-    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-    h = run(h_new, 10)
+    upstream.resume(2)
+    h = upstream.run(h_new, 10)
 
     # Reset once every release comes from the new phase, with the output idle, then a commit
     # three cycles before the verdict of the new lock
@@ -753,11 +742,9 @@ def resync_edges_case(sc, count):
     sc.commit(at=verdict - 3)
     sc.setting("nbr_thr", 9, at=verdict + 2)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=verdict + 3)
-    h = run(h, max(4, count - len(hcycles)))
+    h = upstream.run(h, max(4, count - len(hcycles)))
 
-    for c in hcycles:
-        sc.frame(c, bcids[c])
-        sc.intended[c + 1] = 0
+    upstream.send()
     sc.locks = locks
     sc.resync_frames = resync_frames
     sc.finish(hcycles[-1] + 1)
@@ -820,21 +807,11 @@ def status_case(sc, count):
     status = reg.ADDR_STATUS
     for at in (16, 18, first_h - 10, first_h + 30):
         sc.read(status, at=at)
-    hcycles = []
+    upstream = SlotRuns(sc, 3400)
+    hcycles = upstream.hcycles
     mods = {}
-    bcid = 3400
-    bcids = {}
 
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    h = run(first_h, 5)
+    h = upstream.run(first_h, 5)
     t0s = [c + 1 for c in hcycles[1:]]
     sc.read(status, at=first_h + FRAME_WORDS + 3)
     sc.read(status, at=t0s[0] + 7)
@@ -846,10 +823,10 @@ def status_case(sc, count):
         sc.read(status, at=at)
     failed = h
     mods[failed] = [LaneMod(0, 0, MODE_CRC, 0x4)]
-    h = run(h, 1)
+    h = upstream.run(h, 1)
     h_new = failed + 100
-    bcid = sc.next_bcid(bcids[failed], 2)
-    h = run(h_new, 9)
+    upstream.resume(2)
+    h = upstream.run(h_new, 9)
     verdict = h_new + FRAME_WORDS
     takeover = h_new + 1 + SLOT_CYCLES
     for at in (failed + 20, h_new + 20, verdict + 1, takeover + 3, takeover + 50):
@@ -861,11 +838,9 @@ def status_case(sc, count):
     relock = hcycles[-1]
     for at in (t0k + 48, relock + 30, relock + FRAME_WORDS + 3, relock + 1 + SLOT_CYCLES + 44):
         sc.read(status, at=at)
-    h = run(h, max(4, count - len(hcycles)))
+    h = upstream.run(h, max(4, count - len(hcycles)))
 
-    for c in hcycles:
-        sc.frame(c, bcids[c], mods=mods.get(c, []))
-        sc.intended[c + 1] = 0
+    upstream.send(mods)
     sc.locks = [first_h, h_new, relock]
     sc.resync_frames = [t0s[3] + SLOT_CYCLES, t0s[3] + 2 * SLOT_CYCLES]
     sc.finish(hcycles[-1] + 1)
@@ -878,20 +853,9 @@ def resync_quiet_case(sc, count):
     runs from the last header, not from the command, so that header opens the window. A spy
     armed for the crossing ID of the resync slot passes over it."""
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 150
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    run(first_h, 6)
+    upstream = SlotRuns(sc, 150)
+    hcycles, bcids = upstream.hcycles, upstream.bcids
+    upstream.run(first_h, 6)
     last_old = hcycles[-1]
     resync_bcid = sc.next_bcid(bcids[last_old])
     sc.write(ADDR_SPY_MATCH, (1 << 16) | resync_bcid, at=last_old - 100)
@@ -901,13 +865,10 @@ def resync_quiet_case(sc, count):
     # on the second header, and the command may come in the cycle of its first header.
     h_new = last_old + sc.options.get("new_phase", SLOT_CYCLES + 5)
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=h_new - sc.options.get("command_lead", 10))
-    bcid = sc.next_bcid(bcids[last_old], 2)
-    run(h_new, max(8, count - 5))
+    upstream.resume(2)
+    upstream.run(h_new, max(8, count - 5))
     resync_t0 = last_old + 1 + SLOT_CYCLES
-    verdict = h_new + FRAME_WORDS
-    takeover = h_new + 1 + SLOT_CYCLES
-    while takeover <= verdict or takeover < resync_t0 + SLOT_CYCLES:
-        takeover += SLOT_CYCLES
+    takeover = takeover_t0(h_new, resync_t0)
     sc.read(ADDR_SPY_STATUS, at=resync_t0 + 10)
     sc.read(ADDR_SPY_EVENT, at=resync_t0 + 12)
 
@@ -919,9 +880,7 @@ def resync_quiet_case(sc, count):
     sc.read(ADDR_SPY_STATUS, at=target + SLOT_CYCLES + 1)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=target + SLOT_CYCLES + 3)
 
-    for c in hcycles:
-        sc.frame(c, bcids[c])
-        sc.intended[c + 1] = 0
+    upstream.send()
     if h_new <= last_old + SLOT_CYCLES - 1:
         sc.intended[last_old + 1] = sc.build.lane_mask
     sc.locks = [first_h, h_new]
@@ -935,35 +894,20 @@ def resync_deferred_case(sc, count):
     """A resync written two cycles before a takeover acts at the takeover. Its search starts in
     the cycle before the takeover T0, where the header of the unchanged upstream locks again."""
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 1900
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    run(first_h, 5)
+    upstream = SlotRuns(sc, 1900)
+    hcycles = upstream.hcycles
+    upstream.run(first_h, 5)
     t0s = [c + 1 for c in hcycles[1:]]
     t0s += [t0s[-1] + SLOT_CYCLES, t0s[-1] + 2 * SLOT_CYCLES]  # the resync slots
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0s[3] + 20)
     h_new = t0s[4] - 1 + 40
     verdict = h_new + FRAME_WORDS
-    takeover = h_new + 1 + SLOT_CYCLES
-    while takeover <= verdict or takeover < t0s[5] + SLOT_CYCLES:
-        takeover += SLOT_CYCLES
-    bcid = sc.next_bcid(bcids[hcycles[-1]], 2)
-    run(h_new, max(8, count - 4))
+    takeover = takeover_t0(h_new, t0s[5])
+    upstream.resume(2)
+    upstream.run(h_new, max(8, count - 4))
     sc.read(reg.ADDR_STATUS, at=takeover + 30)
     sc.read(reg.ADDR_STATUS, at=takeover + 2 * SLOT_CYCLES + 10)
-    for c in hcycles:
-        sc.frame(c, bcids[c])
-        sc.intended[c + 1] = 0
+    upstream.send()
 
     # With the option the command comes in the cycle before the verdict instead, while the
     # search still runs, and has no effect
@@ -1045,22 +989,12 @@ def verdict_edges_case(sc, count):
     """Resyncs whose new lock is decided one cycle before an old T0, so that slot is never
     produced, and one cycle after an old T0, so that slot is the last resync frame."""
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 2300
-    bcids = {}
+    upstream = SlotRuns(sc, 2300)
+    hcycles = upstream.hcycles
     locks = [first_h]
     resync_frames = []
 
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    h = run(first_h, 5)
+    h = upstream.run(first_h, 5)
     mods = {}
     for shift in sc.options.get("shifts", (16, 18)):
         old_h = hcycles[-1]
@@ -1071,20 +1005,16 @@ def verdict_edges_case(sc, count):
         produced = [t for t in old_t0s if t <= verdict]
         resync_frames += produced
         locks.append(h_new)
-        takeover = h_new + 1 + SLOT_CYCLES
-        while takeover <= verdict or takeover < produced[-1] + SLOT_CYCLES:
-            takeover += SLOT_CYCLES
+        takeover = takeover_t0(h_new, produced[-1])
         # A frame set between the lock and the takeover belongs to no slot, so its faults
         # count no lane error
         for c in range(h_new + SLOT_CYCLES, takeover - 1, SLOT_CYCLES):
             mods[c] = [LaneMod(1, 0, MODE_CRC, 0x2), LaneMod(2, 0, MODE_SILENT, 0)]
-        bcid = sc.next_bcid(bcids[old_h], 2)
-        h = run(h_new, 7)
+        upstream.resume(2)
+        h = upstream.run(h_new, 7)
         for t in old_t0s:
             sc.read(reg.ADDR_STATUS, at=t + 3)
-    for c in hcycles:
-        sc.frame(c, bcids[c], mods=mods.get(c, []))
-        sc.intended[c + 1] = 0
+    upstream.send(mods)
     sc.locks = locks
     sc.resync_frames = resync_frames
     if not mods:
@@ -1133,20 +1063,9 @@ def resync_step_case(sc, count):
     """BCID_STEP committed to apply at the first resync slot, and again at a takeover two periods
     after its lock event, where the new step is applied twice."""
     first_h = sc.setup(sc.options)
-    hcycles = []
-    bcid = 500
-    bcids = {}
-
-    def run(h, slots):
-        nonlocal bcid
-        for _ in range(slots):
-            hcycles.append(h)
-            bcids[h] = bcid
-            h += SLOT_CYCLES
-            bcid = sc.next_bcid(bcid)
-        return h
-
-    run(first_h, 5)
+    upstream = SlotRuns(sc, 500)
+    hcycles = upstream.hcycles
+    upstream.run(first_h, 5)
     t0s = [c + 1 for c in hcycles[1:]]
     resync_t0 = [t0s[-1] + SLOT_CYCLES, t0s[-1] + 2 * SLOT_CYCLES]
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=t0s[-1] + 20)
@@ -1154,19 +1073,15 @@ def resync_step_case(sc, count):
     sc.commit(at=t0s[-1] + 30)
     h_new = resync_t0[0] - 1 + 40
     verdict = h_new + FRAME_WORDS
-    takeover = h_new + 1 + SLOT_CYCLES
-    while takeover <= verdict or takeover < resync_t0[-1] + SLOT_CYCLES:
-        takeover += SLOT_CYCLES
+    takeover = takeover_t0(h_new, resync_t0[-1])
     if takeover != h_new + 1 + 2 * SLOT_CYCLES or not resync_t0[-1] < verdict:
         raise ValueError("the takeover is not two periods after the lock event")
     sc.setting("bcid_step", 13, at=verdict + 5)
     sc.commit(at=verdict + 7)
     sc.step = 13
-    bcid = 3500
-    run(h_new, max(8, count - 4))
-    for c in hcycles:
-        sc.frame(c, bcids[c])
-        sc.intended[c + 1] = 0
+    upstream.bcid = 3500
+    upstream.run(h_new, max(8, count - 4))
+    upstream.send()
     sc.locks = [first_h, h_new]
     sc.resync_frames = resync_t0
     sc.finish(hcycles[-1] + 1)
