@@ -727,10 +727,12 @@ immediate assertions. The proofs are unbounded and must each close by k-inductio
 below. A failed, undecided or timed-out proof (240 s wall clock, 600 s for ``queue_copies_large``)
 or one that does not build fails the target.
 
-The order harnesses share ``cct_row_source`` (events at free start cycles at least a slot apart,
-rows in consecutive cycles, free data) and ``cct_order_ref`` (the stream the unit must give). Each
-asserts the valid bit in each cycle and ``first``, ``last`` and the whole tag on each valid row. No
-property reads data, and the proofs hold for any towers and labels. They run at eta 4 on Yices.
+The order harnesses share ``cct_row_order``, which joins ``cct_row_source`` (events at free start
+cycles at least a slot apart, rows in consecutive cycles, free data) to ``cct_order_ref`` (the
+stream the unit must give) and gives the phi of each row, halo rows included. The ingest harness
+uses ``cct_order_ref`` alone, with its T0 pulses as first rows. Each harness asserts the valid bit
+in each cycle and ``first``, ``last`` and the whole tag on each valid row. No property reads data,
+and the proofs hold for any towers and labels. They run at eta 4 on Yices.
 
 ==================================  =====  =========================================================
 proof                               depth  properties

@@ -9,7 +9,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_calib.sv cct_row_source.sv cct_order_ref.sv cct_calib_formal.sv --top cct_calib_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_calib.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_calib_formal.sv --top cct_calib_formal
 prep -top cct_calib_formal
 
 [files]
@@ -17,4 +17,5 @@ prep -top cct_calib_formal
 ../../rtl/cct_calib.sv
 cct_row_source.sv
 cct_order_ref.sv
+cct_row_order.sv
 cct_calib_formal.sv

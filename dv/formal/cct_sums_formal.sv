@@ -52,43 +52,57 @@ module cct_sums_formal
     rst_ni <= 1'b1;
   end
 
-  // REPLAY ROWS
+  // REPLAY ROWS AND REFERENCE
   // Rows 64 to 71, 0 to 71 and 0 to 7 by replay index.
-  logic    [6:0] since;
-  logic          in_valid;
-  logic          in_first;
-  logic          in_last;
-  logic    [6:0] in_index;
-  in_row_t       in_row;
+  logic                                 in_valid;
+  logic                                 in_first;
+  logic                                 in_last;
+  logic     [        6:0]               in_index;
+  phi_t                                 in_phi;
+  in_row_t                              in_row;
+  logic                                 expect_valid;
+  logic                                 expect_first;
+  logic                                 expect_last;
+  cct_tag_t                             expect_tag;
+  logic     [Entries-1:0]               live;
+  logic     [Entries-1:0][AgeWidth-1:0] age;
+  cct_tag_t [Entries-1:0]               tags;
 
-  cct_row_source #(
-      .Rows(ReplayRows),
-      .Slot(SlotCycles)
-  ) u_source (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(start_i),
-      .valid_o(in_valid),
-      .first_o(in_first),
-      .last_o (in_last),
-      .index_o(in_index),
-      .since_o(since)
+  cct_row_order #(
+      .Rows    (ReplayRows),
+      .HaloRows(HaloRows),
+      .Offset  (JetsAge),
+      .OutRows (SumsAge - JetsAge + 1),
+      .Entries (Entries),
+      .Slot    (SlotCycles),
+      .tag_t   (cct_tag_t)
+  ) u_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .tag_i         (tag_i),
+      .valid_o       (in_valid),
+      .first_o       (in_first),
+      .last_o        (in_last),
+      .index_o       (in_index),
+      .phi_o         (in_phi),
+      .expect_valid_o(expect_valid),
+      .expect_first_o(expect_first),
+      .expect_last_o (expect_last),
+      .expect_tag_o  (expect_tag),
+      .live_o        (live),
+      .age_o         (age),
+      .tags_o        (tags)
   );
 
   always_comb begin
     in_row       = '0;
     in_row.first = in_first;
     in_row.last  = in_last;
+    in_row.phi   = in_phi;
     in_row.index = in_index;
     in_row.tower = tower_i;
     in_row.raw   = raw_i;
-    if (32'(in_index) < HaloRows) begin
-      in_row.phi = phi_t'(32'(in_index) + NumPhi - HaloRows);
-    end else if (32'(in_index) < HaloRows + NumPhi) begin
-      in_row.phi = phi_t'(32'(in_index) - HaloRows);
-    end else begin
-      in_row.phi = phi_t'(32'(in_index) - HaloRows - NumPhi);
-    end
   end
 
   // UNIT
@@ -115,39 +129,9 @@ module cct_sums_formal
       .sums_tag_o  (sums_tag)
   );
 
-  // REFERENCE
-  logic                                 expect_valid;
-  logic                                 expect_first;
-  logic                                 expect_last;
-  cct_tag_t                             expect_tag;
-  logic     [Entries-1:0]               live;
-  logic     [Entries-1:0][AgeWidth-1:0] age;
-  cct_tag_t [Entries-1:0]               tags;
-
   // The jets come with the event's tag at the first expected cycle, the sums at the last.
   assign jets_valid = expect_first;
   assign jets_tag   = expect_tag;
-
-  cct_order_ref #(
-      .Offset (JetsAge),
-      .Rows   (SumsAge - JetsAge + 1),
-      .Entries(Entries),
-      .Slot   (SlotCycles),
-      .tag_t  (cct_tag_t)
-  ) u_ref (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_first_i(in_first),
-      .in_tag_i  (tag_i),
-      .since_i   (since),
-      .valid_o   (expect_valid),
-      .first_o   (expect_first),
-      .last_o    (expect_last),
-      .tag_o     (expect_tag),
-      .live_o    (live),
-      .age_o     (age),
-      .tags_o    (tags)
-  );
 
   // PROPERTIES
   always_comb begin

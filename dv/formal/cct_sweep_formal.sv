@@ -46,28 +46,46 @@ module cct_sweep_formal
     rst_ni <= 1'b1;
   end
 
-  // INPUT ROWS
+  // INPUT ROWS AND REFERENCE
   // 72 rows in the pass's order from its break row.
-  logic [6:0] since;
-  logic       in_valid;
-  logic       in_first;
-  logic       in_last;
-  logic [6:0] in_index;
-  row_t       in_row;
-  row_t       in_seam;
+  logic                                 in_valid;
+  logic                                 in_first;
+  logic                                 in_last;
+  logic     [        6:0]               in_index;
+  row_t                                 in_row;
+  row_t                                 in_seam;
+  logic                                 expect_valid;
+  logic                                 expect_first;
+  logic                                 expect_last;
+  cct_tag_t                             expect_tag;
+  logic     [Entries-1:0]               live;
+  logic     [Entries-1:0][AgeWidth-1:0] age;
+  cct_tag_t [Entries-1:0]               tags;
 
-  cct_row_source #(
-      .Rows(NumPhi),
-      .Slot(SlotCycles)
-  ) u_source (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(start_i),
-      .valid_o(in_valid),
-      .first_o(in_first),
-      .last_o (in_last),
-      .index_o(in_index),
-      .since_o(since)
+  cct_row_order #(
+      .Rows   (NumPhi),
+      .Offset (Offset),
+      .OutRows(NumPhi),
+      .Entries(Entries),
+      .Slot   (SlotCycles),
+      .tag_t  (cct_tag_t)
+  ) u_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .tag_i         (tag_i),
+      .valid_o       (in_valid),
+      .first_o       (in_first),
+      .last_o        (in_last),
+      .index_o       (in_index),
+      .phi_o         (),
+      .expect_valid_o(expect_valid),
+      .expect_first_o(expect_first),
+      .expect_last_o (expect_last),
+      .expect_tag_o  (expect_tag),
+      .live_o        (live),
+      .age_o         (age),
+      .tags_o        (tags)
   );
 
   always_comb begin
@@ -105,36 +123,6 @@ module cct_sweep_formal
       .out_row_o  (out_row),
       .out_tag_o  (out_tag),
       .out_seam_o ()
-  );
-
-  // REFERENCE
-  logic                                 expect_valid;
-  logic                                 expect_first;
-  logic                                 expect_last;
-  cct_tag_t                             expect_tag;
-  logic     [Entries-1:0]               live;
-  logic     [Entries-1:0][AgeWidth-1:0] age;
-  cct_tag_t [Entries-1:0]               tags;
-
-  cct_order_ref #(
-      .Offset (Offset),
-      .Rows   (NumPhi),
-      .Entries(Entries),
-      .Slot   (SlotCycles),
-      .tag_t  (cct_tag_t)
-  ) u_ref (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_first_i(in_first),
-      .in_tag_i  (tag_i),
-      .since_i   (since),
-      .valid_o   (expect_valid),
-      .first_o   (expect_first),
-      .last_o    (expect_last),
-      .tag_o     (expect_tag),
-      .live_o    (live),
-      .age_o     (age),
-      .tags_o    (tags)
   );
 
   // PROPERTIES

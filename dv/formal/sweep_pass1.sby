@@ -9,7 +9,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -G Pass=0 -G Offset=44 cct_pkg.sv cct_ram_1r1w.sv cct_sweep.sv cct_row_source.sv cct_order_ref.sv cct_sweep_formal.sv --top cct_sweep_formal
+read_slang -D SYNTHESIS -G Pass=0 -G Offset=44 cct_pkg.sv cct_ram_1r1w.sv cct_sweep.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_sweep_formal.sv --top cct_sweep_formal
 prep -top cct_sweep_formal
 
 [files]
@@ -18,4 +18,5 @@ prep -top cct_sweep_formal
 ../../rtl/cct_sweep.sv
 cct_row_source.sv
 cct_order_ref.sv
+cct_row_order.sv
 cct_sweep_formal.sv
