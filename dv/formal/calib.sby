@@ -9,12 +9,13 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_calib.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_calib_formal.sv --top cct_calib_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_formal_pkg.sv cct_calib.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_calib_formal.sv --top cct_calib_formal
 prep -top cct_calib_formal
 
 [files]
 ../../rtl/cct_pkg.sv
 ../../rtl/cct_calib.sv
+cct_formal_pkg.sv
 cct_row_source.sv
 cct_order_ref.sv
 cct_row_order.sv

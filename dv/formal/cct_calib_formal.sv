@@ -15,17 +15,7 @@ module cct_calib_formal
     input logic                        copy_now_i
 );
 
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumEta / TowersPerLane,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
   localparam int unsigned Offset = CalibLatency;
 
   typedef struct packed {

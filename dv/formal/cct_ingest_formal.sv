@@ -17,17 +17,7 @@ module cct_ingest_formal
 );
 
   localparam int unsigned NumEta = NumLanes * TowersPerLane;
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumLanes,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
   localparam int unsigned Offset = IngestRowOut;
   localparam int unsigned Entries = 2;
   localparam int unsigned AgeWidth = $clog2(Offset + NumPhi + 1);

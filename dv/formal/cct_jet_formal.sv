@@ -13,18 +13,7 @@ module cct_jet_formal
     input logic       [NumEta-1:0][EtWidth-1:0] density_i
 );
 
-  localparam int unsigned NumLanes = NumEta / TowersPerLane;
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumLanes,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
 
   // The list of an event is valid 15 cycles after its last replay row, which arrives at age 87.
   // Its first centre row loads the event context at age 24.

@@ -12,18 +12,7 @@ module cct_pileup_formal
     input logic       [NumEta/4-1:0] lane_fail_i
 );
 
-  localparam int unsigned NumLanes = NumEta / TowersPerLane;
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumLanes,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
 
   // Calibrated row 71 at age 72, sums read at 73, density at 74, replay index 0 read at 75
   localparam int unsigned DensityAge = NumPhi + 2;

@@ -21,17 +21,7 @@ module cct_queue_engine_formal
     input cct_label_t     [   NumBanks-1:0]               rd_word_i
 );
 
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumEta / TowersPerLane,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: Depth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta, Depth);
   localparam int unsigned Deadline = QueueDeadline;
   localparam int unsigned IssueLast = Deadline - 6;
   localparam int unsigned WriteLast = Deadline - 4;

@@ -11,17 +11,7 @@ module cct_queue_formal
     input cct_tag_t                tag_i
 );
 
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumEta / TowersPerLane,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: Depth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta, Depth);
   localparam int unsigned Deadline = QueueDeadline;
   localparam int unsigned Copies = 3;
 

@@ -11,18 +11,7 @@ module cct_seed_formal
     input cct_tag_t                tag_i
 );
 
-  localparam int unsigned NumLanes = NumEta / TowersPerLane;
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumLanes,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
 
   // Replay index 9 centres row 0 at age 9, compare stage at 10, label row 0 out at 11
   localparam int unsigned HaloRows = (ReplayRows - NumPhi) / 2;

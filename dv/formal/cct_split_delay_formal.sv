@@ -16,17 +16,7 @@ module cct_split_delay_formal
     input cct_own_label_t [NumEta-1:0] delay_own_i
 );
 
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumEta / TowersPerLane,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
   localparam int unsigned HaloRows = (ReadoutRows - NumPhi) / 2;
   localparam int unsigned Offset = 1;
   localparam int unsigned Entries = 2;

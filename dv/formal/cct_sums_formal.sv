@@ -12,18 +12,7 @@ module cct_sums_formal
     input cct_jet_entry_t [NumJets-1:0] jets_i
 );
 
-  localparam int unsigned NumLanes = NumEta / TowersPerLane;
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumLanes,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
 
   // The jets of an event arrive 15 cycles after its last replay row, at age 102, and its sums
   // leave three cycles later. At eta 4 the missing ET leaves the CORDIC at age 100.

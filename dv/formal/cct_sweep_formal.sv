@@ -13,17 +13,7 @@ module cct_sweep_formal
     input cct_tag_t                tag_i
 );
 
-  localparam cct_cfg_t Cfg = '{
-      num_phi: NumPhi,
-      num_eta: NumEta,
-      num_lanes: NumEta / TowersPerLane,
-      slot_cycles: SlotCycles,
-      skew_max: SkewMax,
-      max_seeds: MaxSeeds,
-      queue_depth: QueueDepth,
-      pop_budget: PopBudget,
-      latency: Latency
-  };
+  localparam cct_cfg_t Cfg = cct_formal_pkg::unit_cfg(NumEta);
   localparam bit Forward = Pass % 2 == 0;
   localparam int unsigned BreakRow = sweep_break(Pass);
   localparam bit Buffered = Pass != 3;

@@ -10,12 +10,13 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_ingest_lane.sv cct_ingest.sv cct_order_ref.sv cct_ingest_formal.sv --top cct_ingest_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_formal_pkg.sv cct_ingest_lane.sv cct_ingest.sv cct_order_ref.sv cct_ingest_formal.sv --top cct_ingest_formal
 prep -top cct_ingest_formal
 
 [files]
 ../../rtl/cct_pkg.sv
 ../../rtl/cct_ingest_lane.sv
 ../../rtl/cct_ingest.sv
+cct_formal_pkg.sv
 cct_order_ref.sv
 cct_ingest_formal.sv

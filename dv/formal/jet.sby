@@ -9,7 +9,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_ram_1r1w.sv cct_jet_window.sv cct_jet_peak.sv cct_jet_select.sv cct_jet.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_jet_formal.sv --top cct_jet_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_formal_pkg.sv cct_ram_1r1w.sv cct_jet_window.sv cct_jet_peak.sv cct_jet_select.sv cct_jet.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_jet_formal.sv --top cct_jet_formal
 prep -top cct_jet_formal
 
 [files]
@@ -19,6 +19,7 @@ prep -top cct_jet_formal
 ../../rtl/cct_jet_peak.sv
 ../../rtl/cct_jet_select.sv
 ../../rtl/cct_jet.sv
+cct_formal_pkg.sv
 cct_row_source.sv
 cct_order_ref.sv
 cct_row_order.sv

@@ -9,13 +9,14 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_ram_1r1w.sv cct_pileup.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_pileup_formal.sv --top cct_pileup_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_formal_pkg.sv cct_ram_1r1w.sv cct_pileup.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_pileup_formal.sv --top cct_pileup_formal
 prep -top cct_pileup_formal
 
 [files]
 ../../rtl/cct_pkg.sv
 ../../rtl/cct_ram_1r1w.sv
 ../../rtl/cct_pileup.sv
+cct_formal_pkg.sv
 cct_row_source.sv
 cct_order_ref.sv
 cct_row_order.sv

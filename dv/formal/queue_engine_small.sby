@@ -10,7 +10,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -G NumEta=16 -G Depth=256 cct_pkg.sv cct_queue_fifo.sv cct_queue_stage.sv cct_queue_engine.sv cct_queue_engine_formal.sv --top cct_queue_engine_formal
+read_slang -D SYNTHESIS -G NumEta=16 -G Depth=256 cct_pkg.sv cct_formal_pkg.sv cct_queue_fifo.sv cct_queue_stage.sv cct_queue_engine.sv cct_queue_engine_formal.sv --top cct_queue_engine_formal
 prep -top cct_queue_engine_formal
 
 [files]
@@ -18,4 +18,5 @@ prep -top cct_queue_engine_formal
 ../../rtl/cct_queue_fifo.sv
 ../../rtl/cct_queue_stage.sv
 ../../rtl/cct_queue_engine.sv
+cct_formal_pkg.sv
 cct_queue_engine_formal.sv

@@ -10,13 +10,14 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_ram_1r1w.sv cct_split_delay.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_split_delay_formal.sv --top cct_split_delay_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_formal_pkg.sv cct_ram_1r1w.sv cct_split_delay.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_split_delay_formal.sv --top cct_split_delay_formal
 prep -top cct_split_delay_formal
 
 [files]
 ../../rtl/cct_pkg.sv
 ../../rtl/cct_ram_1r1w.sv
 ../../rtl/cct_split_delay.sv
+cct_formal_pkg.sv
 cct_row_source.sv
 cct_order_ref.sv
 cct_row_order.sv

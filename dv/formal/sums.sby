@@ -10,7 +10,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS cct_pkg.sv cct_sums_trig.sv cct_sums_cordic.sv cct_sums.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_sums_formal.sv --top cct_sums_formal
+read_slang -D SYNTHESIS cct_pkg.sv cct_formal_pkg.sv cct_sums_trig.sv cct_sums_cordic.sv cct_sums.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_sums_formal.sv --top cct_sums_formal
 prep -top cct_sums_formal
 
 [files]
@@ -18,6 +18,7 @@ prep -top cct_sums_formal
 ../../rtl/cct_sums_trig.sv
 ../../rtl/cct_sums_cordic.sv
 ../../rtl/cct_sums.sv
+cct_formal_pkg.sv
 cct_row_source.sv
 cct_order_ref.sv
 cct_row_order.sv

@@ -9,13 +9,14 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -G Pass=2 -G Offset=41 cct_pkg.sv cct_ram_1r1w.sv cct_sweep.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_sweep_formal.sv --top cct_sweep_formal
+read_slang -D SYNTHESIS -G Pass=2 -G Offset=41 cct_pkg.sv cct_formal_pkg.sv cct_ram_1r1w.sv cct_sweep.sv cct_row_source.sv cct_order_ref.sv cct_row_order.sv cct_sweep_formal.sv --top cct_sweep_formal
 prep -top cct_sweep_formal
 
 [files]
 ../../rtl/cct_pkg.sv
 ../../rtl/cct_ram_1r1w.sv
 ../../rtl/cct_sweep.sv
+cct_formal_pkg.sv
 cct_row_source.sv
 cct_order_ref.sv
 cct_row_order.sv
