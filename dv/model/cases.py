@@ -17,7 +17,7 @@ from .port_cases import PORT_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
-from .slots import takeover_t0
+from .slots import clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
 from .stimulus import (Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, SpyBackpressure,
@@ -173,10 +173,7 @@ class Scenario:
 # PHYSICS STREAMS
 
 def physics_case(sc, count):
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3500))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 3500)
     sc.finish(t0s[-1])
 
 

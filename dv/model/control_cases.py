@@ -8,7 +8,7 @@ from .events import deadline_snake, showers_event
 from .far_cases import far_columns
 from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_GAP,
                    MODE_INNER_HEADER, MODE_LANE_NUMBER, MODE_SILENT, build_timelines)
-from .slots import SlotRuns, takeover_t0
+from .slots import SlotRuns, clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT, UNSURE_OUT)
 from .stimulus import Backpressure, Deposit, LaneMod, Reset, Slot, SpyBackpressure
@@ -240,10 +240,7 @@ def fifo_edges_case(sc, count):
     in the FIFO behind another frame and are captured when they leave."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3200))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 3200)
     release = [t + latency for t in t0s]
 
     # Frame 2 sends 39 beats and stops, so frame 3 waits behind its last beat and frame 4 finds
@@ -408,10 +405,7 @@ def spy_readout_case(sc, count):
     last beat refused and taken one cycle later."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1600))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 1600)
     words = 1 + FRAME_WORDS * nl
 
     # Reserved bits of SPY_CTRL are ignored, alone and beside ARM
@@ -696,10 +690,7 @@ def flag_drops_case(sc, count):
         images[4 + i] = image
         images[8 + i] = image
 
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2000), images=images)
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 2000, images)
     release = [t + latency for t in t0s]
 
     # Frames 2 and 3 wait, frames 4 to 6 are dropped
@@ -957,10 +948,7 @@ def fifo_soak_case(sc, count):
     frame counters now and then."""
     latency = sc.build.latency
     rng = sc.rng
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 700))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 700)
     releases = [t + latency for t in t0s]
     end = releases[-1] + FRAME_BEATS + 1
     low = set()
@@ -1117,10 +1105,7 @@ def spy_hold_case(sc, count):
     during the hold are refused, and the spy is armed again once the packet is out."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 400))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 400)
     words = 1 + FRAME_WORDS * nl
     hold = 3000
 
@@ -1156,10 +1141,7 @@ def spy_disarm_wait_case(sc, count):
     OUT_DROPPED clear."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1900))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 1900)
     release = [t + latency for t in t0s]
     words = 1 + FRAME_WORDS * nl
     drop = sc.options.get("drop", False)

@@ -7,7 +7,7 @@ from .event import EventSettings, process_event
 from .events import showers_event
 from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_LANE_NUMBER,
                    MODE_SILENT)
-from .slots import SlotRuns, takeover_t0
+from .slots import SlotRuns, clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   READ_IN, READ_OUT, UNSURE_OUT)
 from .stimulus import Backpressure, LaneMod, Reset
@@ -519,10 +519,7 @@ def full_scale_case(sc, count):
     ne = sc.build.num_eta
     images = full_scale_images(ne, sc.rng)
     images = [images[i % len(images)] for i in range(count)]
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3300), images=images)
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 3300, images)
     sc.finish(t0s[-1])
 
 
@@ -533,10 +530,7 @@ def counter_edges_case(sc, count):
     in. COMMIT and SNAPSHOT written together while a commit is pending answer SLVERR and take
     no snapshot, and are both carried out once the pending bit is clear."""
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2900))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 2900)
     late = latency // SLOT_CYCLES
     if count < late + 6:
         raise ValueError(f"the counter edges case needs at least {late + 6} slots")
@@ -758,10 +752,7 @@ def cycle_edges_case(sc, count):
     nl = sc.build.num_lanes
     latency = sc.build.latency
     everything = sc.build.lane_mask
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 800))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 800)
     if count < 30:
         raise ValueError("the cycle edges case needs at least 30 slots")
     in_words = 1 + FRAME_WORDS * nl
@@ -929,10 +920,7 @@ def pending_writes_case(sc, count):
     SPY_MATCH, SNAPSHOT, a CTRL write without byte 0 and read-only addresses answer OKAY."""
     nl = sc.build.num_lanes
     everything = sc.build.lane_mask
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 500))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 500)
     base = t0s[2]
     sc.setting("nbr_thr", 11, at=base + 5)
     sc.commit(at=base + 10)
@@ -968,10 +956,7 @@ def spy_disarm_case(sc, count):
     """DISARM (or a second ARM) two cycles after the spy event's T0, then one cycle after it or
     at the offset of the option. The event was taken at its T0, so SPY_EVENT keeps it, while the
     capture stops or starts over."""
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1000))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 1000)
     command = ARM if sc.options.get("command") == "arm" else DISARM
     for slot, offset in ((3, 2), (6, sc.options.get("disarm_offset", 1))):
         t0 = t0s[slot]

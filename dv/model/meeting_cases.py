@@ -3,6 +3,7 @@ from .build import (COMMIT_LATEST, FRAME_BEATS, FRAME_WORDS, QUIET_CYCLES, RESET
                     SLOT_CYCLES, WINDOW_CYCLES)
 from .events import showers_event
 from .link import MODE_CRC, MODE_DROP, MODE_GAP, MODE_SILENT
+from .slots import clean_slots
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   READ_IN, READ_OUT)
 from .stimulus import CUT, Backpressure, LaneMod, Reset, Write
@@ -25,10 +26,7 @@ def read_before_write_case(sc, count):
     counter beside SNAPSHOT, STATUS beside COMMIT and RESYNC, SPY_STATUS beside ARM, READ_IN
     and DISARM."""
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 2100))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 2100)
     if count < 12:
         raise ValueError("the read before write case needs at least 12 slots")
     events = reg.COUNTER_ADDR["events"]
@@ -124,10 +122,7 @@ def release_held_case(sc, count):
     dropped although a beat leaves in the release cycle. One cycle earlier leaves 40 beats
     free, and the frame is sent."""
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1500))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 1500)
     if count < 12:
         raise ValueError("the release case needs at least 12 slots")
     for slot, length in ((1, 2 * SLOT_CYCLES - 39), (7, 2 * SLOT_CYCLES - 40)):
@@ -188,10 +183,7 @@ def disarm_dropped_case(sc, count):
     """The spy event's frame is dropped at the output FIFO, and DISARM after the drop keeps
     OUT_DROPPED until the next ARM. A frame dropped after DISARM leaves it clear."""
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 900))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 900)
     if count < 21:
         raise ValueError("the disarm case needs at least 21 slots")
 
@@ -366,10 +358,7 @@ def spy_event_commands_case(sc, count):
     event's T0 and ARM in the cycle before a T0. No command changes SPY_EVENT, which follows the
     spy events alone."""
     latency = sc.build.latency
-    first_h = sc.setup(sc.options)
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1300))
-    for t0 in t0s:
-        sc.intended[t0] = 0
+    t0s = clean_slots(sc, count, 1300)
     if count < 18:
         raise ValueError("the spy event case needs at least 18 slots")
 

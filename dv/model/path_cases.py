@@ -5,6 +5,7 @@ from .build import ET_MAX, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS
 from .event import EventSettings, frame_beats, process_event
 from .events import showers_event
 from .link import MODE_CRC
+from .slots import clean_slots
 from .stimulus import LaneMod
 from .sums import missing_components, polar
 
@@ -582,11 +583,9 @@ def closed_plateaus_case(sc, count):
     if count != len(events):
         raise ValueError(f"the closed plateaus fill {len(events)} events, the case asks {count}")
     check_closed(ne, events)
-    first_h = sc.setup(sc.options)
     images = [image.astype(np.uint16) for image, _, _ in events]
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 900), images=images)
+    t0s = clean_slots(sc, count, 900, images)
     for t0, (_, seeds, _) in zip(t0s, events):
-        sc.intended[t0] = 0
         sc.seed_plan[t0] = seeds
 
     # Tower mask of the last events, committed in the slot before the first of them
@@ -707,11 +706,9 @@ def seam_ties_case(sc, count):
     if count != len(events):
         raise ValueError(f"the seam ties fill {len(events)} events, the case asks {count}")
     check_seam(ne, events)
-    first_h = sc.setup(sc.options)
     images = [image.astype(np.uint16) for image, _, _ in events]
-    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 950), images=images)
+    t0s = clean_slots(sc, count, 950, images)
     for t0, (_, seeds, _) in zip(t0s, events):
-        sc.intended[t0] = 0
         sc.seed_plan[t0] = seeds
     sc.finish(t0s[-1])
 

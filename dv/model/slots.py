@@ -36,3 +36,13 @@ def takeover_t0(h_new, last_resync):
     while takeover <= verdict or takeover < last_resync + SLOT_CYCLES:
         takeover += SLOT_CYCLES
     return takeover
+
+
+def clean_slots(sc, count, lock_bcid, images=None):
+    """Setup, the lock and count slots in which no lane fails, the lock at the crossing ID of
+    the lock_bcid option or else at lock_bcid. Returns the T0s."""
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", lock_bcid), images=images)
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    return t0s
