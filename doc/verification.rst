@@ -165,7 +165,8 @@ The event layer lives in ``event.py`` (calibration to frame), ``jets.py`` and ``
 timing layer in ``block.py``, ``link.py``, ``spy.py`` and ``registers.py``, with the constants in
 ``build.py`` and the file formats in ``stimulus.py``. ``cases.py`` holds the case builders with
 those of the ``*_cases.py`` files and the images of ``events.py``, ``jet_events.py`` and
-``jet_layouts.py``. ``check.py`` and ``jet_check.py`` hold the independent checks, and
+``jet_layouts.py``. The builders that plan resyncs lay out their slot runs and find the takeover
+with ``slots.py``. ``check.py`` and ``jet_check.py`` hold the independent checks, and
 ``selftest.py`` with ``far_selftest.py`` and ``meeting_selftest.py`` the self-test.
 
 ``python3 -m dv.model.expect <stim.txt> <expect.txt>`` computes the expectations of a stimulus
@@ -747,10 +748,12 @@ immediate assertions. The proofs are unbounded and must each close by k-inductio
 below. A failed, undecided or timed-out proof (240 s wall clock, 600 s for ``queue_copies_large``)
 or one that does not build fails the target.
 
-The order harnesses share ``cct_row_source`` (events at free start cycles at least a slot apart,
-rows in consecutive cycles, free data) and ``cct_order_ref`` (the stream the unit must give). Each
-asserts the valid bit in each cycle and ``first``, ``last`` and the whole tag on each valid row. No
-property reads data, and the proofs hold for any towers and labels. They run at eta 4 on Yices.
+The order harnesses share ``cct_row_order``, which joins ``cct_row_source`` (events at free start
+cycles at least a slot apart, rows in consecutive cycles, free data) to ``cct_order_ref`` (the
+stream the unit must give) and gives the phi of each row, halo rows included. The ingest harness
+uses ``cct_order_ref`` alone, with its T0 pulses as first rows. Each harness asserts the valid bit
+in each cycle and ``first``, ``last`` and the whole tag on each valid row. No property reads data,
+and the proofs hold for any towers and labels. They run at eta 4 on Yices.
 
 ==================================  =====  =========================================================
 proof                               depth  properties
