@@ -752,7 +752,8 @@ The order harnesses share ``cct_row_order``, which joins ``cct_row_source`` (eve
 cycles at least a slot apart, rows in consecutive cycles, free data) to ``cct_order_ref`` (the
 stream the unit must give) and gives the phi of each row, halo rows included. The ingest harness
 uses ``cct_order_ref`` alone, with its T0 pulses as first rows. Each harness asserts the valid bit
-in each cycle and ``first``, ``last`` and the whole tag on each valid row. No property reads data,
+in each cycle and ``first`` and ``last`` on each valid row. The tag is checked whole on each
+valid row, except by the sweep and ingest harnesses, which check it on the first row of an event. No property reads data,
 and the proofs hold for any towers and labels. They run at eta 4 on Yices.
 
 ==================================  =====  =========================================================

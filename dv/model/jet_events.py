@@ -1,7 +1,7 @@
 import numpy as np
 
 from .build import ET_MAX, NUM_PHI
-from .events import add_shower, carpet, tower_words
+from .events import add_shower, carpet
 
 SEAM_CENTRES = [68, 69, 70, 71, 0, 1, 2, 3, 4]
 SAT = 0x2000
