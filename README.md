@@ -77,21 +77,15 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 Every figure comes from the make target beside it, run with seed 1 on this RTL. Targets are the
 requirements' figures. No release is marked (known issues). The `make test-top`, coverage, formal,
-mutant and CI time figures come from one `.ci/run` on a clean clone. The commits after it changed
-documents and the report checks of the long runs, which CI does not run, and added 24 top-level CI
-cases. Those passed when run alone with `dv/tb/run_top.sh` on the instrumented builds of
-`make test-top` and are not in the figures below. The protocol monitor of the register port
-(`tb_axil_monitor`) came later still. With it, every CI case of both builds passed with
-`dv/tb/run_top.sh` on the uninstrumented builds of `make tb-build`, and so did the nine register
-and spy cases outside CI. The monitor has not been through `.ci/run`.
+mutant and CI time figures come from one `.ci/run` on a clean clone of this commit's tree.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640 cycles, no variation | L = 630 in both builds on every frame of the 135 CI cases, variation 0. Of the 5,775 frames 5,718 are bit-exact, 54 are checked for order only where their cases plan it, and 3 are cut by a reset on purpose | `make test-top` |
+| latency | at most 640 cycles, no variation | L = 630 in both builds on every bit-exact frame of the 161 CI cases, variation 0. Of the 6,089 frames 6,019 are bit-exact, 65 are checked for order only where their cases plan output stalls, and 5 are cut by a reset on purpose | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 5,718 exact frames of the CI cases, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,019 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence` |
 | convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
@@ -102,7 +96,7 @@ and spy cases outside CI. The monitor has not been through `.ci/run`.
 | coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (739 of 748), 98.7 % of branches (999 of 1,012), all 11 cover points, five exclusions with reasons | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
 | mutants | every row caught or proved equivalent, at most two waived | 91 rows, 87 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
-| CI time | half an hour | 3,384 s of wall time and 6,371 s of processor time on four cores (`taskset -c 0-3`) shared with two layouts and four long simulations, every target passing. Wall and processor time per target: lint 102 and 85 s, elab 443 and 284 s, test 1,244 and 2,477 s, formal 226 and 506 s, coverage 9 and 8 s, mutants 1,360 and 3,011 s | `.ci/run` |
+| CI time | half an hour | 1,542 s of wall time and 7,287 s of processor time on six cores (`taskset -c 0-5`), beside a gate-level run on the other two, every target passing. Wall and processor time per target: lint 38 and 72 s, elab 192 and 248 s, test 606 and 3,167 s, formal 136 and 560 s, coverage 7 and 7 s, mutants 563 and 3,233 s | `.ci/run` |
 
 ## Synthesis
 
@@ -254,10 +248,12 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
-- CI on two cores is estimated at about 53 minutes, half the processor time of the last `.ci/run`
-  (6,371 s on a machine shared with two layouts, which inflates it), against the half-hour aim,
-  because the unit tests, the top-level cases and the mutant copies take most of it.
-- `queue_copies_large` has taken up to 467 s of its 600 s limit on two loaded cores (224 s in the
+- CI on two cores is estimated at about 61 minutes, half the processor time of the last `.ci/run`
+  (7,287 s), against the half-hour aim. The top-level cases and unit tests (3,167 s, of which the
+  builds of the instrumented top-level models are the largest share) and the mutant copies
+  (3,233 s, mostly compiling) take most of it. Mutant copies are already built without coverage,
+  at `-O0` and through ccache, and the equivalence proofs read only the divider.
+- `queue_copies_large` has taken up to 467 s of its 600 s limit on two loaded cores (135 s in the
   last CI run), so a heavily loaded machine can time it out.
 - Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
   `CNT_FAR_DROP`, because a row has eight label slots.
