@@ -77,7 +77,8 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 Every figure comes from the make target beside it, run with seed 1 on this RTL. Targets are the
 requirements' figures. No release is marked (known issues). The `make test-top`, coverage, formal,
-mutant and CI time figures come from one `.ci/run` on a clean clone of this commit's tree.
+mutant and CI time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and
+scripts of this commit.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
