@@ -222,14 +222,15 @@ and macro words at X with the inputs idle, and each control output of `dv/gate/u
 known 200 cycles after reset (700 on the whole netlist). In the Verilator runs each kept unit is
 verilated in a separate process under a plain module name, because Verilator 5.052 flattens a
 hierarchical block whose name is escaped. The rows marked not run were last run on RTL before the
-seed tie rule at the phi seam or the reset gating of the register block's enables.
+seed tie rule at the phi seam or the reset gating of the register block's enables. The flop chains,
+`gate-self` and `gate-small-units` ran on this RTL in one run beside `.ci/run`.
 
 | netlist | check | result | make target |
 | --- | --- | --- | --- |
 | flop models, the platform's in Icarus and ours in Verilator (no RTL) | shift chains | pass | `make gate-flops` |
 | `cct_ingest` of `make synth-unit` | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
 | the nine `GATE_UNITS` of `make synth-unit` (large parameters) | reset from X | pass, every control output known for 200 cycles. In the one run of all nine the kernel stopped the compile of `cct_jet` for memory beside two layouts, and `cct_jet` passed in a smaller run with four of the others | `make gate-units`, `make gate-units GATE_UNITS="cct_ingest cct_sums cct_csr_spy cct_sort_out cct_jet"` |
-| the 16 `GATE_PARTS` of the small build, with macros | reset from X | not run on this RTL | `make gate-small-units` |
+| the 16 `GATE_PARTS` of the small build, with macros | reset from X | pass, every control output of the 19 kept units in them that have one known for 200 cycles (`cct_queue_frame` has data ports only). The largest, `cct_props`, took 908 s and 4.6 GB to compile in Icarus | `make gate-small-units` |
 | the 12 `GATE_TOP_PARTS` of the small build, each inside the RTL top | `small_registers` | not run on this RTL | `make gate-top-units` |
 | whole small build of `make synth-small` | reset from X | not run on this RTL | `make gate-small` |
 | whole small build of `make synth-small` | `small_registers` | not run on this RTL | `make gate-top` |
@@ -240,9 +241,10 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   build misses the period and convergence misses its target.
 - Eleven units have no passing layout, and `cct_seed` is not laid out on this RTL, because routing
   takes one to three hours and up to 10.6 GB per unit, and only two fit the memory at a time.
-- `make gate` has not been run on this RTL as one target. Its whole-netlist checks need the netlist
-  of `make synth-small`, which needs the machine's memory to itself, and only the unit reset checks
-  in the gate-level table ran beside the layouts.
+- `make gate` has not been run on this RTL as one target. The whole-netlist checks
+  (`make gate-small`, `make gate-top`) need the machine's memory to themselves and did not run
+  beside this RTL's whole-design synthesis, and `make gate-top-units` did not finish in the same
+  session (Gate level).
 - The large build misses 2.5 ns by 263 ps in `make synth-large`, on register writes whose path
   passes a gate with the unbuffered synchronized reset on its other input (Synthesis). The small
   build meets it.
