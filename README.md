@@ -243,8 +243,8 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
   takes one to three hours and up to 10.6 GB per unit, and only two fit the memory at a time.
 - `make gate` has not been run on this RTL as one target. The whole-netlist checks
   (`make gate-small`, `make gate-top`) need the machine's memory to themselves and did not run
-  beside this RTL's whole-design synthesis, and `make gate-top-units` did not finish in the same
-  session (Gate level).
+  beside this RTL's whole-design synthesis, and `make gate-top-units` has not finished on this RTL
+  (Gate level).
 - The large build misses 2.5 ns by 263 ps in `make synth-large`, on register writes whose path
   passes a gate with the unbuffered synchronized reset on its other input (Synthesis). The small
   build meets it.
