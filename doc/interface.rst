@@ -177,8 +177,10 @@ Lock
   open the next window, and one in the failing cycle cannot. A failed attempt increments no counter
   and sets no status bit. The quiet count runs over all headers on enabled lanes since reset and
   is not restarted by a discarded attempt or a resync, so a header right after a discard may open
-  the next window if the 32 quiet cycles have already passed. The lane-enable register is read when
-  the window opens. At least one lane must be enabled, or no
+  the next window if the 32 quiet cycles have already passed. After reset the quiet cycles count
+  from the first cycle after the internal reset ends. The lane-enable register is read when the
+  window opens. Headers of disabled lanes take no part in the attempt. Headers of a lane after its
+  frame and outside the window do not affect the attempt. At least one lane must be enabled, or no
   lock is ever made.
 
 Phase
@@ -442,7 +444,8 @@ is taken is not included in it and appears in the next one. Counters wrap at 2\ 
 Commands
   Several ``CTRL`` bits may be set in one write, and each acts as if written alone. A write that
   carries COMMIT while a commit is pending answers ``SLVERR`` and none of its bits acts, so a
-  SNAPSHOT in the same write is not taken (``small_counter_edges``).
+  SNAPSHOT in the same write is not taken (``small_counter_edges``). A ``CTRL`` write without byte 0
+  strobed carries no command and answers ``OKAY``, also while a commit is pending.
 
 Status
   Up to the verdict of the first lock after reset, verdict cycle included, LOCKED, RESYNC_ACTIVE
@@ -884,7 +887,8 @@ Output frame
 
 Each slot produces one frame of 40 beats of 128 bits. Its first beat is valid L cycles
 after the slot's T0 when ``out_tready_i`` has been high, and the beats follow in consecutive
-cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39.
+cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39. Between two frames the
+stream may be idle for one cycle while ``out_tready_i`` is high.
 
 .. list-table::
    :header-rows: 1

@@ -801,7 +801,6 @@ These have no check, or none in CI, for the reasons given:
   refuses a snapshot at T0+89 or T0+90 of a slot with lane failures (Open behaviour).
 * ``STATUS`` in the two cycles after the first verdict and round a resync, and the first spy word
   within its four cycles, are left open by the specification and masked.
-* Whether a lock attempt compares the headers of disabled lanes is not specified.
 * The drop flag after a reset (``small_reset_drop``) and long spy backpressure
   (``small_spy_hold``) are checked only by cases kept outside CI for its time.
 

@@ -307,8 +307,6 @@ the gate copy of the synchronized reset. The copy changes only the top-level glu
   never allows and an order assertion would catch.
 - The discard of a lock attempt with differing crossing IDs is not seen to the cycle at the ports,
   because the quiet count keeps the next window shut for 32 cycles.
-- The lock rule does not say whether headers of disabled lanes are compared, so the model compares
-  enabled lanes only.
 - Mutant rows 4 and 26 are waived and rows 69 and 74 closed by eqy, with reasons in the table.
   Eight rows left the table because their lines are gone.
 - The order proofs run at eta 4, because the offsets do not depend on eta except in the sums. The
