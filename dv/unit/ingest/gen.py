@@ -86,7 +86,7 @@ class Case:
             self.enable[t] = mask
 
     def frame(self, lane, header_cycle, bcid, lane_field=None, crc_bad=False, flip_row=None,
-              drop_row=None, gap_row=None, length=TRAILER + 1):
+              drop_row=None, gap_row=None, gap_cycles=1, length=TRAILER + 1):
         rng = self.rng
         field = lane if lane_field is None else lane_field
         header = (bcid & 0xFFF) | (field & 0xF) << 12 | rng.getrandbits(48) << 16
@@ -103,7 +103,7 @@ class Case:
                 break
             self.touched[lane][t] = True
             dropped = drop_row is not None and index >= drop_row + 1
-            gap = gap_row is not None and index == gap_row + 1
+            gap = gap_row is not None and gap_row < index <= gap_row + gap_cycles
             self.valid[lane][t] = 0 if (dropped or gap) else 1
             self.start[lane][t] = 1 if index == 0 else 0
             self.data[lane][t] = value
@@ -737,6 +737,40 @@ def case_discard_edge(lanes, seed, same_cycle, name):
     return case
 
 
+def case_lock_after_fail(lanes, seed, name, shift, disabled=False, resync=False, reset=False):
+    # A failed attempt opens its window `shift` cycles later in the phase than the attempt that
+    # locks. It fails on a two-cycle gap of lane 1 at word 40, or with lane 2 disabled on lane 1
+    # missing. From the lock event on, the last lane sends its header 4 cycles after the others.
+    case = Case(name, lanes, 1700 if resync or reset else 1200, seed)
+    full = (1 << lanes) - 1
+    old_t0s = []
+    lock_header = 156
+    if resync or reset:
+        # A first lock on another phase, left by a resync command or a reset
+        old_t0s, _ = stream(case, 60, 5, 3000, random_skews(case))
+        lock_header = 605
+    fail_header = lock_header - PERIOD + shift
+    first_bcid = 1500
+    if disabled:
+        case.set_enable(0, full & ~(1 << 2))
+    for k in range(lanes):
+        if disabled and k == 1:
+            continue
+        case.frame(k, fail_header, first_bcid, gap_row=39 if k == 1 else None, gap_cycles=2)
+    events = 9 if old_t0s else 11
+    t0s, _ = stream(case, lock_header + 1, events, advance(first_bcid, case.active),
+                    lambda e, k: 4 if k == lanes - 1 else 0)
+    case.expect_t0 = old_t0s[1:] + t0s[1:]
+    if resync:
+        case.resync[old_t0s[4] + 30] = 1
+        # The old slots after the command are resync frames until the new lock's verdict
+        case.expect_resync = [old_t0s[4] + PERIOD, old_t0s[4] + 2 * PERIOD]
+        case.expect_t0 = old_t0s[1:] + case.expect_resync + t0s[1:]
+    if reset:
+        case.hold_reset(old_t0s[4] + 10, old_t0s[4] + 14)
+    return case
+
+
 def case_bcid_wrap(lanes, seed, orbit, step, first_bcid, name):
     # An orbit length below the crossing IDs in use, so that the prediction minus the orbit is
     # still 4096 or more and only its low 12 bits are kept.
@@ -795,6 +829,11 @@ def build_cases(lanes, large):
             case_discard_edge(lanes, seed + 22, False, "lock_discard_next"),
             case_discard_edge(lanes, seed + 23, True, "lock_discard_same"),
             case_bcid_wrap(lanes, seed + 24, 100, 250, 3990, "bcid_wrap"),
+            case_lock_after_fail(lanes, seed + 25, "lock_fail_later", 1),
+            case_lock_after_fail(lanes, seed + 26, "lock_fail_earlier", -1),
+            case_lock_after_fail(lanes, seed + 27, "lock_fail_later_disabled", 1, disabled=True),
+            case_lock_after_fail(lanes, seed + 28, "lock_fail_later_resync", 1, resync=True),
+            case_lock_after_fail(lanes, seed + 29, "lock_fail_later_reset", 1, reset=True),
         ]
     else:
         cases = [
@@ -807,6 +846,12 @@ def build_cases(lanes, large):
             case_resync_at_t0(lanes, seed + 6, "small_resync_shift_0"),
             case_discard_edge(lanes, seed + 7, False, "small_lock_discard_next"),
             case_bcid_wrap(lanes, seed + 8, 0, 9, 4060, "small_bcid_wrap"),
+            case_lock_after_fail(lanes, seed + 9, "small_lock_fail_later", 1),
+            case_lock_after_fail(lanes, seed + 10, "small_lock_fail_earlier", -1),
+            case_lock_after_fail(lanes, seed + 11, "small_lock_fail_later_disabled", 1,
+                                 disabled=True),
+            case_lock_after_fail(lanes, seed + 12, "small_lock_fail_later_resync", 1, resync=True),
+            case_lock_after_fail(lanes, seed + 13, "small_lock_fail_later_reset", 1, reset=True),
         ]
     for case in cases:
         case.filler()

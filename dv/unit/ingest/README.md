@@ -62,6 +62,9 @@ Traffic is random apart from what a case sets. Idle cycles carry valid words wit
 | `quiet_edge` | large | lone headers leaving exactly 31 and exactly 32 quiet cycles before a burst |
 | `lock_discard_next`, `lock_discard_same` | large (`_next` also small) | a bad CRC on lane 1 fails the first attempt and the next event follows the trailers at once. Its first header comes one cycle after lane 1's trailer and opens the next window, or (`_same`) in the trailer cycle and opens none |
 | `bcid_wrap` | both | an orbit length below the crossing IDs in use, so that a prediction minus the orbit is 4096 or more (orbit 100 and step 250, orbit 0 and step 9 in the small build) |
+| `lock_fail_later`, `lock_fail_earlier` | both | a failed attempt (lane 1 drops for two cycles at word 40) whose window opened one cycle later, or earlier, in the phase than the window that locks. From the lock event on, the last lane is 4 cycles late and the others at skew 0 |
+| `lock_fail_later_disabled` | both | as `lock_fail_later`, with lane 2 disabled and the failed attempt missing lane 1 |
+| `lock_fail_later_resync`, `lock_fail_later_reset` | both | as `lock_fail_later`, after a first lock on another phase that a resync command or a reset ends |
 
 ## Lane check after reset
 
