@@ -345,7 +345,15 @@ module cct_ingest
 
   // CHECK SLOT
   // Slot checks adopt the newest timer only at a slot boundary, so a frame already under
-  // way on the old timer is still checked when a window opens during a resync.
+  // way on the old timer is still checked when a window opens during a resync. A window is
+  // seen opening a cycle after its header. If that header came in a boundary cycle, the
+  // boundary took the old timer, so the new one is adopted a cycle late.
+  logic slot_boundary;
+  logic open_after_boundary;
+
+  assign slot_boundary = !slot_run_q || slot_cycle_q == CycleLast;
+  assign open_after_boundary = attempt_open && check_run_q && check_cycle_q == CycleLast;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_run_q      <= 1'b0;
@@ -354,7 +362,7 @@ module cct_ingest
       check_cycle_q   <= '0;
       write_pointer_q <= '0;
     end else begin
-      if (!slot_run_q || slot_cycle_q == CycleLast) begin
+      if (slot_boundary || open_after_boundary) begin
         slot_run_q   <= timer_run_d;
         slot_cycle_q <= timer_cycle_d;
       end else begin
@@ -565,6 +573,12 @@ module cct_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_emit && !frame_resync_q |-> slot_run_q && slot_cycle_q == emit_cycle_q + 1'b1)
   else $error("deskew out of step with the frame timer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t0 && !t0_tag.resync |-> check_run_q && check_cycle_q == Cycle0)
+  else $error("slot period of a normal frame not started at T0-1");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      attempt_open |-> !(takeover_pending_q || verdict_ok))
+  else $error("lock window opened while a takeover is due");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t0 |-> ##(RowStart + NumRows - 1) row_valid_o && row_o.last && 32'(row_o.phi) == NumRows - 1)
   else $error("last row not at T0+88");
