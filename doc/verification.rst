@@ -303,9 +303,14 @@ unit          RTL                   what is checked
                                     model and ``jet_check.py`` agree
 ``sums``      ``cct_sums``          HT, ``met``, ``met_angle`` and tag per event with jets early and
                                     late, the model checked against float first
-``sort_out``  ``cct_sort_out``      48 events against an in-bench reference, with release at T0 + L,
-                                    order, drops, ``TLAST`` and ``TLAST`` low while ``TVALID`` is
-                                    low
+``sort_out``  ``cct_sort_out``      328 events against an in-bench reference, with release at
+                                    T0 + L, order, drops, ``TLAST`` and ``TLAST`` low while
+                                    ``TVALID`` is low. Stalls of one, two and three cycles at each
+                                    beat of a frame released into an empty FIFO, and one-cycle
+                                    stalls at each beat of two frames held one slot apart. A frame
+                                    released into an empty FIFO must send its beats in the first 40
+                                    cycles with ``TREADY`` high from T0 + L, and ``TVALID`` must
+                                    never be low with ``TREADY`` high inside a frame
 ============  ====================  ================================================================
 
 The unit tests build in ``build/coverage/unit/<unit>`` with ``--binary --timing --assert``,

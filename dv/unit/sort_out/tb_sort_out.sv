@@ -3,7 +3,13 @@ module tb_sort_out;
 
   localparam cct_cfg_t Cfg = CfgLarge;
   localparam int FrameLatency = Cfg.latency;
-  localparam int NumEvents = 48;
+  localparam int RandomEvents = 48;
+  localparam int StallOffsets = FrameBeats;  // stalls from the release through beat 39
+  localparam int LongestStall = 3;
+  localparam int FirstSingle = RandomEvents;  // frames released into an empty FIFO
+  localparam int FirstPair = FirstSingle + LongestStall * StallOffsets;  // frames queued in pairs
+  localparam int PairOffsets = 2 * FrameBeats;
+  localparam int NumEvents = FirstPair + 2 * PairOffsets;
   localparam int NumClusters = MaxSeeds;
   localparam int FifoBeats = 2 * FrameBeats;
   localparam int ResetCycles = 10;
@@ -114,6 +120,7 @@ module tb_sort_out;
   bit                                    sums_missing;
   int                                    tie_events;
   int                                    collision_cycles;
+  int                                    directed_stalls;
 
   function automatic int release_cycle(int index);
     return t0_cycle[index] + FrameLatency;
@@ -247,13 +254,16 @@ module tb_sort_out;
     int cycle;
     int same_cycle;
 
-    // Events 20 to 28 are exactly one slot apart for the backpressure cases.
+    // Events 20 to 28, and the second event of each queued pair, are exactly one slot apart.
     for (int index = 0; index < NumEvents; index++) begin
       if (index == 0) begin
         t0_cycle[index] = FirstT0;
       end else begin
         gap = Cfg.slot_cycles;
-        if (!(index >= 20 && index <= 28) && $urandom_range(0, 9) >= 7) begin
+        if (!(index >= 20 && index <= 28) && !(index >= FirstPair && (index - FirstPair) % 2 == 1) &&
+            $urandom_range(
+                0, 9
+            ) >= 7) begin
           gap += $urandom_range(1, 110);
         end
         t0_cycle[index] = t0_cycle[index-1] + gap;
@@ -343,6 +353,28 @@ module tb_sort_out;
       if ($urandom_range(0, 9) >= 6) begin
         stall_at[cycle] = 1'b1;
       end
+    end
+
+    // Stalls of one, two and three cycles at each offset from the release through beat 39, each
+    // frame released into an empty FIFO
+    for (int length = 1; length <= LongestStall; length++) begin
+      for (int offset = 0; offset < StallOffsets; offset++) begin
+        cycle = release_cycle(FirstSingle + (length - 1) * StallOffsets + offset) + offset;
+        stall(cycle, cycle + length - 1);
+        directed_stalls++;
+      end
+    end
+
+    // Two frames held one slot apart, the stream resumed one cycle before, at or one cycle after
+    // the second release, then a one-cycle stall at each beat of the pair
+    for (int offset = 0; offset < PairOffsets; offset++) begin
+      int first;
+      int resume;
+      first  = FirstPair + 2 * offset;
+      resume = release_cycle(first + 1) + offset % 3 - 1;
+      stall(release_cycle(first) - 1, resume - 1);
+      stall(resume + offset, resume + offset);
+      directed_stalls++;
     end
 
     last_cycle = release_cycle(NumEvents - 1) + 4 * FifoBeats;
@@ -443,19 +475,11 @@ module tb_sort_out;
     model_beats[FrameBeats-1][OutWidth] = 1'b1;
   endfunction
 
-  function automatic bit stall_free(int first, int last);
-    for (int cycle = first; cycle <= last; cycle++) begin
-      if (stall_at.exists(cycle)) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // The FIFO holds every beat of an accepted frame that has not been handed over before this cycle.
   function automatic void model_release(int cycle);
     int index;
     int held;
+    int taken;
     bit accept;
     bit exact;
 
@@ -463,16 +487,24 @@ module tb_sort_out;
     held   = pushed_beats - accepted_beats;
     accept = FifoBeats - held >= FrameBeats;
     model_frame(index, dropped_since);
-    exact = accept && held == 0 && stall_free(cycle, cycle + FrameBeats - 1);
+    exact = accept && held == 0;
     // 39 beats free while one leaves
     if (held == FifoBeats - FrameBeats + 1 && !stall_at.exists(cycle)) begin
       edge_drops++;
     end
 
+    // From an empty FIFO beat k is taken in the k-th cycle with TREADY high from the release.
     if (accept) begin
+      taken = cycle;
       for (int beat = 0; beat < FrameBeats; beat++) begin
-        expected_q.push_back('{beat: model_beats[beat], exact_cycle: exact ? cycle + beat : -1,
+        while (stall_at.exists(
+            taken
+        )) begin
+          taken++;
+        end
+        expected_q.push_back('{beat: model_beats[beat], exact_cycle: exact ? taken : -1,
                              event_index: index, beat_index: beat});
+        taken++;
       end
       pushed_beats += FrameBeats;
       frames_accepted++;
@@ -495,6 +527,9 @@ module tb_sort_out;
 
   // CHECKS
   int cycle_count;
+  bit frame_open;  // a beat offered and the beat with TLAST not yet taken
+  bit ready_before;
+  int stall_ends;  // cycles with TREADY high after a stall inside a frame
 
   task automatic fail(string message);
     $display("FAIL at cycle %0d: %s", cycle_count, message);
@@ -518,6 +553,19 @@ module tb_sort_out;
         fail($sformatf("frame report %h, expected %h", frame_report, report_expected));
       end
     end
+
+    // No bubble inside a frame while the stream is ready
+    if (frame_open && out_tready === 1'b1) begin
+      if (out_tvalid !== 1'b1) begin
+        fail($sformatf(
+             "TVALID low with TREADY high inside the frame of event %0d before beat %0d",
+             expected_q[0].event_index,
+             expected_q[0].beat_index
+             ));
+      end
+      stall_ends += int'(!ready_before);
+    end
+    ready_before = out_tready === 1'b1;
 
     if (out_tvalid === 1'b1 && out_tready === 1'b1) begin
       if (expected_q.size() == 0) begin
@@ -545,6 +593,7 @@ module tb_sort_out;
              ));
       end
       accepted_beats++;
+      frame_open = !expected.beat[OutWidth];
     end else if (expected_q.size() != 0 && expected_q[0].exact_cycle == cycle) begin
       fail($sformatf(
            "event %0d beat %0d missing at its exact cycle",
@@ -555,6 +604,9 @@ module tb_sort_out;
 
     if (out_tvalid !== 1'b0 && out_tvalid !== 1'b1) begin
       fail("TVALID unknown");
+    end
+    if (out_tvalid === 1'b1 && !(out_tready === 1'b1 && out_tlast === 1'b1)) begin
+      frame_open = 1'b1;
     end
     if (out_tvalid === 1'b0 && out_tlast !== 1'b0) begin
       fail($sformatf("TLAST is %b while TVALID is low", out_tlast));
@@ -658,6 +710,10 @@ module tb_sort_out;
     frames_exact     = 0;
     edge_drops       = 0;
     reports_seen     = 0;
+    directed_stalls  = 0;
+    frame_open       = 1'b0;
+    ready_before     = 1'b0;
+    stall_ends       = 0;
     build_schedule();
     drive(0);
 
@@ -679,18 +735,20 @@ module tb_sort_out;
       fail($sformatf("%0d frame reports for %0d events", reports_seen, NumEvents));
     end
     if (frames_dropped < 3 || frames_exact < 15 || tie_events == 0 || collision_cycles == 0 ||
-        edge_drops == 0) begin
+        edge_drops == 0 || stall_ends < directed_stalls) begin
       fail($sformatf(
-           "scenario too weak: %0d dropped, %0d exact, %0d tie events, %0d edge drops",
+           "scenario too weak: %0d dropped, %0d exact, %0d tie events, %0d edge drops, %0d of %0d stall ends inside a frame",
            frames_dropped,
            frames_exact,
            tie_events,
-           edge_drops
+           edge_drops,
+           stall_ends,
+           directed_stalls
            ));
     end
     $display(
-        "frames accepted %0d, dropped %0d, exact timing %0d, events with ties %0d, edge drops %0d",
-        frames_accepted, frames_dropped, frames_exact, tie_events, edge_drops);
+        "frames accepted %0d, dropped %0d, exact timing %0d, events with ties %0d, edge drops %0d, stall ends inside a frame %0d",
+        frames_accepted, frames_dropped, frames_exact, tie_events, edge_drops, stall_ends);
     $display("TEST PASSED");
     $finish;
   end
