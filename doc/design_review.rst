@@ -13,7 +13,8 @@ proposal, which gave rows 31, 35 and 41 to 43, and the notes of the jet key and 
 were then reviewed on their own, which gave rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults
 found by top-level cases written from the specification. Rows 47 to 49 come from a review of the RTL
 against the coding rules. Rows 50 to 52 come from a review of the seed tie rule by raster order
-across the phi seam, made from the requirements and the architecture notes alone.
+across the phi seam, made from the requirements and the architecture notes alone. Row 53 comes from
+a review of the output FIFO against the stream rule of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -529,3 +530,20 @@ across the phi seam, made from the requirements and the architecture notes alone
        and the architecture notes give their figures (a few pops and rows moved, no conclusion).
      - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``,
        ``python3 -m dv.model.queue_study`` and ``python3 -m dv.model.far_study``.
+   * - 53
+     - A frame released into an empty output FIFO with ``TREADY`` low in one cycle s (s from T0 + L
+       to the offer of beat 38) showed ``TVALID`` low in cycle s + 2 with ``TREADY`` high, and the
+       rest of the frame came one cycle late. The beat pushed in cycle s went into the RAM although
+       the skid register was empty, and its read reached the output register only for s + 3. The
+       beats held at a later release were one more than the stream of the specification leaves, so
+       a frame could be dropped that the specification sends.
+     - medium
+     - A push skips the RAM whenever the RAM holds nothing older and the output or skid register
+       has room after the cycle's pop and read data, and it lands in the skid register behind an
+       entry. ``TVALID`` is then high in every cycle in which the FIFO holds a beat, so the beats
+       held at a release are those the specified stream leaves.
+     - ``make test-unit-sort_out``: stalls of one, two and three cycles at each beat of a frame
+       released into an empty FIFO and one-cycle stalls at each beat of two held frames, with a
+       check that ``TVALID`` is never low with ``TREADY`` high inside a frame and exact beat cycles.
+       The FIFO's assertions, and ``make formal-sort_out``, which proves ``TVALID`` high whenever
+       the FIFO holds a beat.

@@ -907,7 +907,8 @@ proof               depth  properties
                            D in order with their own event number
 ``sort_out``        4      each frame released at T0 + L - 1 in order, pushed whole with 40 beats
                            free and dropped whole otherwise, ``TLAST`` on beat 39, not pushed into a
-                           full FIFO, and on the stream at T0 + L when the FIFO is empty
+                           full FIFO, on the stream at T0 + L when the FIFO is empty, and ``TVALID``
+                           high in every cycle in which the FIFO holds a beat
 ==================  =====  =========================================================================
 
 ``queue_engine`` and ``queue_copies`` run at eta 4 with a 32-entry FIFO, and as ``_small`` and

@@ -1,4 +1,4 @@
-// Output FIFO of the frame stream, with a bypass into the output register when it is empty.
+// Output FIFO of the frame stream, with an output and a skid register in front of its RAM.
 module cct_sort_out_fifo #(
     parameter int unsigned Depth = 80,
     parameter int unsigned Width = 129,
@@ -30,7 +30,7 @@ module cct_sort_out_fifo #(
   // HANDSHAKE
   logic                  pop;
   logic                  out_free;
-  logic [           1:0] staged;
+  logic [           1:0] staged;  // output and skid entries next cycle, before a bypass
   logic                  bypass;
   logic                  ram_write;
   logic                  ram_read;
@@ -39,7 +39,11 @@ module cct_sort_out_fifo #(
   assign out_free  = !out_valid_q || out_ready_i;
   assign staged    = 2'(out_valid_q) + 2'(skid_valid_q) + 2'(fetch_q) - 2'(pop);
 
-  assign bypass    = push_i && stored_q == '0 && !fetch_q && !skid_valid_q && out_free;
+  // A push skips the RAM when the RAM holds nothing older and the output or skid register has room
+  // after this cycle's pop and read data. It takes the skid register when it lands behind another
+  // entry, because through the RAM it would reach the output register a cycle after that entry
+  // had left.
+  assign bypass    = push_i && stored_q == '0 && staged < 2'd2;
   assign ram_write = push_i && !bypass;
 
   // A read is started only when the output and skid registers can take its data next cycle. The
@@ -89,11 +93,9 @@ module cct_sort_out_fifo #(
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q  <= skid_valid_q || fetch_q || bypass;
-      skid_valid_q <= 1'b0;
-    end else if (fetch_q) begin
-      skid_valid_q <= 1'b1;
+    end else begin
+      out_valid_q  <= staged != '0 || bypass;
+      skid_valid_q <= staged == 2'd2 || (bypass && staged == 2'd1);
     end
   end
 
@@ -106,8 +108,12 @@ module cct_sort_out_fifo #(
       end else if (bypass) begin
         out_data_q <= push_data_i;
       end
-    end else if (fetch_q) begin
+    end
+
+    if (fetch_q && !out_free) begin
       skid_data_q <= ram_data;
+    end else if (bypass && staged == 2'd1) begin
+      skid_data_q <= push_data_i;
     end
   end
 
@@ -131,6 +137,17 @@ module cct_sort_out_fifo #(
       out_data_o
   ))
   else $error("stream beat changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stored_q != '0 |-> 32'(out_valid_q) + 32'(skid_valid_q) + 32'(fetch_q) == 2)
+  else $error("output FIFO RAM holds beats with room ahead of them");
+
+  // No bubble
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (held_q != '0))
+  else $error("output FIFO holds a beat that it does not offer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i || level_o != '0 |=> out_valid_o)
+  else $error("beat held in the output FIFO not offered in the next cycle");
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Proof harness of the sort and output unit: release timing, frame order and the drop rule.
+// Proof harness of the sort and output unit: release timing, frame order, drops and the stream.
 module cct_sort_out_formal
   import cct_pkg::*;
 (
@@ -195,6 +195,9 @@ module cct_sort_out_formal
         assert (out_tvalid && out_tdata[127:120] == FrameMarker && out_tdata[27:12] == header_seq_q);
       end
 
+      // A beat held in the FIFO is on the stream
+      assert (out_tvalid == (held_q != '0));
+
       // Counter updates follow every release
       assert (report_valid == released_q);
 
@@ -211,6 +214,8 @@ module cct_sort_out_formal
       assert (u_sort.u_fifo.held_q == u_sort.u_fifo.stored_q + 7'(u_sort.u_fifo.fetch_q) +
               7'(u_sort.u_fifo.skid_valid_q) + 7'(u_sort.u_fifo.out_valid_q));
       assert (!u_sort.u_fifo.fetch_q || !u_sort.u_fifo.skid_valid_q);
+      assert (u_sort.u_fifo.stored_q == '0 || u_sort.u_fifo.out_valid_q &&
+              u_sort.u_fifo.skid_valid_q != u_sort.u_fifo.fetch_q);
       assert (u_sort.u_fifo.stored_q <= 7'(FifoDepth));
       assert (beat_q == '0 || 32'(held_q) + FrameBeats - 32'(beat_q) <= FifoDepth);
       for (int i = 0; i < int'(Entries); i++) begin

@@ -1,6 +1,7 @@
 # Sort and output unit: every frame released at T0 + L - 1 in T0 order with its event number,
 # pushed whole when 40 beats are free and dropped whole otherwise, header on the stream at T0 + L
-# with the output FIFO empty. Cluster beats are cut away. Small build, L = 630.
+# with the output FIFO empty, and a beat on the stream in every cycle in which the FIFO holds one.
+# Cluster beats are cut away. Small build, L = 630.
 # Unbounded proof by k-induction of depth 4.
 [options]
 mode prove
