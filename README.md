@@ -310,7 +310,7 @@ the gate copy of the synchronized reset. The copy changes only the top-level glu
 - The lock rule does not say whether headers of disabled lanes are compared, so the model compares
   enabled lanes only.
 - Mutant rows 4 and 26 are waived and rows 69 and 74 closed by eqy, with reasons in the table.
-  Eight rows left the table because their lines are gone.
+  Nine rows left the table because their lines are gone.
 - The order proofs run at eta 4, because the offsets do not depend on eta except in the sums. The
   cluster unit is proved on its delay line only, and the finalize order by assertions.
 - Coverage misses the release of a frame whose sums are missing, because the unit case that
