@@ -26,6 +26,8 @@ module tb_stream_sink
   logic           held_valid = 1'b0;
   logic   [127:0] held_data;
   logic           held_last;
+  logic           frame_open = 1'b0;  // first beat offered, TLAST beat not yet taken
+  longint         frame_start;
 
   // LOADING
   function automatic void add_block(input longint at, input longint length, input int line);
@@ -48,7 +50,8 @@ module tb_stream_sink
   endtask
 
   // PROTOCOL CHECKS
-  // A beat offered without TREADY must stay unchanged until it is taken.
+  // A beat offered without TREADY must stay unchanged until it is taken, and inside a frame a
+  // beat must be offered in every cycle with TREADY high. A reset ends the frame without TLAST.
   initial begin
     wait (stim_ready);
     drive(0);
@@ -62,8 +65,23 @@ module tb_stream_sink
   task automatic check();
     if (in_reset) begin
       held_valid = 1'b0;
+      frame_open = 1'b0;
       beat = 0;
     end else if (check_enable) begin
+      if (frame_open && !tvalid && tready) begin
+        fail($sformatf(
+             "stream bubble: TVALID low with TREADY high at cycle %0d before beat %0d of frame %0d, whose first beat was offered at cycle %0d",
+             cycle,
+             beat,
+             frames,
+             frame_start
+             ));
+      end
+      if (tvalid && !frame_open) begin
+        frame_open  = 1'b1;
+        frame_start = cycle;
+      end
+
       if (held_valid && !(tvalid && tdata == held_data && tlast == held_last)) begin
         fail($sformatf(
              "stream beat %0d offered without TREADY changed or withdrawn at cycle %0d", beat, cycle
@@ -84,6 +102,7 @@ module tb_stream_sink
         if (beat == LastBeat) begin
           beat = 0;
           frames++;
+          frame_open = 1'b0;
         end else begin
           beat++;
         end
