@@ -11,6 +11,7 @@ from .control_cases import CONTROL_CASES
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
 from .limit_cases import LIMIT_CASES
+from .lock_retry_cases import LOCK_RETRY_CASES
 from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .port_cases import PORT_CASES
@@ -1244,6 +1245,7 @@ CASES = {
     **PATH_CASES,
     **CONTROL_CASES,
     **PORT_CASES,
+    **LOCK_RETRY_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
