@@ -15,6 +15,7 @@ from .lock_retry_cases import LOCK_RETRY_CASES
 from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .port_cases import PORT_CASES
+from .stall_cases import STALL_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1246,6 +1247,7 @@ CASES = {
     **CONTROL_CASES,
     **PORT_CASES,
     **LOCK_RETRY_CASES,
+    **STALL_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
