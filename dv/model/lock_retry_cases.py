@@ -1,6 +1,6 @@
 from . import registers as reg
 from .build import FRAME_WORDS, SLOT_CYCLES, WINDOW_CYCLES
-from .link import MODE_GAP, MODE_SILENT
+from .link import MODE_CRC, MODE_GAP, MODE_SILENT
 from .stimulus import LaneMod
 
 FAILED_H = 67  # first header after reset and the quiet cycles
@@ -38,16 +38,20 @@ def failed_attempt(sc, h, bcid, senders, gap_lane):
     return h + GAP_WORD
 
 
-def locked_run(sc, lock_h, first_h, count, bcid, skews, steps):
-    """The lock set at lock_h and count frames from first_h, lanes at their skews. Returns the
-    T0s of the data frames."""
+def locked_run(sc, lock_h, first_h, count, bcid, skews, steps, first_crc=()):
+    """The lock set at lock_h and count frames from first_h, lanes at their skews and a bad
+    CRC on the first_crc lanes of the first frame. Returns the T0s of the data frames."""
     mods = [LaneMod(k, skew, 0, 0) for k, skew in skews.items() if skew]
     sc.frame(lock_h, bcid, mods=mods)
     bcid = sc.next_bcid(bcid, steps)
     t0s = []
     h = first_h
-    for _ in range(count):
-        sc.frame(h, bcid, mods=mods)
+    for number in range(count):
+        if number == 0 and first_crc:
+            sc.frame(h, bcid, mods=[LaneMod(k, skews.get(k, 0), MODE_CRC if k in first_crc
+                                            else 0, 0x80) for k in skews])
+        else:
+            sc.frame(h, bcid, mods=mods)
         t0s.append(h + 1)
         h += SLOT_CYCLES
         bcid = sc.next_bcid(bcid)
@@ -61,7 +65,8 @@ def lock_retry_case(sc, count):
 
     Options: senders (lanes that send in the failed attempt, default all), gap_lane (1),
     late_lane (the last lane), disabled (lanes cleared in LANE_ENABLE before the attempts, sent
-    two cycles late) and resync (fail and lock in the resync search of an earlier lock)."""
+    two cycles late), first_crc (lanes with a bad CRC in the first slot) and resync (fail and
+    lock in the resync search of an earlier lock)."""
     nl = sc.build.num_lanes
     options = sc.options
     if count < 4:
@@ -70,6 +75,7 @@ def lock_retry_case(sc, count):
     gap_lane = options.get("gap_lane", 1)
     late_lane = options.get("late_lane", nl - 1)
     disabled = options.get("disabled", [])
+    first_crc = options.get("first_crc", [])
     bcid = options.get("lock_bcid", 1200)
     enable = sc.build.lane_mask
     for k in disabled:
@@ -124,11 +130,13 @@ def lock_retry_case(sc, count):
         first_t0 += SLOT_CYCLES
     bcid = sc.next_bcid(bcid)
     t0s = locked_run(sc, lock_h, first_t0 - 1, count, bcid, skews,
-                     (first_t0 - 1 - lock_h) // SLOT_CYCLES)
+                     (first_t0 - 1 - lock_h) // SLOT_CYCLES, first_crc)
     sc.attempts.append((lock_h, True))
     sc.locks.append(lock_h)
     for t0 in t0s:
         sc.intended[t0] = failing
+    for k in first_crc:
+        sc.intended[t0s[0]] |= 1 << k
 
     # Skews and counts of the first slot from its T0+91, and again after the third
     read_lanes(sc, t0s[0] + SLOT_CYCLES + 1)
