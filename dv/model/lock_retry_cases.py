@@ -1,14 +1,14 @@
 from . import registers as reg
 from .build import FRAME_WORDS, SLOT_CYCLES, WINDOW_CYCLES
 from .link import MODE_CRC, MODE_GAP, MODE_SILENT
-from .stimulus import LaneMod
+from .stimulus import LaneMod, Reset
 
 FAILED_H = 67  # first header after reset and the quiet cycles
 LOCK_H = 156  # one cycle earlier in the slot phase than FAILED_H
 GAP_WORD = 40
 LATE_SKEW = 4
-RESYNC_FAILED_H = 440
-RESYNC_LOCK_H = 529
+AGAIN_FAILED_H = 440  # the same after an earlier lock
+AGAIN_LOCK_H = 529
 
 
 def read_lanes(sc, at):
@@ -65,8 +65,9 @@ def lock_retry_case(sc, count):
 
     Options: senders (lanes that send in the failed attempt, default all), gap_lane (1),
     late_lane (the last lane), disabled (lanes cleared in LANE_ENABLE before the attempts, sent
-    two cycles late), first_crc (lanes with a bad CRC in the first slot) and resync (fail and
-    lock in the resync search of an earlier lock)."""
+    two cycles late), first_crc (lanes with a bad CRC in the first slot), earlier (the failed
+    window one cycle earlier in the phase instead) and before ("resync" or "reset" of an earlier
+    lock ahead of the attempts)."""
     nl = sc.build.num_lanes
     options = sc.options
     if count < 4:
@@ -95,28 +96,37 @@ def lock_retry_case(sc, count):
     for k in disabled:
         skews[k] = 2
     last_resync = None
+    before = options.get("before")
 
-    if options.get("resync", False):
+    if before in ("resync", "reset"):
         # An earlier lock with lane 1 three cycles late, so that its skew must change at the new
-        # lock, then a resync and the upstream on a new phase
+        # lock, then the upstream on a new phase
         old_t0s = locked_run(sc, FAILED_H, FAILED_H + SLOT_CYCLES, 3, 3000, {1: 3}, 1)
-        for t0 in old_t0s:
-            sc.intended[t0] = failing
         sc.attempts.append((FAILED_H, True))
         sc.locks.append(FAILED_H)
-        resync = old_t0s[-1] + 7
-        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=resync)
+        failed_h, lock_h = AGAIN_FAILED_H, AGAIN_LOCK_H
+        if before == "resync":
+            for t0 in old_t0s:
+                sc.intended[t0] = failing
+            sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=old_t0s[-1] + 7)
+            verdict = lock_h + LATE_SKEW + FRAME_WORDS
+            sc.resync_frames = []
+            t0 = old_t0s[-1] + SLOT_CYCLES
+            while t0 <= verdict:
+                sc.resync_frames.append(t0)
+                t0 += SLOT_CYCLES
+            last_resync = sc.resync_frames[-1]
+        else:
+            sc.records.append(Reset(old_t0s[-1] + 7, 4))
+            if disabled:
+                sc.write(reg.ADDR_LANE_ENABLE, enable, at=old_t0s[-1] + 20)
         read_lanes(sc, old_t0s[-1] + SLOT_CYCLES + 1)
-        failed_h, lock_h = RESYNC_FAILED_H, RESYNC_LOCK_H
-        verdict = lock_h + LATE_SKEW + FRAME_WORDS
-        sc.resync_frames = []
-        t0 = old_t0s[-1] + SLOT_CYCLES
-        while t0 <= verdict:
-            sc.resync_frames.append(t0)
-            t0 += SLOT_CYCLES
-        last_resync = sc.resync_frames[-1]
-    if (failed_h - lock_h) % SLOT_CYCLES != 1:
-        raise ValueError("the failed window must open one cycle later in the phase")
+    elif before is not None:
+        raise ValueError(f"unknown option before {before}")
+    if options.get("earlier", False):
+        lock_h += 2
+    if (failed_h - lock_h) % SLOT_CYCLES != (SLOT_CYCLES - 1 if options.get("earlier") else 1):
+        raise ValueError("the failed window must open one cycle off the phase of the lock")
 
     failed = failed_attempt(sc, failed_h, bcid, senders, gap_lane)
     sc.attempts.append((failed_h, False))
