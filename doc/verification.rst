@@ -127,8 +127,9 @@ AXI protocol      an idle ready is low, a channel taken alone sees its own ready
                   the master withdraws or changes a channel before its ``READY``
 reset             an AXI ready or valid, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
                   that samples ``rst_n`` low or at the two edges after it
-stream            a beat offered without ``TREADY`` changes or disappears, or ``TLAST`` is not on
-                  beat 39 only
+stream            a beat offered without ``TREADY`` changes or disappears, ``TLAST`` is not on
+                  beat 39 only, or ``TVALID`` is low with ``TREADY`` high after a frame's first
+                  beat was offered and before its ``TLAST`` beat is taken (a reset ends the frame)
 frame content     a beat differs or arrives after the last expected frame, or a reset cuts a frame
                   after another number of beats
 exact timing      beat k of an exact frame is not taken at T0 + L + k, or the stimulus holds
@@ -213,8 +214,6 @@ that may meet the end of a readout.
   as well.
 * A ``SNAPSHOT`` at T0+89 or T0+90 of a slot with lane failures is refused, because the
   specification does not say whether it takes in that slot's lane errors.
-* The lock rule does not say whether disabled lanes' headers are compared. The model compares those
-  of enabled lanes only.
 
 Independent checks
 ------------------
@@ -345,14 +344,11 @@ drops and flag, locks and attempts, resync frames). A case that no longer tests 
 therefore cannot pass.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
-small build and the others on the large build. These 28 are outside CI: ``showers_20k``,
-``latency_20k``, ``small_latency_20k``, ``occupancy_10k``, ``occupancy_holdout_10k``, ``seed_soak``, ``small_seed_soak``,
-``tie_soak``, ``small_tie_soak``, ``density_soak``, ``small_density_soak``, ``lane_soak``,
-``small_lane_soak``, ``small_axi_soak``, ``small_fifo_soak``, ``small_fifo_toggle``,
-``small_lane_period``, ``small_reset_drop``, ``small_resync_dark``, ``small_resync_drops``,
-``small_spy_readout``, ``small_spy_step``, ``small_spy_hold``, ``small_spy_disarm_wait``,
-``small_spy_disarm_drop``, ``reset_tables``, ``table_reads`` and ``flag_drops``. The other cases are
-in CI.
+small build and the others on the large build. These 15 are outside CI: ``showers_20k``,
+``latency_20k``, ``small_latency_20k``, ``occupancy_10k``, ``occupancy_holdout_10k``,
+``seed_soak``, ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
+``small_density_soak``, ``lane_soak``, ``small_lane_soak``, ``small_axi_soak`` and
+``small_fifo_soak``. The other cases are in CI.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
@@ -566,6 +562,17 @@ Lanes, lock and resync
   the last window cycle and three cycles in.
 * ``lock_discard`` and ``small_lock_discard`` fail attempts on a cut frame, a gap and a bad CRC,
   with a good frame set in the failing cycle (no window) and in the next (lock).
+* ``lock_retry`` and ``small_lock_retry`` fail an attempt on a gap and lock on the next frame set,
+  whose window opens one cycle earlier in the slot phase, with the last lane 4 cycles late. The
+  first slot must have every lane good, and ``LANE_SKEW`` and the lane error counters are read
+  through snapshots after the failed attempt and after the first and third slots.
+  ``lock_retry_partial`` and ``small_lock_retry_partial`` send the failed attempt on some lanes
+  only, ``small_lock_retry_disabled`` disables a lane that still sends, two cycles late, and
+  ``small_lock_retry_resync`` and ``small_lock_retry_reset`` fail and lock in the search after a
+  resync or a reset of an earlier lock, where the skew of a lane that was 3 cycles late before
+  must return to 0. ``small_lock_retry_earlier`` opens the failed window one cycle earlier in the
+  phase instead. ``lock_retry_crc`` and ``small_lock_retry_crc`` fail lanes of the first slot by
+  CRC, which the mask and counters must show for those lanes only.
 * ``late_lock`` and ``small_late_lock`` lock 4 cycles late with the skew-0 lane disabled, then
   resync.
 * ``lanes_off`` and ``small_lanes_off`` drive ``LANE_ENABLE`` 0, one enabled lane and slots with no
@@ -669,6 +676,11 @@ Output FIFO and spy
   and ``small_release_held`` bring it back 39 and 40 cycles before a release.
 * ``small_fifo_edges`` and ``small_fifo_toggle`` release with 39 beats free (dropped) and 41 (kept),
   and toggle ``TREADY`` over four frames.
+* ``stream_stalls`` and ``small_stream_stalls`` hold ``TREADY`` low inside frames released into an
+  empty FIFO, for one cycle at T0 + L + 0, 1, 2, 3, 5, 20, 38 and 39, one cycle before the release,
+  for two and three cycles from T0 + L + 0, 1 and 2, and in three isolated single cycles. The last
+  stalled frame waits behind a long stall so that the release two slots later finds exactly 40
+  beats free and keeps its frame, where one more cycle of drain would drop it.
 * ``flag_drops`` and ``small_flag_drops`` drop flagged frames three in a row with snapshots, and
   ``small_fifo_soak`` holds ``TREADY`` low in random bursts of 1 to 250 cycles.
 * ``spy`` and ``small_spy`` capture the next event and a crossing ID with lane faults, read out
@@ -754,10 +766,10 @@ spy frames                    ``spy``, ``spy_corners``, ``spy_event_commands``, 
 lane words and strobes        BFM noise and idle strobes in every case, ``small_inner_header``,
                               ``stray_words``
 lock and resync               ``lock``, ``lock_corners``, ``lock_crossing``, ``lock_discard``,
-                              ``late_lock``, ``resync``, ``resync_corners``, ``resync_takeover``
-                              and the ``small_resync_`` cases
+                              ``lock_retry``, ``late_lock``, ``resync``, ``resync_corners``,
+                              ``resync_takeover`` and the ``small_resync_`` cases
 lane checks, ``LANE_SKEW``    ``links``, ``lanes_off``, ``small_lane_skew``, ``lane_counters``,
-                              ``stray_words``, ``small_lane_period`` (outside CI)
+                              ``stray_words``, ``small_lane_period``, ``lock_retry``
 crossing IDs                  every frame header, ``small_crossing_orbit``, ``small_crossing_wrap``,
                               ``small_resync_step``
 commit and shadow set         ``commits``, ``pending_pairs``, ``small_pending_writes``,
@@ -771,10 +783,10 @@ AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``held_res
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``
-                              (outside CI)
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
-                              ``release_held``, ``small_fifo_edges``, ``flag_drops``
-spy commands and readout      ``spy``, ``spy_disarm_bits``, ``small_spy_readout`` (outside CI),
+                              ``release_held``, ``small_fifo_edges``, ``flag_drops``,
+                              ``stream_stalls``
+spy commands and readout      ``spy``, ``spy_disarm_bits``, ``small_spy_readout``,
                               ``small_spy_disarm``, ``small_cycle_edges``, ``small_spy_queue``
 calibration and pile-up       ``calibration_limits``, ``pileup_edges``, ``small_settings_limits``,
                               ``density_soak`` (outside CI)
@@ -801,8 +813,6 @@ These have no check, or none in CI, for the reasons given:
   refuses a snapshot at T0+89 or T0+90 of a slot with lane failures (Open behaviour).
 * ``STATUS`` in the two cycles after the first verdict and round a resync, and the first spy word
   within its four cycles, are left open by the specification and masked.
-* The drop flag after a reset (``small_reset_drop``) and long spy backpressure
-  (``small_spy_hold``) are checked only by cases kept outside CI for its time.
 
 Coverage
 --------
