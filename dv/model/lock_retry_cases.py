@@ -48,8 +48,8 @@ def locked_run(sc, lock_h, first_h, count, bcid, skews, steps, first_crc=()):
     h = first_h
     for number in range(count):
         if number == 0 and first_crc:
-            sc.frame(h, bcid, mods=[LaneMod(k, skews.get(k, 0), MODE_CRC if k in first_crc
-                                            else 0, 0x80) for k in skews])
+            crc = [LaneMod(k, skews.get(k, 0), MODE_CRC, 0x80) for k in first_crc]
+            sc.frame(h, bcid, mods=crc + [m for m in mods if m.lane not in first_crc])
         else:
             sc.frame(h, bcid, mods=mods)
         t0s.append(h + 1)
