@@ -26,7 +26,10 @@ module tb_stream_sink
   logic           held_valid = 1'b0;
   logic   [127:0] held_data;
   logic           held_last;
-  logic           frame_open = 1'b0;  // first beat offered, TLAST beat not yet taken
+
+  // FRAME IN PROGRESS
+  // Open from its first offered beat until its TLAST beat is taken
+  logic           frame_open = 1'b0;
   longint         frame_start;
 
   // LOADING
