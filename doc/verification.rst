@@ -682,10 +682,11 @@ Output FIFO and spy
 * ``small_fifo_edges`` and ``small_fifo_toggle`` release with 39 beats free (dropped) and 41 (kept),
   and toggle ``TREADY`` over four frames.
 * ``stream_stalls`` and ``small_stream_stalls`` hold ``TREADY`` low inside frames released into an
-  empty FIFO, for one cycle at T0 + L + 0, 1, 2, 3, 5, 20, 38 and 39, one cycle before the release,
-  for two and three cycles from T0 + L + 0, 1 and 2, and in three isolated single cycles. The last
-  stalled frame waits behind a long stall so that the release two slots later finds exactly 40
-  beats free and keeps its frame, where one more cycle of drain would drop it.
+  empty FIFO, for one cycle at T0 + L + 0, 1, 2, 3, 5, 20, 38 and 39 and one cycle before the
+  release, for two cycles from T0 + L - 1, 0, 1 and 2, for three cycles from T0 + L + 0, 1 and 2,
+  and in three separate single cycles in each of two frames. The last stalled frame waits behind
+  a long stall so that the release two slots later finds exactly 40 beats free and keeps its
+  frame, where one more cycle of drain would drop it.
 * ``flag_drops`` and ``small_flag_drops`` drop flagged frames three in a row with snapshots, and
   ``small_fifo_soak`` holds ``TREADY`` low in random bursts of 1 to 250 cycles.
 * ``spy`` and ``small_spy`` capture the next event and a crossing ID with lane faults, read out
