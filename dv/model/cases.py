@@ -11,9 +11,11 @@ from .control_cases import CONTROL_CASES
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
 from .limit_cases import LIMIT_CASES
+from .lock_retry_cases import LOCK_RETRY_CASES
 from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .port_cases import PORT_CASES
+from .stall_cases import STALL_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1244,6 +1246,8 @@ CASES = {
     **PATH_CASES,
     **CONTROL_CASES,
     **PORT_CASES,
+    **LOCK_RETRY_CASES,
+    **STALL_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
