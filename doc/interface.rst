@@ -124,6 +124,11 @@ There is one clock and one reset. All ports are synchronous to ``clk``.
      - 1 each
      - read data handshake
 
+Wherever this specification places a register access against an internal event, it places the
+access's act cycle, the cycle after the one in which the access is accepted on the AXI4-Lite port
+(AXI4-Lite rules, under Registers). A register reads a value in a cycle when a read that acts in
+that cycle returns it.
+
 Lane frames
 -----------
 
@@ -206,8 +211,8 @@ Resync
   the new lock, and the new timer takes over as given under Phase, so two slots are never closer
   than 90 cycles. ``CTRL.RESYNC`` during a search has no further effect, and one written between
   a verdict and the takeover acts at the takeover, so that slot is already a resync frame. A
-  write accepted in the verdict cycle itself counts as written after the verdict. A command that
-  acts at once starts the new search in the cycle in which the write is accepted, and one that
+  write that acts in the verdict cycle itself counts as written after the verdict. A command that
+  acts at once starts the new search in the write's act cycle, and one that
   acts at a takeover starts it in the cycle before the takeover slot's T0. In either case a header
   in that cycle can already open the new window.
   Resync slots make no lane checks, count no lane errors and leave ``LANE_SKEW`` unchanged. No
@@ -230,10 +235,10 @@ Skew
   A lane 17 or more cycles late fails every event. A header is accepted when it is the first
   header of the slot's period and lies in the window, whatever its contents. The offset of each
   lane's last accepted header, disabled lanes included, is readable in ``LANE_SKEW``, updated at
-  T0+90 of each normal slot, so a read accepted at T0+90 already returns the new offset
+  T0+90 of each normal slot, so a read that acts at T0+90 already returns the new offset
   (``small_lane_skew``). The lane error counters take the slot's increments in cycle T0+90, so
-  under the snapshot rule below a ``CTRL.SNAPSHOT`` accepted up to T0+90 leaves them out and one
-  accepted from T0+91 on includes them.
+  under the snapshot rule below a ``CTRL.SNAPSHOT`` that acts up to T0+90 leaves them out and one
+  that acts from T0+91 on includes them.
 
 Reset
   Reset returns the ingest to the search with no timer running.
@@ -246,25 +251,25 @@ tables and tower mask into shadow tables. Together these are the shadow set. ``C
 requests that the shadow set becomes active.
 
 * While the ingest has never locked since reset, a commit takes effect at once. The pending bit
-  clears within four cycles. A commit accepted in the verdict cycle of the first lock still takes
-  effect at once, so the first slot after the lock already uses the new set. A shadow write in
-  that cycle is an ordinary shadow write.
-* Otherwise a commit applies to the first slot whose T0 is later than the cycle in which the write
-  is accepted, and to every slot after it. That slot's event, and all later ones, use the new
+  clears within four cycles of its act cycle. A commit that acts in the verdict cycle of the first
+  lock still takes effect at once, so the first slot after the lock already uses the new set. A
+  shadow write in that cycle is an ordinary shadow write.
+* Otherwise a commit applies to the first slot whose T0 is later than its act cycle, and to every
+  slot after it. That slot's event, and all later ones, use the new
   settings and tables throughout the pipeline. Earlier events still in flight keep their own.
 * The calibration tables are copied from shadow to active when that event reaches calibration.
   The shadow tables keep their contents, so after every commit the shadow set equals the active
   set and a later partial update changes only what was written.
-* ``STATUS.COMMIT_PENDING`` stays set from the accepted commit until the copy is done, at the
-  latest 30 cycles after the applying T0. During that time every write to the shadow set and
-  every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. The refusal follows the
-  bit cycle by cycle. A shadow write or a commit is refused exactly when a ``STATUS`` read
-  accepted in the same cycle returns COMMIT_PENDING set, so both are accepted from the first cycle
-  in which the bit reads clear. The copy is complete by then, and such a write changes the shadow
-  set only. Reads of the shadow set are always allowed.
+* ``STATUS.COMMIT_PENDING`` is set from the cycle after the commit's act cycle until the copy is
+  done, at the latest 30 cycles after the applying T0. During that time every write to the shadow
+  set and every further ``CTRL.COMMIT`` answers ``SLVERR`` and changes nothing. The refusal follows
+  the bit cycle by cycle. A shadow write or a commit is refused exactly when a ``STATUS`` read
+  accepted in the same cycle returns COMMIT_PENDING set, so both succeed from the first act cycle in
+  which the bit reads clear. The copy is complete by then, and such a write changes the shadow set
+  only. Reads of the shadow set are always allowed.
 
 ``LANE_ENABLE`` is not shadowed. It is sampled at every slot's T0 (and when a lock window opens).
-A write accepted in a sampling cycle is seen from the next one. A commit also applies at the T0
+A write that acts in a sampling cycle is seen from the next one. A commit also applies at the T0
 of a resync slot.
 
 Registers
@@ -436,8 +441,8 @@ answers ``OKAY`` with zero. The software view is in
 
 The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count each frame at its release at T0+L, frames
 dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies all live counters into their snapshots
-in one cycle, and counter reads return the snapshot. An increment in the cycle in which the snapshot
-is taken is not included in it and appears in the next one. Counters wrap at 2\ :sup:`64`.
+in its act cycle, and counter reads return the snapshot. An increment in the cycle in which the
+snapshot is taken is not included in it and appears in the next one. Counters wrap at 2\ :sup:`64`.
 
 Commands
   Several ``CTRL`` bits may be set in one write, and each acts as if written alone. A write that
@@ -445,56 +450,64 @@ Commands
   SNAPSHOT in the same write is not taken (``small_counter_edges``).
 
 Status
-  Up to the verdict of the first lock after reset, verdict cycle included, LOCKED, RESYNC_ACTIVE
-  and EVER_LOCKED read zero and PHASE is undefined. From the third cycle after that verdict LOCKED
-  and EVER_LOCKED read one, and EVER_LOCKED stays set until reset. The two cycles between are not
+  Up to the verdict of the first lock after reset, verdict cycle included, LOCKED, RESYNC_ACTIVE and
+  EVER_LOCKED read zero and PHASE is undefined. From the third cycle after that verdict LOCKED and
+  EVER_LOCKED read one, and EVER_LOCKED stays set until reset. The two cycles between are not
   specified. While the block is locked, RESYNC_ACTIVE reads zero. A resync search reads
   RESYNC_ACTIVE as one from the third cycle after the search starts up to the cycle before the
   verdict of the new lock, and from the third cycle after the takeover the block reads as locked
-  again. From the cycle after the resync command to two cycles after the takeover, LOCKED, PHASE
-  and RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the cycle after
-  the commit is accepted. The ``small_status`` case reads ``STATUS`` in each of these phases.
+  again. From the cycle after the act cycle of the resync command to two cycles after the takeover,
+  LOCKED, PHASE and RESYNC_ACTIVE are not specified beyond this. COMMIT_PENDING reads one from the
+  cycle after the act cycle of the commit. The ``small_status`` case reads ``STATUS`` in each of
+  these phases.
 
 AXI4-Lite rules
-  ``AWVALID`` and ``WVALID`` may come in either order or together, and the write takes effect in
-  the cycle in which the later of the two is accepted. An idle slave holds ``awready``,
-  ``wready`` and ``arready`` high, so an access presented to it is accepted in its first cycle,
-  and the response follows in the next cycle. One write and one read may be outstanding
-  at a time, and back-to-back accesses are accepted without idle cycles beyond the response.
-  When a write and a read of the same address are accepted in the same cycle, the read returns the
-  value before the write. The same holds when the write goes to another address and changes
-  what the read returns. So a counter read does not see a ``CTRL.SNAPSHOT`` accepted in its own
+  A read is accepted with its address. ``AWVALID`` and ``WVALID`` may come in either order or
+  together, and a write is accepted in the cycle in which the later of its two channels is
+  accepted (both may be accepted in one cycle). An access acts in the next cycle, its act cycle.
+  A write changes registers, shadow tables and settings, takes the snapshot and issues its commands
+  in its act cycle. A read returns the state of its act cycle, before any write that acts in the
+  same cycle. The answer (``OKAY`` or ``SLVERR``) is decided in the act cycle from the state in
+  that cycle. The response (``bvalid`` with ``bresp``, or ``rvalid`` with ``rdata`` and ``rresp``)
+  is valid from the cycle after the act cycle, two cycles after acceptance, and is held stable
+  until ``bready`` (``rready``) takes it.
+
+  ``awready``, ``wready`` and ``arready`` depend on no input in the same cycle. An idle slave
+  holds all three high, so an access presented to it is accepted in its first cycle. A channel's
+  ready is low from the cycle after the channel is accepted up to and including the cycle in
+  which the response of its access is taken, and high again in the next cycle. Once ``AWVALID`` or
+  ``WVALID`` has been accepted alone, that channel's ready stays low and the other channel's ready
+  stays high until the other is accepted, however many cycles apart the two come. One write and
+  one read may be outstanding at a time. The next write is accepted at the earliest in the cycle
+  after the previous write response is taken, and the next read likewise. The write and read
+  sides do not wait for each other.
+
+  When a write and a read are accepted in the same cycle, they act in the same cycle, so the read
+  returns the value before the write, at the write's address or at any other address whose value
+  the write changes. So a counter read does not see a ``CTRL.SNAPSHOT`` accepted in its own
   cycle, a ``STATUS`` read does not see ``CTRL.COMMIT`` or ``CTRL.RESYNC``, and a ``SPY_STATUS``
   or ``SPY_EVENT`` read does not see a ``SPY_CTRL`` command. ``WSTRB`` bytes that are low leave
   their bytes unchanged. A command bit of ``CTRL`` acts only if its byte is strobed. A write to an
   address with an ``SLVERR`` answer has no effect.
 
-  Once ``AWVALID`` or ``WVALID`` has been accepted alone, that channel's ready stays low and the
-  other channel's ready stays high until the write takes effect, however many cycles apart the
-  two come. A response is held with ``bresp`` (or ``rdata`` and ``rresp``) stable until
-  ``bready`` (``rready``) takes it. While a write response waits, ``awready`` and ``wready`` are
-  low. A write presented then is accepted in the cycle in which ``bready`` takes the response,
-  and acts in that cycle. The readies are high in that cycle whether or not a channel is
-  presented. The read channel works the same way with ``rready``, and the write and
-  read channels do not wait for each other.
-
 Reset
   ``rst_n`` low clears all control state, counters and settings to their reset values, returns the
   shadow and active calibration tables to identity (gain ``0x100``, offset 0) and unmasks every
-  tower. While the internal reset is asserted (``rst_n`` low and two cycles after it rises) no
-  port accepts a transfer. ``awready``, ``wready``, ``arready``, ``out_tvalid_o`` and
-  ``spy_tvalid_o`` are low, and lane words are ignored. An access presented in the first cycle
-  after the internal reset ends completes normally. After reset the ingest must lock again before
-  any frame is produced. The spy comes out of reset disarmed, with no buffer captured and no
-  readout running (Spy section).
+  tower. While the internal reset is asserted (``rst_n`` low and two cycles after it rises) no port
+  accepts a transfer. ``awready``, ``wready``, ``arready``, ``out_tvalid_o`` and ``spy_tvalid_o``
+  are low, and lane words are ignored. An access presented in the first cycle after the internal
+  reset ends is accepted in that cycle and completes normally. After reset the ingest must lock
+  again before any frame is produced. The spy comes out of reset disarmed, with no buffer captured
+  and no readout running (Spy section).
 
   Reset does not wait for a transfer to finish. The output FIFO is emptied, so a frame that is
   being sent ends without ``TLAST`` after the last beat transferred before ``rst_n`` fell, and the
   frames behind it are lost. The receiver must discard a frame cut in this way. The first frame
   after reset starts with its header beat. A write or read response that has not been taken is
   withdrawn (``bvalid`` and ``rvalid`` low from the cycle in which ``rst_n`` is low), and the
-  access gets no response. Its effect, if it had one, is undone by the reset. A write channel
-  accepted alone before the reset is forgotten.
+  access gets no response. Its effect, if it had one, is undone by the reset. An access that was
+  accepted but has not acted when ``rst_n`` falls is dropped with no effect and no response, and
+  a write channel accepted alone before the reset is forgotten.
 
 Calibration
 -----------
@@ -952,9 +965,9 @@ buffer holds the lane words of one slot and the output buffer holds the frame of
 Arming
   Writing ``SPY_CTRL.ARM`` arms the spy. ARMED is set, and TRIGGERED, IN_CAPTURED, OUT_CAPTURED
   and OUT_DROPPED are cleared. The spy event is then the event of the first normal slot (not a
-  resync slot) whose T0 is later than the cycle in which the write is accepted. When
+  resync slot) whose T0 is later than the write's act cycle. When
   ``SPY_MATCH.ENABLE`` is set, it is the first such slot whose predicted crossing ID (the one its
-  frame header carries) equals ``SPY_MATCH.BCID``. ``SPY_MATCH`` is sampled when ARM is accepted,
+  frame header carries) equals ``SPY_MATCH.BCID``. ``SPY_MATCH`` is sampled in the act cycle of ARM,
   and a later write to it acts only at the next ARM. At the spy event's T0, TRIGGERED is set and
   ``SPY_EVENT`` takes the event number and crossing ID. Both read so from ``T0+2``, and
   ``SPY_EVENT`` keeps its value until the next spy event or reset. ARMED clears when IN_CAPTURED
@@ -991,7 +1004,7 @@ Output capture
 
 Readout
   Writing ``SPY_CTRL.READ_IN`` or ``SPY_CTRL.READ_OUT`` sends the input or the output buffer as
-  one packet on the spy stream. READING is set from the cycle after the command is accepted up to
+  one packet on the spy stream. READING is set from the cycle after the command's act cycle up to
   and including the cycle in which the last word is transferred. READ_SEL tells which buffer is
   being read. A captured buffer can be read any number of times until the next ARM.
 
@@ -1015,7 +1028,7 @@ Readout
   bits ``28+k`` and ``38+k``. All other bits are zero. ``spy_tlast_o`` is high on the last word of
   the packet only.
 
-  The first word is valid at most four cycles after the command is accepted. Once it is valid,
+  The first word is valid at most four cycles after the command's act cycle. Once it is valid,
   a word is offered in every cycle until the packet ends, and the words follow one per cycle while
   ``spy_tready_i`` is high. ``spy_tready_i`` may be low for any number of cycles. While
   ``spy_tvalid_o`` is high and ``spy_tready_i`` low, ``spy_tvalid_o``, ``spy_tdata_o`` and
@@ -1030,28 +1043,28 @@ Refused commands
   * READ_IN while IN_CAPTURED is clear, or READ_OUT while OUT_CAPTURED is clear. This refuses a
     readout of a buffer that is being captured.
 
-  Command bits act only if byte 0 is strobed, and a write without byte 0 counts no command bit,
-  so it answers ``OKAY`` and has no effect. A write with no command bit set answers ``OKAY``.
-  ``SPY_CTRL.DISARM`` alone is accepted in every state, and with another command bit it is refused
-  as above. It clears ARMED and TRIGGERED and stops any capture
-  under way, and a buffer whose capture had already ended keeps its captured bit. OUT_DROPPED is
-  kept in the same way and is cleared only by ARM and reset, while a drop of the spy event's frame
-  after the DISARM leaves it clear. A readout in progress is not affected by DISARM.
+  Command bits act only if byte 0 is strobed, and a write without byte 0 counts no command bit, so
+  it answers ``OKAY`` and has no effect. A write with no command bit set answers ``OKAY``.
+  ``SPY_CTRL.DISARM`` alone answers ``OKAY`` in every state, and with another command bit it is
+  refused as above. It clears ARMED and TRIGGERED and stops any capture under way, and a buffer
+  whose capture had already ended keeps its captured bit. OUT_DROPPED is kept in the same way and is
+  cleared only by ARM and reset, while a drop of the spy event's frame after the DISARM leaves it
+  clear. A readout in progress is not affected by DISARM.
 
 Meeting requests
-  The spy acts on the state before the cycle in which a command is accepted. A capture that would
-  end in the cycle of an ARM or DISARM is dropped. A READ command in the cycle in which the capture
-  of its buffer ends is refused, because the captured bit is not yet set. An ARM accepted in the
-  cycle of a slot's T0 does not take that slot. For the same reason a DISARM or ARM accepted in
-  the cycle of the spy event's T0 does not cancel that event. ``SPY_EVENT`` still takes it, while
-  the capture stops or starts over.
+  A command acts on the spy state as it stands before the events of its act cycle. A capture that
+  would end in the act cycle of an ARM or DISARM is dropped. A READ command that acts in the cycle
+  in which the capture of its buffer ends is refused, because the captured bit is not yet set. An
+  ARM that acts in the cycle of a slot's T0 does not take that slot. For the same reason a DISARM
+  or ARM that acts in the cycle of the spy event's T0 does not cancel that event. ``SPY_EVENT``
+  still takes it, while the capture stops or starts over.
 
 Reset
-  Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout.
-  A packet under way is cut like an output frame, with no further word and no ``spy_tlast_o``.
-  ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command in the
-  first cycle after reset answers ``SLVERR``. ``spy_tvalid_o`` is low while the internal reset is
-  asserted and in the first cycle after it.
+  Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout. A
+  packet under way is cut like an output frame, with no further word and no ``spy_tlast_o``.
+  ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command accepted
+  in the first cycle after the internal reset ends answers ``SLVERR``. ``spy_tvalid_o`` is low while
+  the internal reset is asserted and in the first cycle after it.
 
 Error cases
 -----------
