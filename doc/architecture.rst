@@ -757,6 +757,27 @@ in the large build, and without the tree its write and read enables took about 2
 placement. That figure is from a synthesis of the RTL before the tree and is not reproduced by a
 target.
 
+Register port
+-------------
+
+The AXI4-Lite port of the register block (``cct_csr_spy_regs``) has one register stage in front of
+everything it drives. A channel handshake loads the address, or the data and strobes, into the
+stage, together with the decoded register selection, and the access acts from the stage in the
+next cycle. We stage the port for two reasons.
+
+* A write reaches the calibration and mask shadow tables, the settings, the snapshot and the
+  commands, and in the large build each bit of write data fans out to some 700 flops. Decoded
+  straight from the pins, that fan-out shares the cycle with the master's output delay and does
+  not fit the period. From the stage it starts at a flop, and the table write and read ports of
+  ``cct_calib`` are driven from flops.
+* AXI allows no combinational path from an input to an output of an interface. The readies are
+  therefore taken from flops only. A ready is low from the cycle after its channel is accepted up
+  to the cycle in which the response is taken, so a write or a read occupies its side of the port
+  for at least three cycles.
+
+The read data of a table word still passes one multiplexer from ``cct_calib`` to ``rdata``, but
+it starts at the table's read flop.
+
 Spy
 ---
 
