@@ -1292,6 +1292,8 @@ module tb_front_bench
           end
           @(negedge clk);
           bready = 1'b1;
+          @(posedge clk);
+          if (awready || wready) fail("awready or wready rose in the cycle in which bready rose");
         end
       join
       if (acc2_aw != at + 4 || acc2_w != at + 4)
