@@ -233,95 +233,63 @@ module cct_csr_spy_regs
   endfunction
 
   // WRITE CHANNELS
-  logic            aw_held_q;
-  logic            w_held_q;
-  logic     [15:0] awaddr_q;
-  logic     [31:0] wdata_q;
-  logic     [ 3:0] wstrb_q;
-  logic            bvalid_q;
-  logic     [ 1:0] bresp_q;
-  logic            b_free;
-  logic            aw_ready;
-  logic            w_ready;
-  logic            aw_fire;
-  logic            w_fire;
-  logic            wr_fire;
-  logic     [15:0] wr_addr;
-  logic     [31:0] wr_data;
-  logic     [ 3:0] wr_strb;
-  reg_sel_t        wr_sel;
-  logic            wr_shadow;
-  logic            cmd_commit;
-  logic            cmd_resync;
-  logic            cmd_snapshot;
-  logic            wr_error;
-  logic            wr_ok;
-  logic            pending_q;
-  logic     [ 3:0] spy_cmd;
-  logic            spy_several;
-  logic            spy_refused;
+  // Each channel handshake loads its half of the write stage, and the write acts from the stage
+  // in the next cycle. The readies are taken from flops only, because AXI allows no path from an
+  // input to an output of the interface.
+  logic                          aw_held_q;
+  logic                          w_held_q;
+  logic                          wr_act_q;
+  logic     [TableAddrWidth-1:0] wr_table_addr_q;
+  reg_sel_t                      wr_sel_q;
+  logic     [              31:0] wdata_q;
+  logic     [               3:0] wstrb_q;
+  logic                          bvalid_q;
+  logic     [               1:0] bresp_q;
+  logic                          wr_busy;
+  logic                          aw_ready;
+  logic                          w_ready;
+  logic                          aw_fire;
+  logic                          w_fire;
+  logic                          wr_fire;
+  logic                          wr_shadow;
+  logic                          cmd_commit;
+  logic                          cmd_resync;
+  logic                          cmd_snapshot;
+  logic                          wr_error;
+  logic                          wr_ok;
+  logic                          pending_q;
+  logic     [               3:0] spy_cmd;
+  logic                          spy_several;
+  logic                          spy_refused;
 
   // Every fire term is taken from a ready that is low in reset, so no write, command or table
   // enable fires in reset even when the master holds its valids. The readies take the reset from
   // rst_gate_ni, because rst_ni is the whole reset tree and is not timed as data.
-  assign b_free = !bvalid_q || s_axil_bready_i;
-  assign aw_ready = rst_gate_ni && !aw_held_q && b_free;
-  assign w_ready = rst_gate_ni && !w_held_q && b_free;
+  assign wr_busy = wr_act_q || bvalid_q;
+  assign aw_ready = rst_gate_ni && !aw_held_q && !wr_busy;
+  assign w_ready = rst_gate_ni && !w_held_q && !wr_busy;
   assign s_axil_awready_o = aw_ready;
   assign s_axil_wready_o = w_ready;
   assign aw_fire = s_axil_awvalid_i && aw_ready;
   assign w_fire = s_axil_wvalid_i && w_ready;
   assign wr_fire = (aw_fire || aw_held_q) && (w_fire || w_held_q);
 
-  assign wr_addr = aw_held_q ? awaddr_q : s_axil_awaddr_i;
-  assign wr_data = w_held_q ? wdata_q : s_axil_wdata_i;
-  assign wr_strb = w_held_q ? wstrb_q : s_axil_wstrb_i;
-  assign wr_sel = decode(wr_addr);
-
-  assign wr_shadow = wr_sel.kind inside {RegSetting, RegCal, RegMask};
-  assign cmd_commit = wr_sel.kind == RegCtrl && wr_strb[0] && wr_data[0];
-  assign cmd_resync = wr_sel.kind == RegCtrl && wr_strb[0] && wr_data[1];
-  assign cmd_snapshot = wr_sel.kind == RegCtrl && wr_strb[0] && wr_data[2];
-
-  // Spy commands, one per write
-  assign spy_cmd = (wr_sel.kind == RegSpyCtrl && wr_strb[0]) ? wr_data[3:0] : 4'b0000;
-  assign spy_several = (spy_cmd & (spy_cmd - 4'd1)) != 4'b0000;
-  assign spy_refused = spy_several ||
-      (spy_status_i.reading && (spy_cmd[SpyArm] || spy_cmd[SpyReadIn] || spy_cmd[SpyReadOut])) ||
-      (spy_cmd[SpyReadIn] && !spy_status_i.in_captured) ||
-      (spy_cmd[SpyReadOut] && !spy_status_i.out_captured);
-
-  assign wr_error = wr_sel.kind == RegNone || (pending_q && (wr_shadow || cmd_commit)) ||
-      spy_refused;
-  assign wr_ok = wr_fire && !wr_error;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
-      bvalid_q  <= 1'b0;
-      bresp_q   <= RespOkay;
-    end else if (wr_fire) begin
-      aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
-      bvalid_q  <= 1'b1;
-      bresp_q   <= wr_error ? RespSlverr : RespOkay;
+      wr_act_q  <= 1'b0;
     end else begin
-      if (aw_fire) begin
-        aw_held_q <= 1'b1;
-      end
-      if (w_fire) begin
-        w_held_q <= 1'b1;
-      end
-      if (s_axil_bready_i) begin
-        bvalid_q <= 1'b0;
-      end
+      aw_held_q <= (aw_held_q || aw_fire) && !wr_fire;
+      w_held_q  <= (w_held_q || w_fire) && !wr_fire;
+      wr_act_q  <= wr_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (aw_fire) begin
-      awaddr_q <= s_axil_awaddr_i;
+      wr_table_addr_q <= s_axil_awaddr_i[TableAddrWidth+1:2];
+      wr_sel_q <= decode(s_axil_awaddr_i);
     end
     if (w_fire) begin
       wdata_q <= s_axil_wdata_i;
@@ -329,14 +297,44 @@ module cct_csr_spy_regs
     end
   end
 
+  // ACT CYCLE
+  assign wr_shadow = wr_sel_q.kind inside {RegSetting, RegCal, RegMask};
+  assign cmd_commit = wr_sel_q.kind == RegCtrl && wstrb_q[0] && wdata_q[0];
+  assign cmd_resync = wr_sel_q.kind == RegCtrl && wstrb_q[0] && wdata_q[1];
+  assign cmd_snapshot = wr_sel_q.kind == RegCtrl && wstrb_q[0] && wdata_q[2];
+
+  // Spy commands, one per write
+  assign spy_cmd = (wr_sel_q.kind == RegSpyCtrl && wstrb_q[0]) ? wdata_q[3:0] : 4'b0000;
+  assign spy_several = (spy_cmd & (spy_cmd - 4'd1)) != 4'b0000;
+  assign spy_refused = spy_several ||
+      (spy_status_i.reading && (spy_cmd[SpyArm] || spy_cmd[SpyReadIn] || spy_cmd[SpyReadOut])) ||
+      (spy_cmd[SpyReadIn] && !spy_status_i.in_captured) ||
+      (spy_cmd[SpyReadOut] && !spy_status_i.out_captured);
+
+  assign wr_error = wr_sel_q.kind == RegNone || (pending_q && (wr_shadow || cmd_commit)) ||
+      spy_refused;
+  assign wr_ok = wr_act_q && !wr_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bvalid_q <= 1'b0;
+      bresp_q  <= RespOkay;
+    end else if (wr_act_q) begin
+      bvalid_q <= 1'b1;
+      bresp_q  <= wr_error ? RespSlverr : RespOkay;
+    end else if (s_axil_bready_i) begin
+      bvalid_q <= 1'b0;
+    end
+  end
+
   assign s_axil_bvalid_o = bvalid_q;
   assign s_axil_bresp_o = bresp_q;
 
   // TABLE WINDOWS
-  assign tbl_wr_en_o = wr_ok && wr_sel.kind inside {RegCal, RegMask};
-  assign tbl_wr_addr_o = wr_addr[TableAddrWidth+1:2];
-  assign tbl_wr_data_o = wr_data;
-  assign tbl_wr_strb_o = wr_strb;
+  assign tbl_wr_en_o = wr_ok && wr_sel_q.kind inside {RegCal, RegMask};
+  assign tbl_wr_addr_o = wr_table_addr_q;
+  assign tbl_wr_data_o = wdata_q;
+  assign tbl_wr_strb_o = wstrb_q;
 
   // SETTINGS AND COMMIT
   // An immediate commit (before the first lock) is hidden from the ingest, so that a lock
@@ -368,11 +366,11 @@ module cct_csr_spy_regs
       copy_now_q <= 1'b0;
       resync_q   <= wr_ok && cmd_resync;
 
-      if (wr_ok && wr_sel.kind == RegSetting) begin
-        shadow_q <= setting_write(shadow_q, wr_sel.index, wr_data, wr_strb);
+      if (wr_ok && wr_sel_q.kind == RegSetting) begin
+        shadow_q <= setting_write(shadow_q, wr_sel_q.index, wdata_q, wstrb_q);
       end
-      if (wr_ok && wr_sel.kind == RegLaneEnable) begin
-        lane_enable_q <= NumLanes'(merge(32'(lane_enable_q), wr_data, wr_strb));
+      if (wr_ok && wr_sel_q.kind == RegLaneEnable) begin
+        lane_enable_q <= NumLanes'(merge(32'(lane_enable_q), wdata_q, wstrb_q));
       end
 
       if (wr_ok && cmd_commit) begin
@@ -409,15 +407,15 @@ module cct_csr_spy_regs
     if (!rst_ni) begin
       match_enable_q <= 1'b0;
       match_bcid_q   <= '0;
-    end else if (wr_ok && wr_sel.kind == RegSpyMatch) begin
-      if (wr_strb[0]) begin
-        match_bcid_q[7:0] <= wr_data[7:0];
+    end else if (wr_ok && wr_sel_q.kind == RegSpyMatch) begin
+      if (wstrb_q[0]) begin
+        match_bcid_q[7:0] <= wdata_q[7:0];
       end
-      if (wr_strb[1]) begin
-        match_bcid_q[BcidWidth-1:8] <= wr_data[BcidWidth-1:8];
+      if (wstrb_q[1]) begin
+        match_bcid_q[BcidWidth-1:8] <= wdata_q[BcidWidth-1:8];
       end
-      if (wr_strb[2]) begin
-        match_enable_q <= wr_data[MatchEnableBit];
+      if (wstrb_q[2]) begin
+        match_enable_q <= wdata_q[MatchEnableBit];
       end
     end
   end
@@ -466,23 +464,37 @@ module cct_csr_spy_regs
   end
 
   // READ CHANNEL
-  logic            ar_ready;
-  logic            ar_fire;
-  reg_sel_t        rd_sel;
-  logic     [31:0] rd_word;
-  logic            rvalid_q;
-  logic     [31:0] rdata_q;
-  logic     [ 1:0] rresp_q;
-  logic            rd_table_q;
+  logic                          ar_fire;
+  logic                          rd_act_q;
+  logic     [TableAddrWidth-1:0] rd_table_addr_q;
+  reg_sel_t                      rd_sel_q;
+  logic     [              31:0] rd_word;
+  logic                          rvalid_q;
+  logic     [              31:0] rdata_q;
+  logic     [               1:0] rresp_q;
+  logic                          rd_table_q;
 
-  assign ar_ready = rst_gate_ni && (!rvalid_q || s_axil_rready_i);
-  assign s_axil_arready_o = ar_ready;
-  assign ar_fire = s_axil_arvalid_i && ar_ready;
-  assign rd_sel = decode(s_axil_araddr_i);
+  assign s_axil_arready_o = rst_gate_ni && !rd_act_q && !rvalid_q;
+  assign ar_fire = s_axil_arvalid_i && s_axil_arready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_act_q <= 1'b0;
+    end else begin
+      rd_act_q <= ar_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      rd_table_addr_q <= s_axil_araddr_i[TableAddrWidth+1:2];
+      rd_sel_q <= decode(s_axil_araddr_i);
+    end
+  end
 
   always_comb begin
     rd_word = '0;
-    unique case (rd_sel.kind)
+    unique case (rd_sel_q.kind)
       RegId: rd_word = IdValue;
       RegBuild: rd_word = BuildValue;
       RegStatus: begin
@@ -493,10 +505,10 @@ module cct_csr_spy_regs
         rd_word[8+:PhaseWidth] = phase_i;
       end
       RegLaneEnable: rd_word = 32'(lane_enable_q);
-      RegSetting: rd_word = setting_word(shadow_q, rd_sel.index);
-      RegLaneSkew: rd_word = 32'(lane_skew_i[rd_sel.index]);
+      RegSetting: rd_word = setting_word(shadow_q, rd_sel_q.index);
+      RegLaneSkew: rd_word = 32'(lane_skew_i[rd_sel_q.index]);
       RegCounter: begin
-        rd_word = rd_sel.high ? snap_q[rd_sel.index][63:32] : snap_q[rd_sel.index][31:0];
+        rd_word = rd_sel_q.high ? snap_q[rd_sel_q.index][63:32] : snap_q[rd_sel_q.index][31:0];
       end
       RegSpyStatus: rd_word = 32'(spy_status_i);
       RegSpyMatch: begin
@@ -508,25 +520,25 @@ module cct_csr_spy_regs
     endcase
   end
 
-  assign tbl_rd_en_o   = ar_fire && rd_sel.kind inside {RegCal, RegMask};
-  assign tbl_rd_addr_o = s_axil_araddr_i[TableAddrWidth+1:2];
+  assign tbl_rd_en_o   = rd_act_q && rd_sel_q.kind inside {RegCal, RegMask};
+  assign tbl_rd_addr_o = rd_table_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rvalid_q   <= 1'b0;
       rresp_q    <= RespOkay;
       rd_table_q <= 1'b0;
-    end else if (ar_fire) begin
+    end else if (rd_act_q) begin
       rvalid_q   <= 1'b1;
-      rresp_q    <= rd_sel.kind == RegNone ? RespSlverr : RespOkay;
-      rd_table_q <= rd_sel.kind inside {RegCal, RegMask};
+      rresp_q    <= rd_sel_q.kind == RegNone ? RespSlverr : RespOkay;
+      rd_table_q <= rd_sel_q.kind inside {RegCal, RegMask};
     end else if (s_axil_rready_i) begin
       rvalid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_fire) begin
+    if (rd_act_q) begin
       rdata_q <= rd_word;
     end
   end
@@ -540,7 +552,7 @@ module cct_csr_spy_regs
   // UNUSED BITS
   logic unused_bits;
 
-  assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, wr_sel.high};
+  assign unused_bits = ^{frame_report_i.flags.lane_fail, frame_report_i.flags.sat, wr_sel_q.high};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -569,6 +581,39 @@ module cct_csr_spy_regs
   ))
   else $error("read response changed before it was taken");
 
+  // The readies are low while an access acts and while its response waits, including the cycle in
+  // which the response is taken, whatever the valids and BREADY or RREADY do. They are high when
+  // the port is idle, again whatever the inputs.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (aw_held_q || wr_act_q || s_axil_bvalid_o) |-> !s_axil_awready_o)
+  else $error("awready high while its write is under way");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (w_held_q || wr_act_q || s_axil_bvalid_o) |-> !s_axil_wready_o)
+  else $error("wready high while its write is under way");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_act_q || s_axil_rvalid_o) |-> !s_axil_arready_o)
+  else $error("arready high while its read is under way");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_gate_ni && !aw_held_q && !wr_act_q && !s_axil_bvalid_o |-> s_axil_awready_o)
+  else $error("awready low on an idle write port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_gate_ni && !w_held_q && !wr_act_q && !s_axil_bvalid_o |-> s_axil_wready_o)
+  else $error("wready low on an idle write port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_gate_ni && !rd_act_q && !s_axil_rvalid_o |-> s_axil_arready_o)
+  else $error("arready low on an idle read port");
+
+  // Acceptance, act cycle, response
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_fire |=> wr_act_q ##1 s_axil_bvalid_o)
+  else $error("write response not two cycles after acceptance");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |=> rd_act_q ##1 s_axil_rvalid_o)
+  else $error("read response not two cycles after acceptance");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tbl_wr_en_o || spy_arm_o || spy_disarm_o || spy_read_in_o || spy_read_out_o) |-> wr_act_q)
+  else $error("table write or spy command outside a write's act cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tbl_rd_en_o |-> rd_act_q)
+  else $error("table read outside a read's act cycle");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {spy_arm_o, spy_disarm_o, spy_read_in_o, spy_read_out_o}
   ))
@@ -584,7 +629,7 @@ module cct_csr_spy_regs
   else $error("output spy buffer read before its capture ended");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_now_o |-> ##[1:3] !pending_q)
-  else $error("immediate commit still pending four cycles after acceptance");
+  else $error("immediate commit still pending four cycles after its act cycle");
 
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !(aw_fire || w_fire || wr_fire ||
                    wr_ok || ar_fire || tbl_wr_en_o || tbl_rd_en_o || (wr_ok && (cmd_commit ||

@@ -326,6 +326,8 @@ module tb_front_bench
   int resync_seen[$];
   int next_id = 0;
   bit engines_hold = 0;  // hand-driven cases own the bus
+  bit wr_engine_busy = 0;  // access taken from the queue, response not yet expected
+  bit rd_engine_busy = 0;
 
   // Register outputs are compared after the edge has settled. The split-handshake cases update
   // the model late and turn the comparison off while they run.
@@ -660,7 +662,7 @@ module tb_front_bench
 
     task sync();
       while (wr_ops.size() != 0 || rd_ops.size() != 0 || exp_b.size() != 0 || exp_r.size() != 0 ||
-             awvalid || wvalid || arvalid) begin
+             wr_engine_busy || rd_engine_busy || awvalid || wvalid || arvalid) begin
         @(negedge clk);
       end
     endtask
@@ -905,15 +907,16 @@ module tb_front_bench
       end
     endfunction
 
-    // STATUS read in every cycle from first to last. Returns the first cycle with the pending
-    // bit clear, after checking that it stays clear.
+    // STATUS read in every third cycle from first to last, as fast as the read side takes them.
+    // Returns the acceptance cycle of the first read with the pending bit clear, after checking
+    // that it stays clear.
     task poll_pending(int first, int last, output int cleared);
       int ids[$];
       logic [33:0] v;
       bit seen_clear;
-      while (rd_ops.size() != 0 || exp_r.size() != 0 || arvalid) @(negedge clk);
+      while (rd_ops.size() != 0 || exp_r.size() != 0 || rd_engine_busy || arvalid) @(negedge clk);
       if (first <= cyc) fail($sformatf("STATUS poll from %0d scheduled late", first));
-      for (int c = first; c <= last; c++) ids.push_back(rd_raw(RegStatus, c));
+      for (int c = first; c <= last; c += 3) ids.push_back(rd_raw(RegStatus, c));
       sync();
       cleared = -1;
       seen_clear = 0;
@@ -930,9 +933,9 @@ module tb_front_bench
       if (cleared == first) fail($sformatf("COMMIT_PENDING already clear at cycle %0d", first));
     endtask
 
-    // A SEED_THR write beside a STATUS read in every cycle from first to last. Each write must
-    // be refused exactly when its read returns COMMIT_PENDING set. Returns the first cycle with
-    // the bit clear and leaves the model with the last value written.
+    // A SEED_THR write beside a STATUS read in every third cycle from first to last. Each write
+    // must be refused exactly when its read returns COMMIT_PENDING set. Returns the acceptance
+    // cycle of the first pair with the bit clear and leaves the model with the last value written.
     task poll_pending_writes(int first, int last, output int cleared);
       int          write_ids [$];
       int          read_ids  [$];
@@ -946,7 +949,7 @@ module tb_front_bench
       engines_hold  = 1;
       check_outputs = 0;
       at_cycle(first);
-      for (int c = first; c <= last; c++) begin
+      for (int c = first; c <= last; c += 3) begin
         value   = 13'($urandom);
         awaddr  = RegSeedThr;
         wdata   = 32'(value);
@@ -955,10 +958,10 @@ module tb_front_bench
         wvalid  = 1'b1;
         araddr  = RegStatus;
         arvalid = 1'b1;
-        exp_b.push_back('{cycle: c + 1, addr: RegSeedThr, resp: AnyResp, data: '0, check: 0,
+        exp_b.push_back('{cycle: c + 2, addr: RegSeedThr, resp: AnyResp, data: '0, check: 0,
                         id: next_id});
         write_ids.push_back(next_id++);
-        exp_r.push_back('{cycle: c + 1, addr: RegStatus, resp: Okay, data: '0, check: 0,
+        exp_r.push_back('{cycle: c + 2, addr: RegStatus, resp: Okay, data: '0, check: 0,
                         id: next_id});
         read_ids.push_back(next_id++);
         values.push_back(value);
@@ -966,13 +969,14 @@ module tb_front_bench
         if (!(awready && wready && arready))
           fail($sformatf("write and STATUS read not accepted together at cycle %0d", c));
         @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        arvalid = 1'b0;
+        idle(2);
       end
-      awvalid = 1'b0;
-      wvalid  = 1'b0;
-      arvalid = 1'b0;
-      awaddr  = 16'($urandom);
-      araddr  = 16'($urandom);
-      wdata   = $urandom;
+      awaddr = 16'($urandom);
+      araddr = 16'($urandom);
+      wdata  = $urandom;
       sync();
 
       cleared   = -1;
@@ -981,12 +985,14 @@ module tb_front_bench
         status = read_result[read_ids[i]];
         resp   = write_result[write_ids[i]];
         if (resp !== (status[1] ? Slverr : Okay)) begin
-          fail(
-              $sformatf(
-              "write at cycle %0d answered %0d beside COMMIT_PENDING %b", first + i, resp, status[1]
-              ));
+          fail($sformatf(
+               "write at cycle %0d answered %0d beside COMMIT_PENDING %b",
+               first + 3 * i,
+               resp,
+               status[1]
+               ));
         end
-        if (status[1] === 1'b0 && cleared < 0) cleared = first + i;
+        if (status[1] === 1'b0 && cleared < 0) cleared = first + 3 * i;
         if (status[1] === 1'b1 && cleared >= 0) fail("COMMIT_PENDING set again without a commit");
         if (resp === Okay) last_okay = i;
       end
@@ -1125,13 +1131,13 @@ module tb_front_bench
       if (resync_seen.size() != 0) fail("resync pulse without a strobed command bit");
       if (m_pending) fail("commit without a strobed command bit");
 
-      // resync pulse one cycle after the write
+      // resync pulse in the cycle after the write acts
       at = cyc + 1;
       wr(RegCtrl, 32'h2, 4'h1, at);
       sync();
       idle(2);
-      if (resync_seen.size() != 1 || resync_seen[0] != at + 1)
-        fail("resync pulse not one cycle after the write");
+      if (resync_seen.size() != 1 || resync_seen[0] != at + 2)
+        fail("resync pulse not in the cycle after the write's act cycle");
       resync_seen.delete();
     endtask
 
@@ -1171,6 +1177,7 @@ module tb_front_bench
       int acc2_aw;
       int acc2_w;
       int acc_r;
+      int acc2_r;
 
       // back-to-back writes beside back-to-back reads
       at = cyc + 2;
@@ -1213,11 +1220,11 @@ module tb_front_bench
       engines_hold  = 1;
       check_outputs = 0;
 
-      // AW two cycles before W
+      // AW two cycles before W, with reads of the same setting beside the write and after it
       model_read(RegSeedThr, old_word, resp);
       new_word = 32'($urandom_range(0, 8191));
       at = cyc;
-      exp_b.push_back('{cycle: at + 3, addr: RegSeedThr, resp: Okay, data: '0, check: 0,
+      exp_b.push_back('{cycle: at + 4, addr: RegSeedThr, resp: Okay, data: '0, check: 0,
                       id: -1});
       fork
         aw_send(RegSeedThr, acc_aw);
@@ -1228,17 +1235,18 @@ module tb_front_bench
         begin
           @(posedge clk);
           @(posedge clk);
-          if (awready) fail("awready high while an address waits for its data");
+          if (awready || !wready) fail("address accepted alone, but awready high or wready low");
           @(negedge clk);
-          exp_r.push_back('{cycle: cyc + 1, addr: RegSeedThr, resp: Okay, data: old_word,
-                          check: 1, id: -1});
           ar_send(RegSeedThr, acc_r);
-          exp_r.push_back('{cycle: cyc + 1, addr: RegSeedThr, resp: Okay, data: new_word,
+          exp_r.push_back('{cycle: acc_r + 2, addr: RegSeedThr, resp: Okay, data: old_word,
                           check: 1, id: -1});
-          ar_send(RegSeedThr, acc_r);
+          ar_send(RegSeedThr, acc2_r);
+          exp_r.push_back('{cycle: acc2_r + 2, addr: RegSeedThr, resp: Okay, data: new_word,
+                          check: 1, id: -1});
         end
       join
       if (acc_aw != at || acc_w != at + 2) fail("split write not accepted as presented");
+      if (acc_r != at + 2 || acc2_r != at + 5) fail("reads beside a split write not accepted");
       model_write(RegSeedThr, new_word, 4'hF);
       sync();
 
@@ -1246,7 +1254,7 @@ module tb_front_bench
       model_read(reg_cal(1, 2), old_word, resp);
       new_word = $urandom;
       at = cyc;
-      exp_b.push_back('{cycle: at + 4, addr: reg_cal(1, 2), resp: Okay, data: '0, check: 0,
+      exp_b.push_back('{cycle: at + 5, addr: reg_cal(1, 2), resp: Okay, data: '0, check: 0,
                       id: -1});
       fork
         w_send(new_word, 4'b1010, acc_w);
@@ -1255,39 +1263,46 @@ module tb_front_bench
           aw_send(reg_cal(1, 2), acc_aw);
         end
         begin
-          idle(3);
-          exp_r.push_back('{cycle: cyc + 1, addr: reg_cal(1, 2), resp: Okay, data: old_word,
+          @(posedge clk);
+          @(posedge clk);
+          if (!awready || wready) fail("data accepted alone, but wready high or awready low");
+          @(negedge clk);
+          idle(1);
+          ar_send(reg_cal(1, 2), acc_r);
+          exp_r.push_back('{cycle: acc_r + 2, addr: reg_cal(1, 2), resp: Okay, data: old_word,
                           check: 1, id: -1});
-          ar_send(reg_cal(1, 2), acc_r);
-          exp_r.push_back('{cycle: cyc + 1, addr: reg_cal(1, 2), resp: Okay,
+          ar_send(reg_cal(1, 2), acc2_r);
+          exp_r.push_back('{cycle: acc2_r + 2, addr: reg_cal(1, 2), resp: Okay,
                           data: strobe_merge(old_word, new_word, 4'b1010), check: 1, id: -1});
-          ar_send(reg_cal(1, 2), acc_r);
         end
       join
       if (acc_w != at || acc_aw != at + 3) fail("split write not accepted as presented");
+      if (acc_r != at + 3 || acc2_r != at + 6) fail("reads beside a split write not accepted");
       model_write(reg_cal(1, 2), new_word, 4'b1010);
       sync();
 
-      // write response held by bready, the next write waits for it
+      // Write response held by bready, with the next write presented. Raising bready alone must
+      // leave the readies low in that cycle, and the next write is accepted in the cycle after.
       bready = 1'b0;
       at = cyc;
-      exp_b.push_back('{cycle: at + 4, addr: RegJetThr, resp: Okay, data: '0, check: 0, id: -1
-                      });
-      exp_b.push_back('{cycle: at + 5, addr: RegHtThr, resp: Okay, data: '0, check: 0, id: -1
-                      });
       fork
         aw_send(RegJetThr, acc_aw);
         w_send(32'h0000_1234, 4'hF, acc_w);
       join
       if (acc_aw != at || acc_w != at) fail("write not accepted");
       model_write(RegJetThr, 32'h0000_1234, 4'hF);
+      exp_b.push_back('{cycle: at + 5, addr: RegJetThr, resp: Okay, data: '0, check: 0, id: -1
+                      });
+      exp_b.push_back('{cycle: at + 8, addr: RegHtThr, resp: Okay, data: '0, check: 0, id: -1
+                      });
       fork
         aw_send(RegHtThr, acc2_aw);
         w_send(32'h0000_0777, 4'h3, acc2_w);
         begin
-          for (int n = 0; n < 3; n++) begin
+          for (int c = at + 1; c <= at + 4; c++) begin
             @(posedge clk);
-            if (!bvalid || bresp !== Okay) fail("write response not held");
+            if (bvalid !== (c > at + 1) || (bvalid && bresp !== Okay))
+              fail("write response not valid from two cycles after acceptance, or not held");
             if (awready || wready) fail("second write accepted while the response is held");
           end
           @(negedge clk);
@@ -1296,33 +1311,45 @@ module tb_front_bench
           if (awready || wready) fail("awready or wready rose in the cycle in which bready rose");
         end
       join
-      if (acc2_aw != at + 4 || acc2_w != at + 4)
-        fail("held write not accepted when the response was taken");
+      if (acc2_aw != at + 6 || acc2_w != at + 6)
+        fail("held write not accepted in the cycle after the response was taken");
       model_write(RegHtThr, 32'h0000_0777, 4'h3);
       sync();
 
-      // read response held by rready across a write of the same table word
+      // Read response held by rready across a write of the same table word, with the next read
+      // presented. Raising rready alone must leave arready low in that cycle.
       model_read(reg_cal(2, 7), old_word, resp);
       rready = 1'b0;
       at = cyc;
+      exp_b.push_back('{cycle: at + 3, addr: reg_cal(2, 7), resp: Okay, data: '0, check: 0,
+                      id: -1});
       exp_r.push_back('{cycle: at + 5, addr: reg_cal(2, 7), resp: Okay, data: old_word,
                       check: 1, id: -1});
-      exp_b.push_back('{cycle: at + 2, addr: reg_cal(2, 7), resp: Okay, data: '0, check: 0,
+      exp_r.push_back('{cycle: at + 8, addr: RegId, resp: Okay, data: 32'h4343_5401, check: 1,
                       id: -1});
       ar_send(reg_cal(2, 7), acc_r);
       if (acc_r != at) fail("read not accepted");
       fork
         aw_send(reg_cal(2, 7), acc_aw);
         w_send(~old_word, 4'hF, acc_w);
+        ar_send(RegId, acc2_r);
+        begin
+          for (int c = at + 1; c <= at + 4; c++) begin
+            @(posedge clk);
+            if (rvalid !== (c > at + 1) || (rvalid && (rdata !== old_word || rresp !== Okay)))
+              fail("read response not valid from two cycles after acceptance, or not held");
+            if (arready) fail("second read accepted while the response is held");
+          end
+          @(negedge clk);
+          rready = 1'b1;
+          @(posedge clk);
+          if (arready) fail("arready rose in the cycle in which rready rose");
+        end
       join
+      if (acc_aw != at + 1 || acc_w != at + 1) fail("write beside a held read not accepted");
+      if (acc2_r != at + 6)
+        fail("held read not accepted in the cycle after the response was taken");
       model_write(reg_cal(2, 7), ~old_word, 4'hF);
-      for (int n = 0; n < 3; n++) begin
-        @(posedge clk);
-        if (!rvalid || rdata !== old_word || rresp !== Okay) fail("read response not held");
-        if (arready) fail("second read accepted while the response is held");
-      end
-      @(negedge clk);
-      rready = 1'b1;
       sync();
 
       engines_hold  = 0;
@@ -1342,13 +1369,13 @@ module tb_front_bench
       c0 = cyc + 4;
       for (int n = 0; n < 30; n++) schedule_report(c0 + 3 * n, n % 5 != 4);
 
-      // snapshot in the cycle of report 10, then again after the reads
-      wr(RegCtrl, 32'h4, 4'h1, c0 + 30);
+      // snapshot acting in the cycle of report 10, then again during the reads
+      wr(RegCtrl, 32'h4, 4'h1, c0 + 29);
       read_counters();
-      wr(RegCtrl, 32'h4, 4'h1, c0 + 31 + 2 * NumCnt);
+      wr(RegCtrl, 32'h4, 4'h1, c0 + 32 + 3 * NumCnt);
       read_counters();
       sync();
-      at_cycle(c0 + 90);
+      if (cyc < c0 + 90) at_cycle(c0 + 90);
       wr(RegCtrl, 32'h4, 4'h1);
       read_counters();
       sync();
@@ -1393,12 +1420,11 @@ module tb_front_bench
       sync();
       at = cyc + 1;
       wr(RegCtrl, 32'h1, 4'h1, at);
-      wr(RegSeedThr, 32'd77, 4'hF, at + 1);  // refused while pending
-      wr(RegLaneEnable, $urandom, 4'hF, at + 2);
-      poll_pending(at + 1, at + 6, cleared);
+      wr(RegLaneEnable, $urandom, 4'hF, at + 3);
+      poll_pending(at + 1, at + 7, cleared);
       if (cleared > at + 4)
         fail($sformatf("immediate commit pending for %0d cycles", cleared - at));
-      if (cleared <= at + 1) fail("COMMIT_PENDING not visible after an accepted commit");
+      if (cleared <= at + 1) fail("COMMIT_PENDING not visible after a commit acted");
       immediate_clear = cleared - at;
       m_pending = 0;
       if (settings_active !== settings_of(m_set_shadow))
@@ -1418,7 +1444,7 @@ module tb_front_bench
       ever_locked = 1'b1;
       locked = 1'b1;
       for (int k = 0; k < 12; k++) begin
-        t0[k] = cyc + 80 + 90 * k;
+        t0[k] = cyc + 200 + 90 * k;
         fail_at[k] = $urandom_range(20, 90);
         fails[k] = NL'($urandom) & NL'($urandom);
       end
@@ -1433,37 +1459,37 @@ module tb_front_bench
       fail_at[7] = 90;
       for (int k = 0; k < 12; k++) schedule_event(t0[k], fails[k], fail_at[k], k % 3);
 
-      // commit A at T0(1) - 1, with the largest cut
+      // commit A acting at T0(1) - 1, with the largest cut
       update_rings(0, 3, 0, 4);
       wr(RegPuCut, 32'd8191, 4'hF);
       sync();
-      wr(RegCtrl, 32'h1, 4'h1, t0[1] - 1);
+      wr(RegCtrl, 32'h1, 4'h1, t0[1] - 2);
+      wr(RegCtrl, 32'h5, 4'h1);  // the snapshot is refused along with the commit
       wr(RegSeedThr, 32'd99, 4'hF);
       wr(RegCtrl, 32'h1, 4'h1);
       wr(reg_cal(0, 0), 32'h0, 4'hF);
       wr(reg_mask(0, 0), 32'hFFFF_FFFF, 4'hF);
-      wr(RegCtrl, 32'h5, 4'h1);  // the snapshot is refused along with the commit
       wr(RegLaneEnable, $urandom, 4'hF);
-      sync();
-      if (!m_pending) fail("scenario error, commit A refused");
-      rd(reg_counter(0, 0));
+      rd(reg_counter(0, 0), t0[1] + 3);
       rd(RegStatus);
       rd(reg_cal(1, 1));
-      poll_pending(t0[1] + 15, t0[1] + 30, cleared);
+      at_cycle(t0[1]);
+      if (!m_pending) fail("scenario error, commit A refused");
+      poll_pending(t0[1] + 15, t0[1] + 33, cleared);
       applied_clear = cleared - t0[1];
       m_pending = 0;
       rd(RegStatus);
       rd(reg_cal(0, 0));
 
-      // commit B in the cycle of T0(3), so it applies at T0(4), with no cut
-      update_rings(3, 3, 10, 3);
+      // commit B acting in the cycle of T0(3), so it applies at T0(4), with no cut
+      update_rings(3, 2, 10, 3);
       wr(RegPuCut, 32'd0, 4'hF);
       sync();
-      wr(RegCtrl, 32'h1, 4'h1, t0[3]);
+      wr(RegCtrl, 32'h1, 4'h1, t0[3] - 1);
       wr(reg_cal(4, 4), 32'h0, 4'hF);
-      rd(RegStatus, t0[3]);
+      rd(RegStatus, t0[3] - 1);
       rd(RegStatus, t0[3] + 2);
-      poll_pending(t0[4] + 15, t0[4] + 30, cleared);
+      poll_pending(t0[4] + 15, t0[4] + 33, cleared);
       if (cleared - t0[4] != applied_clear) fail("commit pending time changed");
       m_pending = 0;
 
@@ -1472,15 +1498,15 @@ module tb_front_bench
       wr(reg_mask(0, 0), 32'h0000_0001, 4'h1);
       wr(RegPuCut, 32'd100, 4'hF);
       wr(RegCtrl, 32'h1, 4'h1, t0[5] + 45);
-      poll_pending_writes(t0[6] + 15, t0[6] + 30, cleared);
+      poll_pending_writes(t0[6] + 15, t0[6] + 33, cleared);
       if (cleared - t0[6] != applied_clear) fail("commit pending time changed");
       m_pending = 0;
 
       // shadow changes that stay in the shadow for two events, then commit D
-      update_rings(NE - 3, 3, 60, 12);
+      update_rings(NE - 3, 3, 60, 8);
       wr(RegPuCut, 32'd40, 4'hF);
-      wr(RegCtrl, 32'h1, 4'h1, t0[9] - 1);
-      poll_pending(t0[9] + 15, t0[9] + 30, cleared);
+      wr(RegCtrl, 32'h1, 4'h1, t0[9] - 2);
+      poll_pending(t0[9] + 15, t0[9] + 33, cleared);
       m_pending = 0;
 
       at_cycle(t0[11] + 200);
@@ -1518,7 +1544,8 @@ module tb_front_bench
 
     // Reset with AWVALID, WVALID and ARVALID held, on a table word, CTRL with every command,
     // SPY_CTRL with ARM, a mask word and a setting in turn. The table write and read still
-    // presented at the release must be accepted in the first cycle after reset.
+    // presented at the release must be accepted in the first cycle after reset and act in the
+    // next.
     task phase_reset_held_bus();
       logic [15:0] cal_addr;
       logic [31:0] cal_word;
@@ -1553,18 +1580,21 @@ module tb_front_bench
 
       // first cycle after reset
       rst_n = 1'b1;
-      exp_b.push_back('{cycle: cyc + 1, addr: cal_addr, resp: Okay, data: '0, check: 0, id: -1
+      exp_b.push_back('{cycle: cyc + 2, addr: cal_addr, resp: Okay, data: '0, check: 0, id: -1
                       });
-      exp_r.push_back('{cycle: cyc + 1, addr: cal_addr, resp: Okay, data: 32'h100, check: 1,
+      exp_r.push_back('{cycle: cyc + 2, addr: cal_addr, resp: Okay, data: 32'h100, check: 1,
                       id: -1});
       @(posedge clk);
       if (!(awready && wready && arready))
         fail("access after reset not accepted in its first cycle");
-      if (!(tbl_wr_en && tbl_rd_en)) fail("table write and read after reset not passed on");
+      if (tbl_wr_en || tbl_rd_en) fail("table write or read passed on in its acceptance cycle");
       @(negedge clk);
       awvalid = 1'b0;
       wvalid  = 1'b0;
       arvalid = 1'b0;
+      @(posedge clk);
+      if (!(tbl_wr_en && tbl_rd_en)) fail("table write and read after reset not passed on");
+      @(negedge clk);
       model_write(cal_addr, cal_word, 4'hF);
       sync();
 
@@ -1613,57 +1643,110 @@ module tb_front_bench
   end
 
   // BUS ENGINES
+  // An access acts in the cycle after its acceptance and answers in the cycle after that. The
+  // model takes a write at the edge that ends its act cycle and a read in the middle of its act
+  // cycle, so a read sees every write that acted before it and none that acts with it.
+  int wr_free = 0;  // first cycle in which the write side takes an access again
+  int rd_free = 0;
+
   initial begin : write_engine
     bus_op_t op;
     logic [1:0] resp;
+    int acc;
     forever begin
       @(negedge clk);
-      while (!engines_hold && wr_ops.size() != 0 && wr_ops[0].at <= cyc) begin
+      while (!engines_hold && wr_ops.size() != 0 && wr_ops[0].at <= cyc && cyc >= wr_free) begin
         op = wr_ops.pop_front();
+        wr_engine_busy = 1;
         if (op.at >= 0 && op.at != cyc)
           bench.fail($sformatf("write %h due at %0d presented late", op.addr, op.at));
-        resp = op.predict ? bench.model_resp(op.addr, op.data, op.strb) : op.resp;
-        awaddr = op.addr;
+        awaddr  = op.addr;
         awvalid = 1'b1;
-        wdata = op.data;
-        wstrb = op.strb;
-        wvalid = 1'b1;
+        wdata   = op.data;
+        wstrb   = op.strb;
+        wvalid  = 1'b1;
         @(posedge clk);
         if (!(awready && wready))
           bench.fail($sformatf("write %h not accepted in its first cycle", op.addr));
-        accepted[op.id] = cyc;
-        if (resp == Okay) bench.model_write(op.addr, op.data, op.strb);
-        exp_b.push_back('{cycle: cyc + 1, addr: op.addr, resp: resp, data: '0, check: 0,
-                        id: op.id});
+        acc = cyc;
+        accepted[op.id] = acc;
         @(negedge clk);
         awvalid = 1'b0;
         wvalid  = 1'b0;
         awaddr  = 16'($urandom);
         wdata   = $urandom;
+        wstrb   = 4'($urandom);
+        @(posedge clk);
+        resp = op.predict ? bench.model_resp(op.addr, op.data, op.strb) : op.resp;
+        if (resp == Okay) bench.model_write(op.addr, op.data, op.strb);
+        exp_b.push_back('{cycle: acc + 2, addr: op.addr, resp: resp, data: '0, check: 0,
+                        id: op.id});
+        wr_free = acc + 3;
+        wr_engine_busy = 0;
       end
     end
   end
 
   initial begin : read_engine
     bus_op_t op;
+    int acc;
     forever begin
       @(negedge clk);
-      while (!engines_hold && rd_ops.size() != 0 && rd_ops[0].at <= cyc) begin
+      while (!engines_hold && rd_ops.size() != 0 && rd_ops[0].at <= cyc && cyc >= rd_free) begin
         op = rd_ops.pop_front();
+        rd_engine_busy = 1;
         if (op.at >= 0 && op.at != cyc)
           bench.fail($sformatf("read %h due at %0d presented late", op.addr, op.at));
-        if (op.predict) bench.model_read(op.addr, op.data, op.resp);
         araddr  = op.addr;
         arvalid = 1'b1;
         @(posedge clk);
         if (!arready) bench.fail($sformatf("read %h not accepted in its first cycle", op.addr));
-        accepted[op.id] = cyc;
-        exp_r.push_back('{cycle: cyc + 1, addr: op.addr, resp: op.resp, data: op.data,
-                        check: op.check, id: op.id});
+        acc = cyc;
+        accepted[op.id] = acc;
         @(negedge clk);
         arvalid = 1'b0;
         araddr  = 16'($urandom);
+        if (op.predict) bench.model_read(op.addr, op.data, op.resp);
+        exp_r.push_back('{cycle: acc + 2, addr: op.addr, resp: op.resp, data: op.data,
+                        check: op.check, id: op.id});
+        rd_free = acc + 3;
+        rd_engine_busy = 0;
       end
+    end
+  end
+
+  // READY RULES
+  // A channel's ready is low from the cycle after the channel is accepted up to the cycle in
+  // which the response of its access is taken, and depends on nothing else outside reset.
+  bit m_aw_busy = 0;
+  bit m_w_busy = 0;
+  bit m_ar_busy = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_aw_busy = 0;
+      m_w_busy  = 0;
+      m_ar_busy = 0;
+    end else begin
+      if (awready !== !m_aw_busy || wready !== !m_w_busy || arready !== !m_ar_busy) begin
+        bench.fail($sformatf(
+                   "awready %b wready %b arready %b, expected %b %b %b",
+                   awready,
+                   wready,
+                   arready,
+                   !m_aw_busy,
+                   !m_w_busy,
+                   !m_ar_busy
+                   ));
+      end
+      if (awvalid && awready) m_aw_busy = 1;
+      if (wvalid && wready) m_w_busy = 1;
+      if (arvalid && arready) m_ar_busy = 1;
+      if (bvalid && bready) begin
+        m_aw_busy = 0;
+        m_w_busy  = 0;
+      end
+      if (rvalid && rready) m_ar_busy = 0;
     end
   end
 
@@ -1923,7 +2006,7 @@ module tb_front_bench
         "[%s] first replay row %0d cycles after the first calibrated row (T0+%0d), density at T0+%0d",
         Name, replay_offset, replay_offset + 20, density_offset);
     $display(
-        "[%s] COMMIT_PENDING clears %0d cycles after an immediate commit, at T0+%0d after an applied one",
+        "[%s] first STATUS poll with COMMIT_PENDING clear: %0d cycles after an immediate commit, T0+%0d after an applied one",
         Name, immediate_clear, applied_clear);
     $display("[%s] %0d reset cycles with every bus channel held valid, no enable fired", Name,
              reset_held_cycles);

@@ -395,21 +395,27 @@ module tb_front_spy
     if (value !== want) fail($sformatf("%s: SPY_STATUS %h, expected %h", what, value, want));
   endtask
 
-  // Reads SPY_STATUS in every cycle from first to last and keeps the value of each. A read
-  // accepted in cycle c answers in cycle c+1.
+  // Reads SPY_STATUS so that the reads act in cycles first, first+3 and on up to last, and keeps
+  // each value by its act cycle. A read accepted in cycle c acts in c+1 and answers in c+2.
   logic [31:0] polled[int];
+
+  task automatic status_at(int act);
+    at_cycle(act - 1);
+    araddr  = SpyStatus;
+    arvalid = 1'b1;
+    @(posedge clk);
+    if (!arready || cyc != act - 1)
+      fail($sformatf("status read for cycle %0d not accepted in time", act));
+    @(negedge clk);
+    arvalid = 1'b0;
+    @(negedge clk);
+    if (rvalid !== 1'b1) fail($sformatf("status read of cycle %0d not answered", act));
+    polled[act] = rdata;
+  endtask
 
   task automatic poll_status(int first, int last);
     polled.delete();
-    at_cycle(first);
-    araddr  = SpyStatus;
-    arvalid = 1'b1;
-    for (int c = first; c <= last; c++) begin
-      @(negedge clk);
-      if (rvalid !== 1'b1) fail($sformatf("status read of cycle %0d not answered", c));
-      polled[cyc-1] = rdata;
-    end
-    arvalid = 1'b0;
+    for (int c = first; c <= last; c += 3) status_at(c);
   endtask
 
   // Waits for a status bit, polling at leisure.
@@ -524,8 +530,9 @@ module tb_front_spy
     first_valid_cycle = -1;
     write_expect(SpyCtrl, out ? ReadOut : ReadIn, Okay, accepted);
     while (packets_done == packets_before) @(negedge clk);
-    if (first_valid_cycle < 0 || first_valid_cycle > accepted + 4) begin
-      fail($sformatf("first spy word in cycle %0d, command in %0d", first_valid_cycle, accepted));
+    if (first_valid_cycle < 0 || first_valid_cycle > accepted + 5) begin
+      fail($sformatf(
+           "first spy word in cycle %0d, command accepted in %0d", first_valid_cycle, accepted));
     end
     if (packet.size() != want.size()) begin
       fail($sformatf(
@@ -559,17 +566,17 @@ module tb_front_spy
     end
   endtask
 
-  // Sends a SPY_CTRL command that must be accepted in cycle at.
+  // Sends a SPY_CTRL command that must act in cycle at, so it is accepted in the cycle before.
   task automatic command_at(int at, logic [31:0] data);
-    at_cycle(at);
+    at_cycle(at - 1);
     awaddr  = SpyCtrl;
     wdata   = data;
     wstrb   = 4'h1;
     awvalid = 1'b1;
     wvalid  = 1'b1;
     @(posedge clk);
-    if (!(awready && wready) || cyc != at)
-      fail($sformatf("command %h not accepted in its cycle", data));
+    if (!(awready && wready) || cyc != at - 1)
+      fail($sformatf("command %h not accepted in the cycle before %0d", data, at));
     @(negedge clk);
     awvalid = 1'b0;
     wvalid  = 1'b0;
@@ -600,8 +607,10 @@ module tb_front_spy
   int captures = 0;
   int drops = 0;
 
-  // Full capture of the slot after an arm in cycle at, with status timing, refusals and reads.
-  task automatic capture_and_read(int at, logic [31:0] match, bit timing, int mode);
+  // Full capture of the slot after an arm acting in cycle at, with refusals and reads. With timing
+  // 1 or 2 the status edges are polled from the cycle before (1) or of (2) each edge, so two
+  // captures together see both sides of every edge.
+  task automatic capture_and_read(int at, logic [31:0] match, int timing, int mode);
     int i;
     int t;
     logic [31:0] v;
@@ -610,28 +619,34 @@ module tb_front_spy
     i = spy_slot(at, match);
     if (i < 0) fail("scenario has no spy slot");
     t = slots[i].t0;
-    if (timing) begin
-      poll_status(t, t + 2);
-      if (polled[t+1][StTriggered] !== 1'b0 || polled[t+2][StTriggered] !== 1'b1)
-        fail($sformatf("TRIGGERED not set at T0+2, T0 %0d", t));
-      if (polled[t][StArmed] !== 1'b1) fail("ARMED clear while waiting");
+    if (timing != 0) begin
+      poll_status(t + timing, t + timing + 3);
+      foreach (polled[c]) begin
+        if (polled[c][StTriggered] !== (c >= t + 2))
+          fail($sformatf("TRIGGERED %0d in cycle T0+%0d", polled[c][StTriggered], c - t));
+        if (polled[c][StArmed] !== 1'b1) fail("ARMED clear while waiting");
+      end
     end
-    at_cycle(t + 3);
+    if (cyc < t + 3) at_cycle(t + 3);
     expect_event(i);
     command(ReadIn, Slverr);
-    if (timing) begin
-      poll_status(t + 89, t + 92);
-      if (polled[t+90][StInCaptured] !== 1'b0 || polled[t+91][StInCaptured] !== 1'b1)
-        fail($sformatf("IN_CAPTURED not set at T0+91, T0 %0d", t));
-    end else begin
-      at_cycle(t + 92);
+    if (timing != 0) begin
+      poll_status(t + 89 + timing, t + 92 + timing);
+      foreach (polled[c]) begin
+        if (polled[c][StInCaptured] !== (c >= t + 91))
+          fail($sformatf("IN_CAPTURED %0d in cycle T0+%0d", polled[c][StInCaptured], c - t));
+      end
     end
+    at_cycle(t + 95);
     if (slots[i].dropped) begin
       // the report of the spy event comes at T0+L here
-      poll_status(t + Lat - 1, t + Lat + 2);
-      if (polled[t+Lat][StOutDropped] !== 1'b0 || polled[t+Lat+1][StOutDropped] !== 1'b1 ||
-          polled[t+Lat+1][StArmed] !== 1'b0)
-        fail($sformatf("OUT_DROPPED not set at T0+L+1, T0 %0d", t));
+      if (timing == 0) fail("scenario error, dropped spy frame without status timing");
+      poll_status(t + Lat - 1 + timing, t + Lat + 2 + timing);
+      foreach (polled[c]) begin
+        if (polled[c][StOutDropped] !== (c >= t + Lat + 1) ||
+            polled[c][StArmed] !== (c < t + Lat + 1))
+          fail($sformatf("SPY_STATUS %h in cycle T0+L+%0d", polled[c], c - t - Lat));
+      end
       expect_status(32'h14, "dropped frame");
       command(ReadOut, Slverr);
       command(Disarm, Okay);
@@ -672,45 +687,58 @@ module tb_front_spy
     ready_mode = 0;
   endtask
 
-  // READING runs from the cycle after the command to the cycle of the last transfer.
-  task automatic reading_window();
+  // READING runs from the cycle after the command's act cycle to the cycle of the last transfer.
+  // SPY_STATUS is read in every third cycle from the act cycle plus phase, and the runs record
+  // which of the four edge cycles they saw: the act cycle, the next, the last transfer, the next.
+  int reading_edges = 0;
+
+  task automatic reading_window(int phase, int mode);
     int c0;
+    int a;
     int packets_before;
-    ready_mode = 1;
+    ready_mode = mode;
     packets_before = packets_done;
-    c0 = cyc + 2;
-    at_cycle(c0);
-    awaddr  = SpyCtrl;
-    wdata   = ReadOut;
-    wstrb   = 4'h1;
-    awvalid = 1'b1;
-    wvalid  = 1'b1;
-    araddr  = SpyStatus;
-    arvalid = 1'b1;
-    @(negedge clk);
-    if (bvalid !== 1'b1 || bresp !== Okay) fail("READ_OUT not accepted at once");
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
     polled.delete();
-    polled[c0] = rdata;
-    while (packets_done == packets_before || cyc <= last_transfer + 2) begin
-      @(negedge clk);
-      polled[cyc-1] = rdata;
-    end
-    arvalid = 1'b0;
-    @(negedge clk);
-    if (polled[c0][StReading] !== 1'b0) fail("READING set in the cycle of its command");
-    for (int c = c0 + 1; c <= last_transfer + 2; c++) begin
-      if (polled[c][StReading] !== (c <= last_transfer)) begin
+    c0 = cyc + 3;
+    fork
+      begin
+        at_cycle(c0 - 1);
+        awaddr  = SpyCtrl;
+        wdata   = ReadOut;
+        wstrb   = 4'h1;
+        awvalid = 1'b1;
+        wvalid  = 1'b1;
+        @(posedge clk);
+        if (!(awready && wready)) fail("READ_OUT not accepted at once");
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        while (!bvalid) @(negedge clk);
+        if (bresp !== Okay) fail("READ_OUT refused");
+      end
+      begin
+        a = c0 + phase;
+        do begin
+          status_at(a);
+          a += 3;
+        end while (packets_done == packets_before || a <= last_transfer + 2);
+      end
+    join
+    foreach (polled[c]) begin
+      if (polled[c][StReading] !== (c > c0 && c <= last_transfer)) begin
         fail($sformatf(
-             "READING is %0d in cycle %0d, command in %0d, last word in %0d",
+             "READING is %0d in cycle %0d, command acting in %0d, last word in %0d",
              polled[c][StReading],
              c,
              c0,
              last_transfer
              ));
       end
-      if (c <= last_transfer && polled[c][StReadSel] !== 1'b1) fail("READ_SEL clear");
+      if (c > c0 && c <= last_transfer && polled[c][StReadSel] !== 1'b1) fail("READ_SEL clear");
+      if (c == c0) reading_edges |= 1;
+      if (c == c0 + 1) reading_edges |= 2;
+      if (c == last_transfer) reading_edges |= 4;
+      if (c == last_transfer + 1) reading_edges |= 8;
     end
     ready_mode = 0;
   endtask
@@ -741,7 +769,10 @@ module tb_front_spy
     capture_and_read(FirstT0 + 40, 32'h0, 1, 1);
     i = spy_slot(FirstT0 + 40, 32'h0);
     busy_readout(i);
-    reading_window();
+    for (int phase = 0; phase < 3; phase++) reading_window(phase, 0);
+    if (reading_edges != 4'hF)
+      fail($sformatf("READING edges seen %b of 1111 with the stream always ready", reading_edges));
+    reading_window(0, 1);
 
     // arm in the T0 cycle takes the next slot, arm one cycle earlier takes this one
     t = next_t0 + Period;
@@ -763,11 +794,15 @@ module tb_front_spy
     capture_and_read(t, v, 0, 1);
     if (slots[spy_slot(t, v)].t0 != slots[i].t0 + 3 * Period) fail("crossing ID match missed");
 
-    // frame dropped by the output FIFO
+    // frame dropped by the output FIFO, twice for both sides of the status edges
     plan_until(cyc + Period);
     t = next_t0;
     plan_drop[t] = 1;
-    capture_and_read(t - 50, 32'h0, 1, 0);
+    capture_and_read(t - 50, 32'h0, 2, 0);
+    plan_until(cyc + Period);
+    t = next_t0;
+    plan_drop[t] = 1;
+    capture_and_read(t - 50, 32'h0, 1, 1);
 
     // The spy frame waits behind a stalled stream while the next frame is dropped. Only that
     // frame is lost, and the spy frame is captured once the stream moves again.
