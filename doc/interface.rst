@@ -472,10 +472,10 @@ AXI4-Lite rules
   is valid from the cycle after the act cycle, two cycles after acceptance, and is held stable
   until ``bready`` (``rready``) takes it.
 
-  ``awready``, ``wready`` and ``arready`` depend on no input in the same cycle. An idle slave
-  holds all three high, so an access presented to it is accepted in its first cycle. A channel's
-  ready is low from the cycle after the channel is accepted up to and including the cycle in
-  which the response of its access is taken, and high again in the next cycle. Once ``AWVALID`` or
+  Outside reset, ``awready``, ``wready`` and ``arready`` depend on no input in the same cycle. An
+  idle slave holds all three high, so an access presented to it is accepted in its first cycle.
+  A channel's ready is low from the cycle after the channel is accepted up to and including the
+  cycle in which the response of its access is taken, and high again in the next cycle. Once ``AWVALID`` or
   ``WVALID`` has been accepted alone, that channel's ready stays low and the other channel's ready
   stays high until the other is accepted, however many cycles apart the two come. One write and
   one read may be outstanding at a time. The next write is accepted at the earliest in the cycle
