@@ -473,14 +473,14 @@ AXI4-Lite rules
   until ``bready`` (``rready``) takes it.
 
   Outside reset, ``awready``, ``wready`` and ``arready`` depend on no input in the same cycle. An
-  idle slave holds all three high, so an access presented to it is accepted in its first cycle.
-  A channel's ready is low from the cycle after the channel is accepted up to and including the
-  cycle in which the response of its access is taken, and high again in the next cycle. Once ``AWVALID`` or
-  ``WVALID`` has been accepted alone, that channel's ready stays low and the other channel's ready
-  stays high until the other is accepted, however many cycles apart the two come. One write and
-  one read may be outstanding at a time. The next write is accepted at the earliest in the cycle
-  after the previous write response is taken, and the next read likewise. The write and read
-  sides do not wait for each other.
+  idle slave holds all three high, so an access presented to it is accepted in its first cycle. A
+  channel's ready is low from the cycle after the channel is accepted up to and including the cycle
+  in which the response of its access is taken, and high again in the next cycle. Once ``AWVALID``
+  or ``WVALID`` has been accepted alone, that channel's ready stays low and the other channel's
+  ready stays high until the other is accepted, however many cycles apart the two come. One write
+  and one read may be outstanding at a time. The next write is accepted at the earliest in the cycle
+  after the previous write response is taken, and the next read likewise. The write and read sides
+  do not wait for each other.
 
   When a write and a read are accepted in the same cycle, they act in the same cycle, so the read
   returns the value before the write, at the write's address or at any other address whose value
