@@ -472,15 +472,15 @@ AXI4-Lite rules
   is valid from the cycle after the act cycle, two cycles after acceptance, and is held stable
   until ``bready`` (``rready``) takes it.
 
-  Outside reset, ``awready``, ``wready`` and ``arready`` depend on no input in the same cycle. An
-  idle slave holds all three high, so an access presented to it is accepted in its first cycle. A
-  channel's ready is low from the cycle after the channel is accepted up to and including the cycle
-  in which the response of its access is taken, and high again in the next cycle. Once ``AWVALID``
-  or ``WVALID`` has been accepted alone, that channel's ready stays low and the other channel's
-  ready stays high until the other is accepted, however many cycles apart the two come. One write
-  and one read may be outstanding at a time. The next write is accepted at the earliest in the cycle
-  after the previous write response is taken, and the next read likewise. The write and read sides
-  do not wait for each other.
+  Outside reset, ``awready``, ``wready`` and ``arready`` depend on no input in the same cycle. From
+  the second cycle after the internal reset ends, an idle slave holds all three high, so an access
+  presented to it is accepted in its first cycle. A channel's ready is low from the cycle after the
+  channel is accepted up to and including the cycle in which the response of its access is taken,
+  and high again in the next cycle. Once ``AWVALID`` or ``WVALID`` has been accepted alone, that
+  channel's ready stays low and the other channel's ready stays high until the other is accepted,
+  however many cycles apart the two come. One write and one read may be outstanding at a time. The
+  next write is accepted at the earliest in the cycle after the previous write response is taken,
+  and the next read likewise. The write and read sides do not wait for each other.
 
   When a write and a read are accepted in the same cycle, they act in the same cycle, so the read
   returns the value before the write, at the write's address or at any other address whose value
@@ -495,10 +495,11 @@ Reset
   shadow and active calibration tables to identity (gain ``0x100``, offset 0) and unmasks every
   tower. While the internal reset is asserted (``rst_n`` low and two cycles after it rises) no port
   accepts a transfer. ``awready``, ``wready``, ``arready``, ``out_tvalid_o`` and ``spy_tvalid_o``
-  are low, and lane words are ignored. An access presented in the first cycle after the internal
-  reset ends is accepted in that cycle and completes normally. After reset the ingest must lock
-  again before any frame is produced. The spy comes out of reset disarmed, with no buffer captured
-  and no readout running (Spy section).
+  are low, and lane words are ignored. ``awready``, ``wready`` and ``arready`` are also low in the
+  first cycle after the internal reset ends, so an access presented in that cycle is accepted in the
+  next cycle and completes normally. After reset the ingest must lock again before any frame is
+  produced. The spy comes out of reset disarmed, with no buffer captured and no readout running (Spy
+  section).
 
   Reset does not wait for a transfer to finish. The output FIFO is emptied, so a frame that is
   being sent ends without ``TLAST`` after the last beat transferred before ``rst_n`` fell, and the
@@ -1062,7 +1063,7 @@ Meeting requests
 Reset
   Reset disarms the spy, clears every ``SPY_STATUS`` bit and ``SPY_EVENT``, and ends a readout. A
   packet under way is cut like an output frame, with no further word and no ``spy_tlast_o``.
-  ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command accepted
+  ``SPY_MATCH`` returns to zero. The buffers keep no readable contents, so a READ command presented
   in the first cycle after the internal reset ends answers ``SLVERR``. ``spy_tvalid_o`` is low while
   the internal reset is asserted and in the first cycle after it.
 
