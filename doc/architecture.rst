@@ -775,8 +775,18 @@ next cycle. We stage the port for two reasons.
   to the cycle in which the response is taken, so a write or a read occupies its side of the port
   for at least three cycles.
 
-The read data of a table word still passes one multiplexer from ``cct_calib`` to ``rdata``, but
-it starts at the table's read flop.
+Some consequences of the stage:
+
+* A write and a read accepted in the same cycle both act in the next cycle, so the read returns
+  the value before the write.
+* ``cct_calib`` loads the table word of a read only in the read's act cycle and holds it until
+  the next table read, which cannot come before the response is taken. ``rdata`` therefore stays
+  stable while a response waits. The word passes one multiplexer to ``rdata``, starting at the
+  table's read flop.
+* Shadow writes and commits are refused while COMMIT_PENDING is set, decided from the state of
+  the act cycle.
+* An access accepted but not yet acted when ``rst_n`` falls is dropped with no response, because
+  the stage valid bits take the asynchronous reset.
 
 Spy
 ---
@@ -806,21 +816,11 @@ Reset
 -----
 
 ``rst_n`` is released through a two-flop synchronizer (``cct_rst_sync``), and every unit takes the
-synchronized reset as the asynchronous reset of its flops and nowhere else, with one exception. The
-register block holds ``awready``, ``wready`` and ``arready`` low in reset, so those three gates
-need the reset as a logic term. Before layout the synchronized reset is one unbuffered net of tens
-of thousands of loads, and a gate on it takes the slew of that net.
+synchronized reset as the asynchronous reset of its flops and nowhere else. Before layout the
+synchronized reset is one unbuffered net of tens of thousands of loads, so a gate with the reset
+as a logic input would take the slew of that net.
 
-We therefore give the synchronizer a second copy of its last stage (``rst_gate_no``), which takes
-the same D and the same asynchronous reset and so releases in the same cycle. It drives only the
-three ready gates, through the ``rst_gate_ni`` input of ``cct_csr_spy``, and the whole-design
-timing script times its paths as data while it leaves the rest of the synchronizer to layout. Both
-flops carry a keep attribute, because Yosys merges two flops with the same inputs. The ports
-behave as before in every cycle.
-
-* The copy samples the first stage, as the last stage does. If the first stage had not settled
-  by the next edge, the two could release one cycle apart and a transfer could be accepted while
-  the block is still in reset. This is the same metastable event that the second stage is there
-  to make unlikely.
-* A library synchronizer cell swapped in for ``cct_rst_sync`` must leave the first stage reachable
-  for the copy.
+The register block holds ``awready``, ``wready`` and ``arready`` low in reset without such a gate.
+Its readies are a function of flops only, and one of them (``open_q``) is cleared by the reset and
+set at the first edge after the release. The readies are therefore low in reset and in the first
+cycle after it, and an access presented in that cycle is accepted in the next.

@@ -1067,13 +1067,11 @@ if any fails. It does not start the whole synthesis, and a missing or stale netl
 ``dv/gate/reset_check.py`` runs a netlist in ``dv/gate/gate_reset_tb.v`` in Icarus on the platform's
 models, with flops and macro words starting at X. ``rst_n`` falls 0.5 ns after the start, stays low
 for 8 rising edges of a 2.5 ns clock and rises at a falling edge, and inputs are held at 0 except
-the ready inputs and ``rst_gate_ni`` of ``cct_csr_spy``, which ``dv/gate/units.txt`` holds high.
-``rst_gate_ni`` is high so that the readies show the state of the register block and not a constant.
-From the first rising edge after the release, the control outputs listed there are sampled at each
-falling edge, and one X or Z bit fails. An output written ``name@valid`` is checked only while its
-valid is 1, which we use for flags and tag fields without reset. ``TLAST`` and the AXI responses are
-checked in each cycle. Inputs are idle in ``gate-small-units``, which makes that check weaker than
-the one on the whole netlist.
+the ready inputs, which ``dv/gate/units.txt`` holds high. From the first rising edge after the
+release, the control outputs listed there are sampled at each falling edge, and one X or Z bit
+fails. An output written ``name@valid`` is checked only while its valid is 1, which we use for flags
+and tag fields without reset. ``TLAST`` and the AXI responses are checked in each cycle. Inputs are
+idle in ``gate-small-units``, which makes that check weaker than the one on the whole netlist.
 
 The ``fakeregfile`` macros use our model ``dv/gate/gate_regfile.v``, one wrapper per size from the
 Liberty pin list, because the platform's model does not compile in Icarus and would OR write data

@@ -7,7 +7,6 @@ module cct_csr_spy
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic rst_gate_ni, // copy of rst_ni that gates the register readies
 
     // Registers
     input  logic [15:0] s_axil_awaddr_i,
@@ -124,7 +123,6 @@ module cct_csr_spy
   ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .rst_gate_ni         (rst_gate_ni),
       .s_axil_awaddr_i     (s_axil_awaddr_i),
       .s_axil_awvalid_i    (s_axil_awvalid_i),
       .s_axil_awready_o    (s_axil_awready_o),

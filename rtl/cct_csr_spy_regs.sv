@@ -17,7 +17,6 @@ module cct_csr_spy_regs
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic rst_gate_ni, // copy of rst_ni for the readies, timed as data
 
     input  logic [15:0] s_axil_awaddr_i,
     input  logic        s_axil_awvalid_i,
@@ -236,6 +235,7 @@ module cct_csr_spy_regs
   // Each channel handshake loads its half of the write stage, and the write acts from the stage
   // in the next cycle. The readies are taken from flops only, because AXI allows no path from an
   // input to an output of the interface.
+  logic                          open_q;  // out of reset since an edge
   logic                          aw_held_q;
   logic                          w_held_q;
   logic                          wr_act_q;
@@ -263,11 +263,11 @@ module cct_csr_spy_regs
   logic                          spy_refused;
 
   // Every fire term is taken from a ready that is low in reset, so no write, command or table
-  // enable fires in reset even when the master holds its valids. The readies take the reset from
-  // rst_gate_ni, because rst_ni is the whole reset tree and is not timed as data.
+  // enable fires in reset even when the master holds its valids. The readies open one edge after
+  // the reset ends, from open_q, so that no gate uses the reset tree as logic.
   assign wr_busy = wr_act_q || bvalid_q;
-  assign aw_ready = rst_gate_ni && !aw_held_q && !wr_busy;
-  assign w_ready = rst_gate_ni && !w_held_q && !wr_busy;
+  assign aw_ready = open_q && !aw_held_q && !wr_busy;
+  assign w_ready = open_q && !w_held_q && !wr_busy;
   assign s_axil_awready_o = aw_ready;
   assign s_axil_wready_o = w_ready;
   assign aw_fire = s_axil_awvalid_i && aw_ready;
@@ -276,10 +276,12 @@ module cct_csr_spy_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_q    <= 1'b0;
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
       wr_act_q  <= 1'b0;
     end else begin
+      open_q    <= 1'b1;
       aw_held_q <= (aw_held_q || aw_fire) && !wr_fire;
       w_held_q  <= (w_held_q || w_fire) && !wr_fire;
       wr_act_q  <= wr_fire;
@@ -474,7 +476,7 @@ module cct_csr_spy_regs
   logic     [               1:0] rresp_q;
   logic                          rd_table_q;
 
-  assign s_axil_arready_o = rst_gate_ni && !rd_act_q && !rvalid_q;
+  assign s_axil_arready_o = open_q && !rd_act_q && !rvalid_q;
   assign ar_fire = s_axil_arvalid_i && s_axil_arready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,6 +568,9 @@ module cct_csr_spy_regs
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !s_axil_awready_o && !s_axil_wready_o &&
                    !s_axil_arready_o)
   else $error("transfer accepted during reset");
+  assert property (@(posedge clk_i) !rst_ni ##1 rst_ni |-> !s_axil_awready_o && !s_axil_wready_o &&
+                   !s_axil_arready_o)
+  else $error("transfer accepted in the first cycle after reset");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable(
@@ -594,13 +599,13 @@ module cct_csr_spy_regs
       (rd_act_q || s_axil_rvalid_o) |-> !s_axil_arready_o)
   else $error("arready high while its read is under way");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rst_gate_ni && !aw_held_q && !wr_act_q && !s_axil_bvalid_o |-> s_axil_awready_o)
+      open_q && !aw_held_q && !wr_act_q && !s_axil_bvalid_o |-> s_axil_awready_o)
   else $error("awready low on an idle write port");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rst_gate_ni && !w_held_q && !wr_act_q && !s_axil_bvalid_o |-> s_axil_wready_o)
+      open_q && !w_held_q && !wr_act_q && !s_axil_bvalid_o |-> s_axil_wready_o)
   else $error("wready low on an idle write port");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rst_gate_ni && !rd_act_q && !s_axil_rvalid_o |-> s_axil_arready_o)
+      open_q && !rd_act_q && !s_axil_rvalid_o |-> s_axil_arready_o)
   else $error("arready low on an idle read port");
 
   // Acceptance, act cycle, response

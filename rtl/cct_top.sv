@@ -95,13 +95,11 @@ module cct_top
 
   // RESET
   logic rst_sync_n;
-  logic rst_gate_n;  // rst_sync_n for the register readies only
 
   cct_rst_sync u_rst_sync (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .rst_no     (rst_sync_n),
-      .rst_gate_no(rst_gate_n)
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
   );
 
   // REGISTER UNIT SIGNALS
@@ -192,7 +190,6 @@ module cct_top
   ) u_csr_spy (
       .clk_i               (clk),
       .rst_ni              (rst_sync_n),
-      .rst_gate_ni         (rst_gate_n),
       .s_axil_awaddr_i     (s_axil_awaddr),
       .s_axil_awvalid_i    (s_axil_awvalid),
       .s_axil_awready_o    (s_axil_awready),

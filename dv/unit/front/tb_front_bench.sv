@@ -135,7 +135,6 @@ module tb_front_bench
   ) u_csr_spy (
       .clk_i               (clk),
       .rst_ni              (rst_n),
-      .rst_gate_ni         (rst_n),
       .s_axil_awaddr_i     (awaddr),
       .s_axil_awvalid_i    (awvalid),
       .s_axil_awready_o    (awready),
@@ -1013,10 +1012,12 @@ module tb_front_bench
       #1 rst_n = 1'b0;
       idle(4);
 
-      // first cycle after reset
-      rd(RegId, cyc + 1);
+      // second cycle after reset, the first with the readies high
       idle(1);
-      rst_n = 1'b1;
+      rst_n   = 1'b1;
+      wr_free = cyc + 1;
+      rd_free = cyc + 1;
+      rd(RegId, cyc + 1);
       rd(RegBuild);
       rd(RegCtrl);
       rd(RegStatus);
@@ -1520,9 +1521,11 @@ module tb_front_bench
       locked = 1'b0;
       idle(3);
       model_reset();
-      rd(RegStatus, cyc + 1);
       idle(1);
-      rst_n = 1'b1;
+      rst_n   = 1'b1;
+      wr_free = cyc + 1;
+      rd_free = cyc + 1;
+      rd(RegStatus, cyc + 1);
       rd(RegLaneEnable);
       for (int i = 0; i < 7; i++) rd(reg_setting(i));
       read_counters();
@@ -1544,8 +1547,8 @@ module tb_front_bench
 
     // Reset with AWVALID, WVALID and ARVALID held, on a table word, CTRL with every command,
     // SPY_CTRL with ARM, a mask word and a setting in turn. The table write and read still
-    // presented at the release must be accepted in the first cycle after reset and act in the
-    // next.
+    // presented at the release must be accepted in the second cycle after reset and act in the
+    // third.
     task phase_reset_held_bus();
       logic [15:0] cal_addr;
       logic [31:0] cal_word;
@@ -1578,15 +1581,19 @@ module tb_front_bench
         reset_held_cycles++;
       end
 
-      // first cycle after reset
+      // first cycle after reset, with the readies still low
       rst_n = 1'b1;
-      exp_b.push_back('{cycle: cyc + 2, addr: cal_addr, resp: Okay, data: '0, check: 0, id: -1
+      exp_b.push_back('{cycle: cyc + 3, addr: cal_addr, resp: Okay, data: '0, check: 0, id: -1
                       });
-      exp_r.push_back('{cycle: cyc + 2, addr: cal_addr, resp: Okay, data: 32'h100, check: 1,
+      exp_r.push_back('{cycle: cyc + 3, addr: cal_addr, resp: Okay, data: 32'h100, check: 1,
                       id: -1});
       @(posedge clk);
+      if (awready || wready || arready) fail("access accepted in the first cycle after reset");
+      if (tbl_wr_en || tbl_rd_en) fail("table write or read passed on in the first cycle");
+      @(negedge clk);
+      @(posedge clk);
       if (!(awready && wready && arready))
-        fail("access after reset not accepted in its first cycle");
+        fail("access after reset not accepted in the second cycle");
       if (tbl_wr_en || tbl_rd_en) fail("table write or read passed on in its acceptance cycle");
       @(negedge clk);
       awvalid = 1'b0;
@@ -1716,29 +1723,34 @@ module tb_front_bench
   end
 
   // READY RULES
-  // A channel's ready is low from the cycle after the channel is accepted up to the cycle in
-  // which the response of its access is taken, and depends on nothing else outside reset.
+  // A channel's ready is low in the first cycle after reset and from the cycle after the channel
+  // is accepted up to the cycle in which the response of its access is taken, and depends on
+  // nothing else.
+  bit m_open = 0;  // out of reset since an edge
   bit m_aw_busy = 0;
   bit m_w_busy = 0;
   bit m_ar_busy = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      m_open    = 0;
       m_aw_busy = 0;
       m_w_busy  = 0;
       m_ar_busy = 0;
     end else begin
-      if (awready !== !m_aw_busy || wready !== !m_w_busy || arready !== !m_ar_busy) begin
+      if (awready !== (m_open && !m_aw_busy) || wready !== (m_open && !m_w_busy) ||
+          arready !== (m_open && !m_ar_busy)) begin
         bench.fail($sformatf(
                    "awready %b wready %b arready %b, expected %b %b %b",
                    awready,
                    wready,
                    arready,
-                   !m_aw_busy,
-                   !m_w_busy,
-                   !m_ar_busy
+                   m_open && !m_aw_busy,
+                   m_open && !m_w_busy,
+                   m_open && !m_ar_busy
                    ));
       end
+      m_open = 1;
       if (awvalid && awready) m_aw_busy = 1;
       if (wvalid && wready) m_w_busy = 1;
       if (arvalid && arready) m_ar_busy = 1;

@@ -93,7 +93,6 @@ module tb_front_spy
   ) u_csr_spy (
       .clk_i               (clk),
       .rst_ni              (rst_n),
-      .rst_gate_ni         (rst_n),
       .s_axil_awaddr_i     (awaddr),
       .s_axil_awvalid_i    (awvalid),
       .s_axil_awready_o    (awready),

@@ -106,9 +106,9 @@ scripts of this commit.
 kept units below it as black boxes, tiles each RAM over 4,096 bits onto `fakeregfile` macros and
 times the joined netlist in OpenSTA. Timing is pre-layout at the ASAP7 RVT slow corner, at 2.5 ns
 on data pins, with paths from the reset synchronizer left to layout because the reset is one
-unbuffered net until layout builds its tree. The copy of the synchronizer's last stage that feeds
-the register readies is timed as data. The figures below are from the RTL before that copy, with no
-layout beside them, and neither build has been synthesized with it.
+unbuffered net until layout builds its tree. The figures below are from the RTL before the
+register port was staged and its readies taken from flops (architecture notes, Register port), with
+no layout beside them, and neither build has been synthesized since.
 
 | build | cells | flops | macros | worst setup slack | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -147,12 +147,10 @@ the unit's endpoints.
   active registers of `cct_csr_spy`. The worst path starts at `aw_held_q` of the register block
   and passes the AND gate of `aw_ready`, whose other input is the synchronized reset. OpenSTA
   gives that gate the slew of the unbuffered reset net (13.3 ns), so the buffer behind it takes
-  1,735 ps. The register block is the only unit that uses the reset as logic, to hold its
-  readies low in reset. These gates now take the reset from a copy of the synchronizer's last
-  stage that drives nothing else and is timed as data (architecture notes, Reset). Whether the
-  large build then meets the period is not known until `make synth-large` runs on it. In
-  `make synth-unit UNIT=cct_csr_spy` the unit's reset input now drives only flop reset and set
-  pins, and the three ready gates take the copy's input.
+  1,735 ps. The register block was the only unit that used the reset as logic, to hold its
+  readies low in reset. Its readies now come from flops only, and no gate takes the reset
+  (architecture notes, Reset). Whether the large build then meets the period is not known until
+  `make synth-large` runs on it.
 - The small build had the same three gates on the reset and met the period, with +829 ps on the
   calibration tables.
 - Most of the large build's Yosys time is the `cct_queue` glue, whose part took 67 minutes, 53 of
@@ -232,7 +230,8 @@ seed tie rule at the phi seam or the reset gating of the register block's enable
 `gate-self`, `gate-units` and `gate-small-units` ran in one run beside `.ci/run` on the RTL before
 the gate copy of the synchronized reset. The copy changes only the top-level glue and the ports of
 `cct_csr_spy`, whose `gate-units` check we ran again on it. The `csr_spy` part of
-`gate-small-units` has not been run with the copy.
+`gate-small-units` has not been run with the copy. The copy has since been removed and the
+register port staged, and no gate-level check has run on that RTL.
 
 | netlist | check | result | make target |
 | --- | --- | --- | --- |
@@ -255,8 +254,8 @@ the gate copy of the synchronized reset. The copy changes only the top-level glu
   routing at 12.3 GB, beside `.ci/run` and another layout.
   `cct_queue_frame`, `cct_csr_spy` and `cct_props_final` have not been run, because a unit takes
   about 40 minutes and up to 12.7 GB on four cores and only two fit the memory at a time. The layouts ran
-  on the RTL before the gate copy of the synchronized reset, which changes none of the laid-out
-  units.
+  on the RTL before the gate copy of the synchronized reset and the staged register port, which
+  change none of the laid-out units.
 - `make gate` has not been run on this RTL as one target. The whole-netlist checks
   (`make gate-small`, `make gate-top`) need the machine's memory to themselves and did not run
   beside this RTL's whole-design synthesis, and `make gate-top-units` has not finished on this RTL
@@ -282,11 +281,6 @@ the gate copy of the synchronized reset. The copy changes only the top-level glu
   The component-level remedy described there is not built.
 - Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
   because the shares carry four fraction bits.
-- The gate copy of the synchronized reset and the synchronizer's last stage both sample the stage
-  before, so a metastable release can raise the register readies one cycle before the register
-  block leaves reset, and a write taken in that cycle gets no response (architecture notes,
-  Reset). No unit test drives the copy out of step with the reset, and the reset-time assertions
-  no longer check the first edge of a reset.
 - The model refuses a `CTRL.SNAPSHOT` taken at T0+89 or T0+90 of a slot with lane errors, and no
   case snapshots in those cycles, although the interface specification defines the result (Skew).
   The verification notes still call it unspecified. The model and testbench also refuse a split
