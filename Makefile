@@ -38,7 +38,8 @@ endif
 .PHONY: $(addprefix unit-bin-,$(UNITS))
 
 help:
-	@echo "targets: lint elab test mutants formal coverage synth synth-unit UNIT=<module> [PERIOD=2500] tables format-check clean"
+	@echo "targets: lint elab test mutants formal coverage synth synth-unit UNIT=<module> [PERIOD=2500]"
+	@echo "  sta-ports UNIT=<module> SIZE=large|small [PORTS=<patterns>] tables format-check clean"
 
 # GENERATED TABLES
 tables:
@@ -174,6 +175,30 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [PERIOD=2500]" >&2; exit 1; }
 	SYNTH_PARAMS="$(SYNTH_PARAMS)" syn/synth_unit.sh $(UNIT) $(PERIOD) $(BUILD)/synth/$(UNIT) \
 	  $(SYNTH_BASE) $(filter-out $(SYNTH_BASE),$(wildcard rtl/$(UNIT)*.sv)) $(SYNTH_FILES)
+
+# PORT TIMING OF ONE UNIT
+# The unit is mapped at the Cfg of a build, with its RAMs as flops as in synth-unit, and timed
+# with the layout SDC at both corners. The netlist is remade only when the RTL changes. PORTS
+# lists port name patterns that get rows of their own.
+SIZE ?= large
+PORTS ?=
+STA_SIZES := large small
+STA_CFG_large := Cfg=cct_pkg::CfgLarge
+STA_CFG_small := Cfg=cct_pkg::CfgSmall
+STA_PORTS_DIR := $(BUILD)/sta_ports
+
+.PHONY: sta-ports
+
+$(STA_PORTS_DIR)/%/netlist.v: $(wildcard rtl/*.sv) syn/synth_unit.sh
+	@[[ " $(STA_SIZES) " == *" $(*F) "* ]] || { echo "sta-ports: SIZE is large or small" >&2; exit 1; }
+	SYNTH_STA=0 SYNTH_PARAMS="$(STA_CFG_$(*F)) $(SYNTH_PARAMS)" syn/synth_unit.sh $(*D) $(PERIOD) $(@D) \
+	  $(SYNTH_BASE) $(filter-out $(SYNTH_BASE),$(wildcard rtl/$(*D)*.sv)) $(SYNTH_FILES)
+
+sta-ports:
+	@test -n "$(UNIT)" || { echo "usage: make sta-ports UNIT=<module> SIZE=large|small" >&2; exit 1; }
+	@[[ " $(STA_SIZES) " == *" $(SIZE) "* ]] || { echo "sta-ports: SIZE is large or small" >&2; exit 1; }
+	$(MAKE) --no-print-directory $(STA_PORTS_DIR)/$(UNIT)/$(SIZE)/netlist.v
+	PORTS="$(PORTS)" syn/sta_ports.sh $(UNIT) $(SIZE) $(STA_PORTS_DIR)/$(UNIT)/$(SIZE)
 
 # WHOLE-DESIGN SYNTHESIS
 # Both builds run one after the other to bound memory. Each build writes its summary; the target

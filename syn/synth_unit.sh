@@ -85,6 +85,7 @@ ${read_libs}read_slang -D SYNTHESIS --top $top$param_args ${files[*]}
 hierarchy -check -top $top
 synth -top $top -flatten
 check -nolatches -assert
+rename -wire t:\$_*DFF*
 dfflibmap $seq_dont_use -liberty $seq_lib
 abc -D $period -constr $out/abc.constr $logic_dont_use $logic_lib_args
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
@@ -103,6 +104,13 @@ if ! yosys -q -l "$out/yosys.log" -s "$out/synth.ys" >/dev/null; then
 fi
 
 # TIMING
+# SYNTH_STA=0 stops after the netlist, for callers that time it with their own constraints.
+if [ "${SYNTH_STA:-1}" = 0 ]; then
+  cat "$out/area.rpt"
+  grep -q "Chip area" "$out/area.rpt" || { echo "synth-unit: area report missing" >&2; exit 1; }
+  echo "synth-unit: $top mapped, not timed"
+  exit 0
+fi
 echo "synth-unit: OpenSTA at $period ps"
 if ! LIBS="${libs[*]}" NETLIST=$out/netlist.v TOP=$top PERIOD=$period \
   sta -no_init -no_splash -exit "$(dirname "$0")/sta.tcl" >"$out/timing.rpt" 2>&1; then
