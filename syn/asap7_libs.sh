@@ -1,5 +1,5 @@
 # Sourced by the synthesis scripts. Sets libs (slow-corner RVT cells, sequential first),
-# seq_lib, logic_libs and macro_libs.
+# seq_lib, logic_libs, fast_libs (fast-corner RVT cells) and macro_libs.
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 lib_names=(
@@ -32,6 +32,14 @@ for name in "${lib_names[@]}"; do
 done
 seq_lib=${libs[0]}
 logic_libs=("${libs[@]:1}")
+
+# OpenSTA reads the fast corner gzipped, as the layout flow does.
+fast_libs=()
+for name in "${lib_names[@]}"; do
+  src=$lib_dir/${name/_SS_/_FF_}
+  [ -f "$src" ] || { echo "synth: missing $src" >&2; exit 1; }
+  fast_libs+=("$src")
+done
 
 macro_libs=()
 for name in "${macro_names[@]}"; do

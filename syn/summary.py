@@ -48,6 +48,49 @@ def unit_of(module, top):
     return base, path[len(top) + 1:]
 
 
+def reset_checks(path, corner):
+    """Reset pin count and worst recovery and removal path of one corner's reset report."""
+    counts = {}
+    bodies = {}
+    current = None
+    ended = False
+    for line in read(path).splitlines():
+        if line.startswith(("Error", "[ERROR")):
+            fail(f"{path}: {line}")
+        if not line.startswith("sta "):
+            if current:
+                bodies[current].append(line)
+            continue
+        count = re.fullmatch(r"sta reset (pins|buffers|logic loads) (\d+)", line)
+        section = re.fullmatch(rf"sta path {corner} (recovery|removal)", line)
+        if line == f"sta corner {corner}" and not counts and not bodies:
+            current = None
+        elif count and count.group(1) not in counts:
+            counts[count.group(1)] = int(count.group(2))
+            current = None
+        elif section and section.group(1) not in bodies:
+            current = section.group(1)
+            bodies[current] = []
+        elif line == "sta end" and not ended:
+            ended = True
+            current = None
+        else:
+            fail(f"unparsed line in {path}: {line}")
+    if not ended or set(counts) != {"pins", "buffers", "logic loads"}:
+        fail(f"{path} is incomplete")
+    checks = {}
+    for check in ("recovery", "removal"):
+        if check not in bodies:
+            fail(f"no {check} section in {path}")
+        found = re.findall(r"^Startpoint: (\S+).*?^Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)",
+                           "\n".join(bodies[check]), re.S | re.M)
+        if len(found) != 1:
+            fail(f"{len(found)} {check} paths in {path}")
+        start, end, slack = found[0]
+        checks[check] = (float(slack), start, end)
+    return counts, checks
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
@@ -126,6 +169,10 @@ def main():
     if endpoints == 0:
         fail("endpoints.rpt lists no endpoints")
 
+    # RESET TREE
+    resets = {corner: reset_checks(out / f"reset_{corner}.rpt", corner) for corner in ("WC", "BC")}
+    reset_worst = min(slack for _, checks in resets.values() for slack, _, _ in checks.values())
+
     # REPORT
     lines = []
     runs = sorted((out / "time").glob("*.time"))
@@ -137,10 +184,13 @@ def main():
         fail(f"unreadable {out / 'yosys_seconds.txt'}")
     wall = f"{int(seconds) // 60} min"
     sta_wall, sta_peak = usage(out / "sta.time")
+    fast_wall, fast_peak = usage(out / "sta_fast.time")
     lines.append(f"{args.top}: Yosys (read_slang, -noabc) and OpenSTA at {args.period:.0f} ps, "
-                 "ASAP7 RVT slow corner, data pins only, before placement")
+                 "ASAP7 RVT slow corner for data pins, both corners for the reset tree, "
+                 "before placement")
     lines.append(f"yosys {wall} wall in {len(runs)} runs, {peak:.1f} GB peak ({peak_run}); "
-                 f"OpenSTA {sta_wall} wall, {sta_peak:.1f} GB peak")
+                 f"OpenSTA {sta_wall} wall, {sta_peak:.1f} GB peak, and {fast_wall}, "
+                 f"{fast_peak:.1f} GB at the fast corner")
     lines.append("")
     header = f"{'unit':<18} {'instance':<34} {'cells':>9} {'flops':>8} {'macros':>6} " \
              f"{'area um2':>10} {'slack ps':>9}"
@@ -187,13 +237,25 @@ def main():
         lines.append(f"  {float(slack):>8.1f} ps  {start} -> {end}")
     lines.append(f"wns {float(wns.group(1)):.1f} ps, tns {float(tns.group(1)):.1f} ps over "
                  f"{endpoints:,} endpoints")
+    lines.append("")
+
+    pins = resets["WC"][0]
+    lines.append(f"Reset tree, ideal from the synchronizer's last stage, {pins['pins']:,} reset pins, "
+                 f"{pins['buffers']} buffers, {pins['logic loads']} logic loads")
+    for corner, (_, checks) in resets.items():
+        for check, (slack, start, end) in checks.items():
+            lines.append(f"  {corner} {check:<8} {slack:>8.1f} ps  {start} -> {end}")
+    lines.append("")
+
     verdict = "meets" if worst >= 0 else "MISSES"
     lines.append(f"{args.top} {verdict} {args.period:.0f} ps, worst slack {worst:.1f} ps")
+    verdict = "meets" if reset_worst >= 0 else "MISSES"
+    lines.append(f"{args.top} {verdict} recovery and removal, worst slack {reset_worst:.1f} ps")
 
     text = "\n".join(lines) + "\n"
     (out / "summary.txt").write_text(text)
     print(text, end="")
-    sys.exit(0 if worst >= 0 else 1)
+    sys.exit(0 if worst >= 0 and reset_worst >= 0 else 1)
 
 
 if __name__ == "__main__":

@@ -124,12 +124,21 @@ echo $(($(date +%s) - start)) >"$out/yosys_seconds.txt"
 rm -f "$out/elaborated.il"
 
 # TIMING
+# One OpenSTA run per corner, because two corners in one run would pass the memory of the machine
+# on the large build. The fast corner times the reset tree only.
 echo "synth: OpenSTA at $period ps"
-if ! LIBS="${libs[*]} ${macro_libs[*]}" NETLIST=$out/netlist.v TOP=$top PERIOD=$period \
-  ENDPOINTS=$out/endpoints.rpt /usr/bin/time -v -o "$out/sta.time" \
+if ! CORNER=WC LIBS="${libs[*]} ${macro_libs[*]}" NETLIST=$out/netlist.v TOP=$top PERIOD=$period \
+  ENDPOINTS=$out/endpoints.rpt RESET_REPORT=$out/reset_WC.rpt /usr/bin/time -v -o "$out/sta.time" \
   sta -no_init -no_splash -exit "$script_dir/sta_top.tcl" >"$out/timing.rpt" 2>&1; then
   tail -n 30 "$out/timing.rpt" >&2
   echo "synth: OpenSTA failed" >&2
+  exit 1
+fi
+if ! CORNER=BC LIBS="${fast_libs[*]} ${macro_libs[*]}" NETLIST=$out/netlist.v TOP=$top PERIOD=$period \
+  RESET_REPORT=$out/reset_BC.rpt /usr/bin/time -v -o "$out/sta_fast.time" \
+  sta -no_init -no_splash -exit "$script_dir/sta_top.tcl" >"$out/timing_fast.rpt" 2>&1; then
+  tail -n 30 "$out/timing_fast.rpt" >&2
+  echo "synth: OpenSTA failed at the fast corner" >&2
   exit 1
 fi
 
