@@ -44,10 +44,18 @@ foreach net [[ord::get_db_block] getNets] {
 puts "pnr unrouted $unrouted"
 
 # TIMING PER CORNER
+# Recovery and removal run from rst_ni through the reset tree that the flow buffered, with the
+# port's external delay and driving cell of the SDC.
+set sta_recovery_removal_checks_enabled 1
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     puts "pnr path $corner $check"
     report_checks -path_delay $check -scenes $corner -format full_clock_expanded \
       -fields {slew cap fanout} -digits 1
+  }
+  foreach {check name} {max recovery min removal} {
+    puts "pnr path $corner $name"
+    report_checks -path_delay $check -path_group asynchronous -scenes $corner \
+      -format full_clock_expanded -fields {slew cap fanout} -digits 1
   }
 }

@@ -3,7 +3,8 @@
 
 Exits 1 when a unit has an unrouted net, a latch, a router DRC violation or a negative slack,
 and 2 when a report, one of its sections or a stage log is missing or has a line that cannot be
-parsed.
+parsed. Setup and hold come from the clock's path groups, recovery and removal from the
+asynchronous group.
 """
 
 import argparse
@@ -13,6 +14,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = ("max", "min", "recovery", "removal")
+ASYNC_GROUP = "asynchronous"
 STAGES = ("1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
           "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
           "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
@@ -73,7 +76,7 @@ def sections(report):
         if line.startswith("pnr "):
             count = re.fullmatch(r"pnr (cells|macros|flops|latches|unrouted) (\d+)", line)
             core = re.fullmatch(r"pnr core (\d+\.\d)", line)
-            path = re.fullmatch(r"pnr path (\w+) (max|min)", line)
+            path = re.fullmatch(r"pnr path (\w+) (max|min|recovery|removal)", line)
             if count and count.group(1) not in counts:
                 counts[count.group(1)] = int(count.group(2))
                 current = None
@@ -97,8 +100,14 @@ def paths(bodies):
     """Worst path per corner and check."""
     found = {}
     for (corner, check), body in bodies.items():
-        # One path per path group, the worst of them counts.
+        # One path per path group, the worst of them counts. The max and min sections also hold
+        # the asynchronous group, which counts in its own sections only.
         for path in re.split(r"^(?=Startpoint: )", body, flags=re.MULTILINE)[1:]:
+            group = re.search(r"^Path Group: (\S+)", path, re.MULTILINE)
+            if not group:
+                raise Missing(f"no path group in a {check} path at {corner}")
+            if (group.group(1) == ASYNC_GROUP) != (check in ("recovery", "removal")):
+                continue
             slack_lines = [line for line in path.splitlines() if "slack (" in line]
             if len(slack_lines) != 1:
                 raise Missing(f"{len(slack_lines)} slack lines in a {check} path at {corner}")
@@ -114,7 +123,7 @@ def paths(bodies):
             if (corner, check) not in found or result[0] < found[(corner, check)][0]:
                 found[(corner, check)] = result
     for corner in CORNERS:
-        for check in ("max", "min"):
+        for check in CHECKS:
             if (corner, check) not in found:
                 raise Missing(f"no {check} path at {corner}")
     return found
@@ -165,7 +174,8 @@ def main():
     args = parser.parse_args()
 
     header = ("unit", "size", "cells", "flops", "macros", "core um2", "util %", "unrouted", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold", "minutes", "peak GB", "result")
+              "WC setup", "WC hold", "WC recovery", "WC removal", "BC setup", "BC hold",
+              "BC recovery", "BC removal", "minutes", "peak GB", "result")
     rows = []
     status = 0
     failures = []
@@ -186,7 +196,7 @@ def main():
             problems.append(f"{result['drc']} DRC")
         for (corner, check), (slack, start, end) in sorted(result["paths"].items()):
             if slack < 0:
-                kind = "setup" if check == "max" else "hold"
+                kind = {"max": "setup", "min": "hold"}.get(check, check)
                 problems.append(f"{corner} {kind}")
                 failures.append(f"{result['unit']} {corner} {kind} {slack:.1f} ps: {start} -> {end}")
         if problems:
@@ -196,8 +206,7 @@ def main():
             str(result["macros"]),
             f"{result['core']:,.0f}", f"{result['utilisation']:.0f}",
             str(result["unrouted"]), str(result["drc"]),
-            f"{slacks[('WC', 'max')]:+.1f}", f"{slacks[('WC', 'min')]:+.1f}",
-            f"{slacks[('BC', 'max')]:+.1f}", f"{slacks[('BC', 'min')]:+.1f}",
+            *(f"{slacks[(corner, check)]:+.1f}" for corner in CORNERS for check in CHECKS),
             f"{result['minutes']:.0f}", f"{result['peak_gb']:.1f}",
             "fails: " + ", ".join(problems) if problems else "pass",
         ))
