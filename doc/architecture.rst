@@ -813,10 +813,9 @@ of thousands of loads, and a gate on it takes the slew of that net.
 
 We therefore give the synchronizer a second copy of its last stage (``rst_gate_no``), which takes
 the same D and the same asynchronous reset and so releases in the same cycle. It drives only the
-three ready gates, through the ``rst_gate_ni`` input of ``cct_csr_spy``, and the whole-design
-timing script times its paths as data while it leaves the rest of the synchronizer to layout. Both
-flops carry a keep attribute, because Yosys merges two flops with the same inputs. The ports
-behave as before in every cycle.
+three ready gates, through the ``rst_gate_ni`` input of ``cct_csr_spy``, and its paths are timed
+as data. Both flops carry a keep attribute, because Yosys merges two flops with the same inputs.
+The ports behave as before in every cycle.
 
 * The copy samples the first stage, as the last stage does. If the first stage had not settled
   by the next edge, the two could release one cycle apart and a transfer could be accepted while
@@ -824,3 +823,24 @@ behave as before in every cycle.
   to make unlikely.
 * A library synchronizer cell swapped in for ``cct_rst_sync`` must leave the first stage reachable
   for the copy.
+
+The copy is only safe if every flop leaves reset in the same cycle as the copy, so the release must
+meet removal at its own edge and recovery at the next edge at every flop. If ``wr_act_q`` missed
+recovery at that next edge, a write accepted in the first cycle after reset would neither act nor
+get a response. No layout contains the synchronizer and the whole tree, so we time the release
+against a model of the tree:
+
+* From the clock edge at the synchronizer's last stage to each reset pin, the tree takes at most
+  500 ps and at least 125 ps, which is the port budget of the layout SDC (20 % and 5 % of the
+  period).
+* Every pin of the tree has a 320 ps transition, the library's maximum transition, to which
+  layout repairs the tree.
+* Clocks are ideal, and the asynchronous ``rst_n`` itself is not timed, because only the
+  synchronizer samples it.
+
+The whole-design timing puts the budget on the clock-to-output arc of the synchronizer's last
+stage, and ``make sta-ports`` puts it on the input delay of a unit's ``rst_ni`` with the net inside
+the unit ideal. A unit layout times its own buffered tree from ``rst_ni`` with the same port budget.
+The ideal clocks leave out the skew between the synchronizer and the flops, which the removal
+margin must cover. Whether the tree of the whole design fits in 500 ps is not known until the top
+level is laid out.

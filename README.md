@@ -104,11 +104,14 @@ scripts of this commit.
 
 `make synth` elaborates a whole build once, maps each kept unit in its own Yosys process with the
 kept units below it as black boxes, tiles each RAM over 4,096 bits onto `fakeregfile` macros and
-times the joined netlist in OpenSTA. Timing is pre-layout at the ASAP7 RVT slow corner, at 2.5 ns
-on data pins, with paths from the reset synchronizer left to layout because the reset is one
-unbuffered net until layout builds its tree. The copy of the synchronizer's last stage that feeds
-the register readies is timed as data. The figures below are from the RTL before that copy, with no
-layout beside them, and neither build has been synthesized with it.
+times the joined netlist in OpenSTA. Timing is pre-layout with ideal clocks, at 2.5 ns on data
+pins at the ASAP7 RVT slow corner. Recovery and removal are timed from the reset synchronizer's
+last stage to every flop at the slow and the fast corner, on the reset tree model of the
+architecture notes (Reset), with the fast corner in a second OpenSTA run. The copy of the
+synchronizer's last stage that feeds the register readies is timed as data. The figures below are
+from the RTL before that copy and before the register stage of the AXI4-Lite port, timed by a
+script that still left the paths from the synchronizer to layout. Neither build has been
+synthesized since, so the whole-design recovery and removal checks have not run yet.
 
 | build | cells | flops | macros | worst setup slack | run time, peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -159,6 +162,61 @@ the unit's endpoints.
   them in ABC.
 - `make synth-unit UNIT=<module>` maps one unit alone with its RAMs as flops, for the layout's
   sizes and quick checks. Its figures are not repeated here.
+
+`make sta-ports UNIT=<module> SIZE=large|small` maps one unit at the Cfg of a build, with its RAMs
+as flops as in `make synth-unit`, and times it with the port constraints of the layout SDC: 500 ps
+maximum and 125 ps minimum external delay on every input and output, a `BUFx2` driver on the
+inputs and 3.9 fF on the outputs. Clocks are ideal, setup and hold are checked at the slow and the
+fast corner, and so are recovery and removal. `rst_ni` keeps its external delay but has no driver,
+and the net behind it is ideal on the reset tree model. The target fails on a negative slack, a
+missing report section or an unparsed line. `PORTS` adds rows for the paths from or to the named
+ports. Each unit below ran alone in 1 to 8 minutes and under 2 GB. `cct_queue_readout`,
+`cct_seed`, `cct_sums` and `cct_ingest` ran before the register stage, which changed none of their
+sources.
+
+| unit | build | setup, slow / fast | hold, slow / fast | recovery, slow / fast | removal, slow / fast | worst setup path, slow corner |
+| --- | --- | --- | --- | --- | --- | --- |
+| `cct_csr_spy` | large | +120.4 / +1,111.4 ps | +67.2 / +30.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `frame_report_valid_i` to `u_regs.count_q[63]` |
+| `cct_csr_spy` | small | +115.0 / +1,111.0 ps | +67.2 / +30.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `frame_report_valid_i` to `u_regs.count_q[511]` |
+| `cct_calib` | large | +630.9 / +1,589.2 ps | +77.4 / +36.1 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `s1_row_q[378]` to `s2_product_q[695]` |
+| `cct_calib` | small | +644.0 / +1,601.6 ps | +76.8 / +35.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `s1_row_q[9]` to `s2_product_q[27]` |
+| `cct_queue_readout` | large | +1,212.2 / +1,362.6 ps | +82.8 / +38.9 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `start_i` to `read_copy_o[0]` |
+| `cct_seed` | large | +1,322.2 / +1,709.9 ps | +79.0 / +36.9 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `s1_seed[2]` to `delay_row_q[259]` |
+| `cct_sums` | large | +286.5 / +1,444.4 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `g_tree[2].phi_q[3]` to `part_sin_high_q[30]` |
+| `cct_ingest` | large | +582.4 / +1,062.5 ps | +75.1 / +34.9 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[100]` |
+
+The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` and
+`PORTS="tbl_wr_*"` on `cct_calib`.
+
+| path | build | setup, slow / fast | hold, slow / fast | worst setup path, slow corner |
+| --- | --- | --- | --- | --- |
+| AXI4-Lite inputs of `cct_csr_spy` | large | +1,580.6 / +1,802.5 ps | +123.3 / +122.9 ps | `s_axil_araddr_i[12]` to `u_regs.rd_sel_q[0]` |
+| AXI4-Lite inputs of `cct_csr_spy` | small | +1,572.3 / +1,798.9 ps | +123.3 / +122.9 ps | `s_axil_araddr_i[10]` to `u_regs.rd_sel_q[7]` |
+| `tbl_wr_*` outputs of `cct_csr_spy` | large | +1,500.2 / +1,758.7 ps | +221.0 / +172.2 ps | `u_regs.wstrb_q[0]` to `tbl_wr_en_o` |
+| `tbl_wr_*` outputs of `cct_csr_spy` | small | +1,500.2 / +1,756.7 ps | +221.0 / +172.2 ps | `u_regs.wr_sel_q[9]` to `tbl_wr_en_o` |
+| `tbl_wr_*` inputs of `cct_calib` | large | +1,457.5 / +1,740.0 ps | +221.5 / +170.9 ps | `tbl_wr_addr_i[7]` to `cal_shadow_q[10245]` |
+| `tbl_wr_*` inputs of `cct_calib` | small | +1,460.1 / +1,740.3 ps | +185.7 / +153.6 ps | `tbl_wr_addr_i[8]` to `cal_shadow_q[1166]` |
+
+- Every check of these units meets the layout SDC at both corners.
+- The port budget holds across a unit boundary only where both sides together fit the period. A
+  path from a flop in one unit through an output and the next unit's input to a flop closes when
+  the setup slack of the output and that of the input add up to at least 1,500 ps (the period
+  less the two 500 ps budgets). The table writes from `cct_csr_spy` into `cct_calib` add up to
+  +2,957.7 ps in the large build and +2,960.3 ps in the small one at the slow corner, so they close
+  with about 1.46 ns to spare.
+- The writes now start at the register stage. The outputs that still pass logic after a flop are
+  `s_axil_wready_o` and `s_axil_awready_o`, which take `rst_gate_ni` (+1,334.3 ps from that input),
+  and `s_axil_rdata_o`, which takes a table word from `tbl_rd_data_i`.
+- The worst path of `cct_csr_spy` is the frame counters, whose increment takes the whole
+  cycle after the 500 ps budget of `frame_report_valid_i`. Across the boundary it closes only if
+  the output that drives it has at least 1,380 ps of setup slack in its own unit, which no target
+  checks.
+- `cct_ingest` and `cct_queue_readout` have paths straight from an input to an output
+  (`commit_pending_i` to `t0_tag_o`, `start_i` to `read_copy_o`). Such a path spends the budgets
+  of three units, and no target checks them together.
+- Recovery and removal come out the same in every unit, because the model gives every reset pin
+  the same arrival and transition. The removal margin of 69 ps at the slow corner is what is left
+  for clock skew between the synchronizer and a flop, which the ideal clocks leave out.
 
 ## Layout
 
@@ -215,6 +273,17 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   clusters are still well past the aim. The network is laid out on its own as
   `cct_sort_out_bitonic`.
 - `cct_cluster`, the whole `cct_queue` and the top level are not laid out.
+- The flow times recovery and removal from each unit's `rst_ni` through the reset tree that it
+  buffers, with the SDC's 500 and 125 ps on the port, because OpenROAD checks them by default. The
+  summary now gives them per corner in columns of their own, from the asynchronous path group, and
+  fails when either section is missing. The rows above were measured before those columns, when
+  the setup and hold columns took the worst path of every path group, the asynchronous one
+  included. Each routed row's recovery and removal slack is therefore at least its setup and hold
+  figure, but neither was reported on its own.
+- Hold repair also delays the reset to meet removal, because the port's 125 ps is counted from
+  the ideal clock edge while the flops see the clock tree's latency. In the global route of
+  `cct_sort_out_bitonic` a chain of hold buffers sits between `rst_ni` and the reset pins. In the
+  whole design the synchronizer sees the same clock latency, so these buffers are not needed there.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
 `PNR_UNIT_GB` (13 GB) a unit and from the core count, and the lanes share the cores. A lane takes
