@@ -281,9 +281,11 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   included. Each routed row's recovery and removal slack is therefore at least its setup and hold
   figure, but neither was reported on its own.
 - Hold repair also delays the reset to meet removal, because the port's 125 ps is counted from
-  the ideal clock edge while the flops see the clock tree's latency. In the global route of
-  `cct_sort_out_bitonic` a chain of hold buffers sits between `rst_ni` and the reset pins. In the
-  whole design the synchronizer sees the same clock latency, so these buffers are not needed there.
+  the ideal clock edge while the flops see the clock tree's latency. The new report, run on the
+  global route of a `make pnr-unit UNIT=cct_sort_out_bitonic` run with estimated parasitics, shows
+  a chain of hold buffers between `rst_ni` and the reset pins. In the whole design the
+  synchronizer sees the same clock latency, so that delay would not be needed there. The routed
+  database of that run was not ready in time, so no row has recovery and removal columns yet.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
 `PNR_UNIT_GB` (13 GB) a unit and from the core count, and the lanes share the cores. A lane takes
