@@ -178,8 +178,8 @@ synth-unit:
 
 # PORT TIMING OF ONE UNIT
 # The unit is mapped at the Cfg of a build, with its RAMs as flops as in synth-unit, and timed
-# with the layout SDC at both corners. The netlist is remade only when the RTL changes. PORTS
-# lists port name patterns that get rows of their own.
+# with the layout SDC at both corners. The netlist is remade only when the RTL changes, not when
+# SYNTH_PARAMS or SYNTH_FILES do. PORTS lists port name patterns that get rows of their own.
 SIZE ?= large
 PORTS ?=
 STA_SIZES := large small
@@ -191,7 +191,8 @@ STA_PORTS_DIR := $(BUILD)/sta_ports
 
 $(STA_PORTS_DIR)/%/netlist.v: $(wildcard rtl/*.sv) syn/synth_unit.sh
 	@[[ " $(STA_SIZES) " == *" $(*F) "* ]] || { echo "sta-ports: SIZE is large or small" >&2; exit 1; }
-	SYNTH_STA=0 SYNTH_PARAMS="$(STA_CFG_$(*F)) $(SYNTH_PARAMS)" syn/synth_unit.sh $(*D) $(PERIOD) $(@D) \
+	SYNTH_STA=0 SYNTH_PARAMS="$(STA_CFG_$(*F)) $(SYNTH_PARAMS)" \
+	  syn/synth_unit.sh $(*D) $(PERIOD) $(@D) \
 	  $(SYNTH_BASE) $(filter-out $(SYNTH_BASE),$(wildcard rtl/$(*D)*.sv)) $(SYNTH_FILES)
 
 sta-ports:
