@@ -170,9 +170,10 @@ inputs and 3.9 fF on the outputs. Clocks are ideal, setup and hold are checked a
 fast corner, and so are recovery and removal. `rst_ni` keeps its external delay but has no driver,
 and the net behind it is ideal on the reset tree model. The target fails on a negative slack, a
 missing report section or an unparsed line. `PORTS` adds rows for the paths from or to the named
-ports. Each unit below ran alone in 1 to 8 minutes and under 2 GB. `cct_queue_readout`,
-`cct_seed`, `cct_sums` and `cct_ingest` ran before the register stage, which changed none of their
-sources.
+ports. `cct_queue_engine` takes `SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"`, as
+in `make synth-unit`. Each unit below ran alone in 1 to 10 minutes, with OpenSTA under 2 GB.
+`cct_queue_readout`, `cct_seed`, `cct_sums` and `cct_ingest` ran before the register stage, which
+changed none of their sources.
 
 | unit | build | setup, slow / fast | hold, slow / fast | recovery, slow / fast | removal, slow / fast | worst setup path, slow corner |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -184,6 +185,7 @@ sources.
 | `cct_seed` | large | +1,322.2 / +1,709.9 ps | +79.0 / +36.9 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `s1_seed[2]` to `delay_row_q[259]` |
 | `cct_sums` | large | +286.5 / +1,444.4 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `g_tree[2].phi_q[3]` to `part_sin_high_q[30]` |
 | `cct_ingest` | large | +582.4 / +1,062.5 ps | +75.1 / +34.9 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[100]` |
+| `cct_queue_engine` | large | +621.2 / +1,341.3 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.wr_ptr_q[7]` |
 
 The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` and
 `PORTS="tbl_wr_*"` on `cct_calib`.
