@@ -172,8 +172,8 @@ and the net behind it is ideal on the reset tree model. The target fails on a ne
 missing report section or an unparsed line. `PORTS` adds rows for the paths from or to the named
 ports. `cct_queue_engine` takes `SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"`, as
 in `make synth-unit`. Each unit below ran alone in 1 to 10 minutes, with OpenSTA under 2 GB.
-`cct_queue_readout`, `cct_seed`, `cct_sums` and `cct_ingest` ran before the register stage, which
-changed none of their sources.
+The large builds of `cct_queue_readout`, `cct_seed`, `cct_sums` and `cct_ingest` ran before the
+register stage, which changed none of their sources.
 
 | unit | build | setup, slow / fast | hold, slow / fast | recovery, slow / fast | removal, slow / fast | worst setup path, slow corner |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -182,10 +182,15 @@ changed none of their sources.
 | `cct_calib` | large | +630.9 / +1,589.2 ps | +77.4 / +36.1 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `s1_row_q[378]` to `s2_product_q[695]` |
 | `cct_calib` | small | +644.0 / +1,601.6 ps | +76.8 / +35.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `s1_row_q[9]` to `s2_product_q[27]` |
 | `cct_queue_readout` | large | +1,212.2 / +1,362.6 ps | +82.8 / +38.9 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `start_i` to `read_copy_o[0]` |
+| `cct_queue_readout` | small | +1,208.5 / +1,361.1 ps | +78.4 / +37.1 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `start_i` to `read_copy_o[0]` |
 | `cct_seed` | large | +1,322.2 / +1,709.9 ps | +79.0 / +36.9 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `s1_seed[2]` to `delay_row_q[259]` |
+| `cct_seed` | small | +1,447.4 / +1,735.0 ps | +79.5 / +37.4 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `in_row_i[353]` to `s1_seed[9]` |
 | `cct_sums` | large | +286.5 / +1,444.4 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `g_tree[2].phi_q[3]` to `part_sin_high_q[30]` |
+| `cct_sums` | small | +319.5 / +1,459.4 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `g_tree[1].phi_q[5]` to `part_cos_low_q[31]` |
 | `cct_ingest` | large | +582.4 / +1,062.5 ps | +75.1 / +34.9 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[100]` |
+| `cct_ingest` | small | +514.3 / +1,030.4 ps | +75.1 / +35.0 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[103]` |
 | `cct_queue_engine` | large | +621.2 / +1,341.3 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.wr_ptr_q[7]` |
+| `cct_queue_engine` | small | +618.1 / +1,335.4 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.g_bank[4].words_q[73]` |
 
 The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` and
 `PORTS="tbl_wr_*"` on `cct_calib`.
