@@ -211,9 +211,10 @@ The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` 
   less the two 500 ps budgets). The table writes from `cct_csr_spy` into `cct_calib` add up to
   +2,957.7 ps in the large build and +2,960.3 ps in the small one at the slow corner, so they close
   with about 1.46 ns to spare.
-- The writes now start at the register stage. The outputs that still pass logic after a flop are
-  `s_axil_wready_o` and `s_axil_awready_o`, which take `rst_gate_ni` (+1,334.3 ps from that input),
-  and `s_axil_rdata_o`, which takes a table word from `tbl_rd_data_i`.
+- The writes now start at the register stage. The outputs of `cct_csr_spy` that still depend on an
+  input in the same cycle are `s_axil_wready_o` and `s_axil_awready_o`, which take `rst_gate_ni`
+  (+1,334.3 ps from that input), and `s_axil_rdata_o`, which takes a table word from
+  `tbl_rd_data_i`.
 - The worst path of `cct_csr_spy` is the frame counters, whose increment takes the whole
   cycle after the 500 ps budget of `frame_report_valid_i`. Across the boundary it closes only if
   the output that drives it has at least 1,380 ps of setup slack in its own unit, which no target
