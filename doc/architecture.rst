@@ -824,3 +824,23 @@ The register block holds ``awready``, ``wready`` and ``arready`` low in reset wi
 Its readies are a function of flops only, and one of them (``open_q``) is cleared by the reset and
 set at the first edge after the release. The readies are therefore low in reset and in the first
 cycle after it, and an access presented in that cycle is accepted in the next.
+
+Every flop must leave reset in the same cycle, so the release must meet removal at its own edge
+and recovery at the next edge at every flop. If ``open_q`` left reset a cycle before ``wr_act_q``,
+a write accepted in the first cycle it allows would neither act nor get a response. No layout contains the synchronizer and the whole tree, so we time the release
+against a model of the tree:
+
+* From the clock edge at the synchronizer's last stage to each reset pin, the tree takes at most
+  500 ps and at least 125 ps, which is the port budget of the layout SDC (20 % and 5 % of the
+  period).
+* Every pin of the tree has a 320 ps transition, the library's maximum transition, to which
+  layout repairs the tree.
+* Clocks are ideal, and the asynchronous ``rst_n`` itself is not timed, because only the
+  synchronizer samples it.
+
+The whole-design timing puts the budget on the clock-to-output arc of the synchronizer's last
+stage, and ``make sta-ports`` puts it on the input delay of a unit's ``rst_ni`` with the net inside
+the unit ideal. A unit layout times its own buffered tree from ``rst_ni`` with the same port budget.
+The ideal clocks leave out the skew between the synchronizer and the flops, which the removal
+margin must cover. Whether the tree of the whole design fits in 500 ps is not known until the top
+level is laid out.
