@@ -185,42 +185,63 @@ class BlockModel:
         self.held_in_reset = set()  # cycles of accesses presented in the reset tail
         for kind in (Read, Write):
             table = self.reads if kind is Read else self.writes
-            done = -1
-            accepted = -1
-            for r in sorted((r for r in records if isinstance(r, kind)), key=lambda r: r.cycle):
-                lead = abs(r.lead) if kind is Write else 0
-                first = r.cycle - lead - r.early
-                # A channel presented while the response waits is taken with the response
-                waits = lead == 0 and r.cycle == done and first > accepted
-                if first <= done and not waits:
-                    raise AmbiguousStimulus(f"access at cycle {first} while the one before is"
-                                            f" still open until {done}")
-                # An AXI master may raise a valid at the edge after it sees rst_n high, which
-                # falls in the last cycles of the internal reset. Such an access is held and
-                # taken in the first cycle after the internal reset.
-                tail = range(first, r.cycle)
-                held = (r.early and not lead and 0 < r.cycle <= self.end
-                        and not self.in_reset[r.cycle] and self.in_reset[r.cycle - 1]
-                        and all(self.in_reset[n] and not rst_low[n] and not rst_low[n - 1]
-                                for n in tail))
-                if r.early and r.cycle != done and not held:
-                    raise AmbiguousStimulus(f"access at {r.cycle} held off with no response"
-                                            " waiting")
-                if held:
-                    self.held_in_reset.update(tail)
-                accepted = r.cycle
-                done = r.cycle + 1 + r.stall
-                if kind is Write and r.resp == CUT:
-                    # Only the first channel is presented, and a reset must come before the other
-                    taken = r.cycle - lead
-                    if not lead or r.stall or r.early or self.in_reset[taken] \
-                            or not any(self.in_reset[taken + 1:r.cycle + 1]):
-                        raise ValueError(f"write cut at {r.cycle} needs one channel taken and a"
-                                         " reset after it")
-                    self.presented.update(range(first, taken + 1))
-                    continue
-                table[r.cycle] = r
-                self.presented.update(range(first, r.cycle + 1))
+            self.plan_channel(kind, table, rst_low)
+
+    # ACCESS TIMING
+    # A record's cycle is its act cycle. Its later channel is accepted in the cycle before, and
+    # the response is valid from the cycle after. The readies stay low from the cycle after
+    # acceptance up to the cycle in which the response is taken, so the next access is accepted
+    # at the earliest one cycle later.
+
+    def plan_channel(self, kind, table, rst_low):
+        taken = None  # cycle in which the previous response is taken
+        accepted = -1
+        for r in sorted(records_of(self.records, kind), key=lambda r: r.cycle):
+            lead = abs(r.lead) if kind is Write else 0
+            accept = r.cycle - 1
+            opened = accept - lead  # the earlier channel is accepted here
+            first = opened - r.early
+            free = accepted + 1 if taken is None else taken + 1
+            if opened < free or first <= accepted:
+                raise AmbiguousStimulus(f"access at cycle {first} while the one before is"
+                                        f" still open until {free - 1}")
+
+            # An AXI master may raise a valid at the edge after it sees rst_n high, which falls
+            # in the last cycles of the internal reset. Such an access is held and taken in the
+            # first cycle after the internal reset.
+            tail = range(first, opened)
+            held = (r.early and 0 < opened and r.cycle <= self.end
+                    and not self.in_reset[opened] and self.in_reset[opened - 1]
+                    and all(self.in_reset[n] and not rst_low[n] and not rst_low[n - 1]
+                            for n in tail))
+            waiting = taken is not None and opened == taken + 1
+            if r.early and not waiting and not held:
+                raise AmbiguousStimulus(f"access at {r.cycle} held off with no response"
+                                        " waiting")
+            if held:
+                self.held_in_reset.update(tail)
+            accepted = accept
+            taken = r.cycle + 1 + r.stall
+            if kind is Write and r.resp == CUT:
+                self.plan_cut(r, lead, first, opened)
+                taken = None
+                continue
+            table[r.cycle] = r
+            self.presented.update(range(first, r.cycle + 1))
+
+    def plan_cut(self, r, lead, first, opened):
+        if r.stall or r.early:
+            raise ValueError(f"write cut at {r.cycle} has a stall or is held")
+        if lead:
+            # Only the earlier channel is presented, and a reset must come before the other
+            if self.in_reset[opened] or not any(self.in_reset[opened + 1:r.cycle + 1]):
+                raise ValueError(f"write cut at {r.cycle} needs one channel taken and a reset"
+                                 " after it")
+        elif self.in_reset[opened] or not self.in_reset[r.cycle]:
+            # Accepted whole, and rst_n is low in its act cycle
+            raise ValueError(f"write cut at {r.cycle} needs acceptance before a reset that"
+                             " starts in its act cycle")
+        self.presented.update(range(first, opened + 1))
 
     # RESET
 
@@ -666,9 +687,9 @@ class BlockModel:
         return self.regs.capture()
 
     def paired_commit(self, n, w):
-        """A COMMIT chain paired with STATUS reads, one a cycle, from a cycle where the last
-        commit may still be pending up to the first where it is surely clear. Exactly one of the
-        chain is accepted, the first that finds the bit clear."""
+        """A COMMIT chain paired with STATUS reads, one after the other, from a cycle where the
+        last commit may still be pending up to the first where it is surely clear. The first of
+        the chain that finds the bit clear is accepted."""
         self.check_paired(n, w, "COMMIT")
         c = self.commit
         if c.accept_last is not None and c.accept < n <= c.accept_last:
@@ -677,12 +698,13 @@ class BlockModel:
             raise AmbiguousStimulus(f"COMMIT chain at {n} with other commands")
         last = n
         while self.pending(last) is not False:
-            last += 1
-            chained = self.writes.get(last)
+            following = min((cycle for cycle in self.writes if cycle > last), default=None)
+            chained = self.writes.get(following)
             if chained is None or chained.addr != reg.ADDR_CTRL or chained.data & 7 != \
                     reg.CTRL_COMMIT or not chained.strb & 1:
                 raise AmbiguousStimulus(f"COMMIT chain from {n} ends at {last} before the"
                                         " pending bit is surely clear")
+            last = following
             self.check_paired(last, chained, "COMMIT")
 
         # Before the first lock the commit acts at once whichever cycle takes it, so no lock
@@ -814,6 +836,10 @@ class BlockModel:
                 self.last_header = n
             if self.occupancy:
                 self.drain(n)
+
+
+def records_of(records, kind):
+    return (r for r in records if isinstance(r, kind))
 
 
 def last_accept(commit):

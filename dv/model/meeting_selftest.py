@@ -96,13 +96,13 @@ def test_crossing_ids_in_lock_window():
 def test_cut_write_has_no_effect():
     seed = reg.SETTING_ADDR["seed_thr"]
     records = [Reset(0, 10), Write(30, seed, 90, 0xF, CUT, lead=2), Reset(30, 4),
-               Write(38, seed, 70, lead=-2), Read(36, seed), Read(40, seed)]
+               Write(39, seed, 70, lead=-2), Read(37, seed), Read(40, seed)]
     run(records, 100)
     assert [r.data for r in records if isinstance(r, Read)] == [40, 70]
     assert records[1].resp == CUT
 
-    # The reset must start after the taken channel and by the write's cycle
-    for start in (28, 31):
+    # The reset must start after the taken channel and by the write's act cycle
+    for start in (27, 31):
         try:
             run([Reset(0, 10), Write(30, seed, 90, 0xF, CUT, lead=2), Reset(start, 4)], 100)
         except ValueError:
@@ -130,13 +130,13 @@ def test_paired_shadow_writes():
     records = [Reset(0, 10)] + upstream(hcycles, 0x200)
     seed = reg.SETTING_ADDR["seed_thr"]
     records.append(Write(230, reg.ADDR_CTRL, 1))
-    for n in range(280, 314):
+    for n in range(280, 314, 3):
         records += [Write(n, seed, 1000 + n), Read(n, reg.ADDR_STATUS)]
     records.append(Read(320, seed))
     model, _ = run(records, 700)
     writes = {w.cycle: w.resp for w in records if isinstance(w, Write) and w.addr == seed}
-    assert writes[281] == reg.SLVERR and writes[282] == PAIRED and writes[311] == PAIRED
-    assert writes[312] == reg.OKAY
+    assert writes[280] == reg.SLVERR and writes[283] == PAIRED and writes[310] == PAIRED
+    assert writes[313] == reg.OKAY
     assert records[-1].data == 1313
     assert model.slots[1].settings.seed_thr == 40
 
@@ -145,7 +145,7 @@ def test_paired_commit_chain():
     hcycles = [100 + 90 * i for i in range(5)]
     records = [Reset(0, 10)] + upstream(hcycles, 0x200)
     records.append(Write(230, reg.ADDR_CTRL, 1))
-    for n in range(282, 314):
+    for n in range(282, 315, 3):
         records += [Write(n, reg.ADDR_CTRL, 1), Read(n, reg.ADDR_STATUS)]
     records.append(Read(330, reg.ADDR_STATUS))
     model, _ = run(records, 700)

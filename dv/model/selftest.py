@@ -15,7 +15,7 @@ from .events import candidate_ladder, column_line, deadline_snake, overflow_ladd
 from .link import crc32_words, frame_words
 from .queue_cases import family_image, image_patterns
 from .sums import COSINES, SINES, polar
-from .stimulus import Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
+from .stimulus import CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
 
 NE = 40
 LARGE = BUILDS["large"]
@@ -787,9 +787,9 @@ def test_jet_counter():
     # Lone towers of 201 to 204 against JET_THR 202: two jets, one in the dropped third frame
     upstream = [100 + 90 * i for i in range(5)]
     records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
-    records += [Write(20, reg.SETTING_ADDR["jet_thr"], 202), Write(22, reg.ADDR_CTRL, 1),
+    records += [Write(20, reg.SETTING_ADDR["jet_thr"], 202), Write(23, reg.ADDR_CTRL, 1),
                 Backpressure(821, 200), Write(1100, reg.ADDR_CTRL, reg.CTRL_SNAPSHOT),
-                Read(1102, 0x0130), Read(1104, 0x0138), Read(1106, 0x013C), Read(1108, 0x0108)]
+                Read(1102, 0x0130), Read(1105, 0x0138), Read(1108, 0x013C), Read(1111, 0x0108)]
     model, frames = run_block(records, 1240)
     reads = [r.data for r in records if isinstance(r, Read)]
     assert reads == [4, 2, 0, 1], reads
@@ -799,8 +799,9 @@ def test_jet_counter():
 def test_reset_access():
     upstream = [100 + 90 * i for i in range(6)]
     records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
-    records += [Reset(364, 4), Write(370, reg.SETTING_ADDR["seed_thr"], 41),
-                Read(370, reg.ADDR_ID), Read(372, reg.SETTING_ADDR["seed_thr"])]
+    # Accepted in the first cycle after the internal reset (370), acting in the next
+    records += [Reset(364, 4), Write(371, reg.SETTING_ADDR["seed_thr"], 41),
+                Read(371, reg.ADDR_ID), Read(374, reg.SETTING_ADDR["seed_thr"])]
     model, frames = run_block(records, 1100)
     reads = [r for r in records if isinstance(r, Read)]
     writes = [w for w in records if isinstance(w, Write)]
@@ -834,7 +835,7 @@ def test_old_slot_at_verdict():
 def test_spy_capture_and_refusals():
     upstream = [100 + 90 * i for i in range(12)]
     records = [Reset(0, 10)] + lane_frames(upstream, 0x200)
-    records += [Write(200, 0x0300, 1), Write(370, 0x0300, 4), Write(372, 0x0300, 4),
+    records += [Write(200, 0x0300, 1), Write(369, 0x0300, 4), Write(372, 0x0300, 4),
                 Write(380, 0x0300, 5), Read(373, 0x0304)]
     model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
     writes = [w for w in records if isinstance(w, Write)]
@@ -852,7 +853,7 @@ def test_counter_wrap():
     records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
     records += [Deposit(20, "event", 0xFFFF), Deposit(21, "events", 2 ** 64 - 2),
                 Write(1000, reg.ADDR_CTRL, reg.CTRL_SNAPSHOT), Read(1002, 0x0100),
-                Read(1004, 0x0104)]
+                Read(1005, 0x0104)]
     model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
     assert [(f.beats[0] >> 12) & 0xFFFF for f in frames] == [0xFFFF, 0, 1]
     reads = [r for r in records if isinstance(r, Read)]
@@ -866,39 +867,94 @@ def test_words_without_start():
     mods = {100: [LaneMod(0, 0, 9, -1), LaneMod(1, 6, 9, 3)],
             190: [LaneMod(2, 4, 0, 0), LaneMod(3, 2, 9, 76)],
             280: [LaneMod(2, 7, 10, 0), LaneMod(1, 0, 9, 74)]}
-    records = [Reset(0, 10)] + lane_frames(upstream, 0x300, mods)
-    # LANE_SKEW changes at T0+90, so the read at T0+89 still returns the slot before
-    records += [Read(280, reg.ADDR_LANE_SKEW + 8), Read(281, reg.ADDR_LANE_SKEW + 8),
-                Read(371, reg.ADDR_LANE_SKEW + 8), Read(460, reg.ADDR_LANE_SKEW + 8),
-                Read(461, reg.ADDR_LANE_SKEW + 8)]
-    model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
-    assert [(a.h0, a.success) for a in model.attempts] == [(100, True)]
-    assert [(f.beats[0] >> 28) & 0x3FF for f in frames] == [0, 0b100, 0, 0]
-    assert [r.data for r in records if isinstance(r, Read)] == [0, 4, 4, 4, 0]
+    # LANE_SKEW changes at T0+90, so a read acting at T0+89 still returns the slot before. Reads
+    # one cycle apart cannot share a run, so the two edges go in two runs.
+    for cycles, values in (((280, 371, 460), [0, 4, 4]), ((281, 461), [4, 0])):
+        records = [Reset(0, 10)] + lane_frames(upstream, 0x300, mods)
+        records += [Read(n, reg.ADDR_LANE_SKEW + 8) for n in cycles]
+        model, frames = run_block(records, upstream[-1] + 1 + 630 + 60)
+        assert [(a.h0, a.success) for a in model.attempts] == [(100, True)]
+        assert [(f.beats[0] >> 28) & 0x3FF for f in frames] == [0, 0b100, 0, 0]
+        assert [r.data for r in records if isinstance(r, Read)] == values
 
 
 def test_access_held_over_reset_end():
-    # Raised in the last cycle of the internal reset and taken in the first cycle after it
+    # Raised in the last cycle of the internal reset (35), taken in the first cycle after it and
+    # acting in the next
     records = [Reset(0, 10), Write(20, reg.SETTING_ADDR["seed_thr"], 50), Reset(30, 4),
-               Write(36, reg.SETTING_ADDR["seed_thr"], 60, early=1),
-               Read(36, reg.SETTING_ADDR["seed_thr"], early=1),
-               Read(38, reg.SETTING_ADDR["seed_thr"])]
+               Write(37, reg.SETTING_ADDR["seed_thr"], 60, early=1),
+               Read(37, reg.SETTING_ADDR["seed_thr"], early=1),
+               Read(40, reg.SETTING_ADDR["seed_thr"])]
     run_block(records, 100)
     assert [r.data for r in records if isinstance(r, Read)] == [40, 60]
     for early in (2, 3):
         try:
-            run_block([Reset(0, 10), Reset(30, 4), Read(36, reg.ADDR_ID, early=early)], 100)
+            run_block([Reset(0, 10), Reset(30, 4), Read(37, reg.ADDR_ID, early=early)], 100)
         except AmbiguousStimulus:
             continue
         raise AssertionError(f"a read raised {early} cycles before the end of the reset passed")
 
 
+def refused(records, end=100):
+    try:
+        run_block(records, end)
+    except AmbiguousStimulus:
+        return True
+    return False
+
+
 def test_write_held_by_response():
-    records = [Reset(0, 10), Write(20, reg.SETTING_ADDR["seed_thr"], 50, stall=3),
-               Write(24, reg.SETTING_ADDR["seed_thr"], 51, early=2),
-               Read(24, reg.SETTING_ADDR["seed_thr"]), Read(25, reg.SETTING_ADDR["seed_thr"])]
+    # The response of the write acting at 20 is valid from 21 and taken at 24, so the next write
+    # is taken at 25 and acts at 26. A read acting with it returns the value before it.
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    records = [Reset(0, 10), Write(20, seed_thr, 50, stall=3), Write(26, seed_thr, 51, early=2),
+               Read(26, seed_thr), Read(29, seed_thr)]
     run_block(records, 100)
     assert [r.data for r in records if isinstance(r, Read)] == [50, 51]
+    assert refused([Reset(0, 10), Write(20, seed_thr, 50, stall=3), Write(25, seed_thr, 51,
+                                                                           early=2)])
+    assert refused([Reset(0, 10), Write(20, seed_thr, 50, stall=3), Write(27, seed_thr, 51,
+                                                                           early=2)])
+
+
+def test_port_spacing():
+    # With no stall an access occupies its side for three cycles, reads and writes apart
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    records = [Reset(0, 10), Write(20, seed_thr, 50), Write(23, seed_thr, 51),
+               Read(20, seed_thr), Read(23, seed_thr), Read(26, seed_thr)]
+    run_block(records, 100)
+    assert [r.data for r in records if isinstance(r, Read)] == [40, 50, 51]
+    assert refused([Reset(0, 10), Write(20, seed_thr, 50), Write(22, seed_thr, 51)])
+    assert refused([Reset(0, 10), Read(20, seed_thr), Read(22, seed_thr)])
+    assert refused([Reset(0, 10), Read(12, seed_thr)])
+
+
+def test_split_write_held_by_response():
+    # The earlier channel of a split write waits for the response before it, and is taken at 25
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    for lead in (2, -2, 5):
+        records = [Reset(0, 10), Write(20, seed_thr, 50, stall=3),
+                   Write(26 + abs(lead), seed_thr, 51, lead=lead, early=3),
+                   Read(27 + abs(lead), seed_thr)]
+        run_block(records, 100)
+        assert records[-1].data == 51
+        assert refused([Reset(0, 10), Write(20, seed_thr, 50, stall=3),
+                        Write(27 + abs(lead), seed_thr, 51, lead=lead, early=3)])
+
+
+def test_write_dropped_by_reset():
+    # Accepted at 29, before rst_n falls at 30, a write never acts and gets no response
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    records = [Reset(0, 10), Write(30, seed_thr, 50, resp=CUT), Reset(30, 4),
+               Read(37, seed_thr)]
+    run_block(records, 100)
+    assert records[-1].data == 40
+    for cycle in (29, 31):
+        try:
+            run_block([Reset(0, 10), Write(cycle, seed_thr, 50, resp=CUT), Reset(30, 4)], 100)
+        except ValueError:
+            continue
+        raise AssertionError(f"a whole write cut at {cycle} passed")
 
 
 TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]
