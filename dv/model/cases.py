@@ -20,10 +20,10 @@ from .jet_events import JET_GENERATORS
 from .slots import clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
-from .stimulus import (Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, SpyBackpressure,
-                       Write)
+from .stimulus import (CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot,
+                       SpyBackpressure, Write)
 
-FIRST_ACCESS = 12
+FIRST_ACCESS = 13  # act cycle of an access taken in the first cycle after the reset
 COMMIT_CLEAR = 31  # first cycle after an applying T0 with the pending bit surely clear
 LOCK_MARGIN = 60
 END_MARGIN = 60  # last frame done, next undriven slot not yet released
@@ -49,21 +49,53 @@ class Scenario:
         self.attempts = None  # (header cycle, success) of every lock attempt
         self.resync_frames = None  # T0 of every released resync frame
         self.mix = None
+        self.moved = []  # (kind, asked, placed) of accesses moved by the port spacing
 
     # ACCESSES
 
     def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0, early=0):
         cycle = self.write_free + abs(lead) if at is None else at
+        cycle = self.place(Write, cycle, abs(lead), stall, at is not None)
         self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall,
                                   early=early))
-        self.write_free = max(self.write_free, cycle + 2 + stall)
+        self.write_free = max(self.write_free, cycle + 3 + stall)
         return cycle
 
     def read(self, addr, at=None, stall=0, early=0):
         cycle = self.read_free if at is None else at
+        cycle = self.place(Read, cycle, 0, stall, at is not None)
         self.records.append(Read(cycle, addr, stall=stall, early=early))
-        self.read_free = max(self.read_free, cycle + 2 + stall)
+        self.read_free = max(self.read_free, cycle + 3 + stall)
         return cycle
+
+    def place(self, kind, cycle, lead, stall, fixed):
+        """Act cycle of an access asked for at cycle. An access that the response of the one
+        before still blocks is moved to the first free cycle, and the move is listed."""
+        before = [r for r in self.records if type(r) is kind and r.cycle <= cycle]
+        if before:
+            last = max(before, key=lambda r: r.cycle)
+            earliest = last.cycle + 3 + last.stall + lead
+            if cycle < earliest:
+                self.moved.append((kind.__name__, cycle, earliest, fixed))
+                cycle = earliest
+        return cycle
+
+    def settle_accesses(self):
+        """Moves accesses that a later-placed access before them now blocks, in cycle order."""
+        end = max((r.cycle for r in self.records if isinstance(r, End)), default=None)
+        for kind in (Write, Read):
+            last = None
+            for r in sorted((r for r in self.records if type(r) is kind), key=lambda r: r.cycle):
+                lead = abs(r.lead) if kind is Write else 0
+                if last is not None and last.resp != CUT:
+                    earliest = last.cycle + 3 + last.stall + lead
+                    if r.cycle < earliest:
+                        self.moved.append((kind.__name__, r.cycle, earliest, True))
+                        r.cycle = earliest
+                        if end is not None and r.cycle + 2 + r.stall > end:
+                            raise ValueError(f"{kind.__name__} moved to {r.cycle} runs past the"
+                                             " end of the case")
+                last = r
 
     def write_then_read(self, addr, data, strb=0xF):
         cycle = max(self.write_free, self.read_free)
@@ -1272,4 +1304,5 @@ def build_case(spec):
         CASES[generator](scenario, spec["events"])
     else:
         raise ValueError(f"unknown generator {generator}")
+    scenario.settle_accesses()
     return build, scenario

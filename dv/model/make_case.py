@@ -57,6 +57,11 @@ def summarise(name, spec, build, model, scenario, frames):
     lines.append(f"slots {len(model.slots)}, released {len(released)}, frames listed "
                  f"{len(frames)}, dropped {sum(s.dropped for s in released)}, resync frames "
                  f"{sum(s.resync for s in released)}")
+    fixed = [m for m in scenario.moved if m[3]]
+    lines.append(f"accesses moved by the port spacing {len(scenario.moved)}, of them placed at a"
+                 f" given cycle {len(fixed)}")
+    for kind, asked, placed, _ in fixed[:20]:
+        lines.append(f"  {kind} asked at {asked}, placed at {placed}")
     lines.append(f"lock attempts {len(model.attempts)}, successful "
                  f"{sum(a.success for a in model.attempts)}")
     lines.append(f"events evaluated {len(evaluated)}, with every lane good {len(physics)}")
