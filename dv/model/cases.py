@@ -14,6 +14,7 @@ from .limit_cases import LIMIT_CASES
 from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .port_cases import PORT_CASES
+from .axi_port_cases import AXI_PORT_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1276,6 +1277,7 @@ CASES = {
     **PATH_CASES,
     **CONTROL_CASES,
     **PORT_CASES,
+    **AXI_PORT_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
