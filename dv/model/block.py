@@ -407,9 +407,8 @@ class BlockModel:
                 slot.skews[k] = h - t0 + 1
             else:
                 slot.lane_fail |= 1 << k
-                # The counters step with the lane-failure mask at T0+90, and a snapshot within
-                # a cycle of it is refused
-                self.count(("lane", k), t0 + SLOT_CYCLES - 2, t0 + SLOT_CYCLES)
+                # The counter steps at T0+90, so a snapshot acting then leaves it out
+                self.count(("lane", k), t0 + SLOT_CYCLES)
         slot.raw = raw
 
     def submit(self, slot):
