@@ -2,7 +2,7 @@ import numpy as np
 
 from . import registers as reg
 from .build import (BUILDS, FRAME_BEATS, FRAME_WORDS, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS,
-                    SLOT_CYCLES)
+                    RESET_SYNC_CYCLES, SLOT_CYCLES)
 from .events import (GENERATORS, burst, convergence_images, deadline_images, edge_rows,
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
@@ -82,8 +82,21 @@ class Scenario:
         return cycle
 
     def settle_accesses(self):
-        """Moves accesses that a later-placed access before them now blocks, in cycle order."""
+        """Moves accesses that a later-placed access before them now blocks, in cycle order. An
+        access whose first channel would be accepted in the internal reset is taken in the first
+        cycle after it instead."""
         end = max((r.cycle for r in self.records if isinstance(r, End)), default=None)
+        windows = [(r.cycle, r.cycle + r.length + RESET_SYNC_CYCLES - 1) for r in self.records
+                   if isinstance(r, Reset)]
+        for r in self.records:
+            if type(r) in (Write, Read) and r.resp != CUT:
+                lead = abs(r.lead) if type(r) is Write else 0
+                opened = r.cycle - 1 - lead
+                for start, last in windows:
+                    if start <= opened <= last:
+                        self.moved.append((type(r).__name__, r.cycle, r.cycle + last + 1 - opened,
+                                           True))
+                        r.cycle += last + 1 - opened
         for kind in (Write, Read):
             last = None
             for r in sorted((r for r in self.records if type(r) is kind), key=lambda r: r.cycle):
@@ -559,21 +572,21 @@ def commits_case(sc, count):
             writes.append((reg.SETTING_ADDR["nbr_thr"], shadow["nbr_thr"]))
 
         # First slot whose writes clear the previous commit's pending window
-        while t0_lock + SLOT_CYCLES * slot + d - 2 * len(writes) < prev_apply + 32:
+        while t0_lock + SLOT_CYCLES * slot + d - 3 * len(writes) < prev_apply + 32:
             slot += 1
         t0 = t0_lock + SLOT_CYCLES * slot
         c = t0 + d
         apply = t0 + SLOT_CYCLES
         for i, (addr, value) in enumerate(writes):
-            sc.write(addr, value, at=c - 2 * (len(writes) - i))
+            sc.write(addr, value, at=c - 3 * (len(writes) - i))
         sc.commit(at=c)
         sc.read(reg.ADDR_STATUS, at=c + 1)
-        if c + 2 <= apply:
-            sc.setting("seed_thr", 99, at=c + 2)
-        if c + 4 <= apply:
-            sc.commit(at=c + 4)
+        if c + 3 <= apply:
+            sc.setting("seed_thr", 99, at=c + 3)
+        if c + 6 <= apply:
+            sc.commit(at=c + 6)
         sc.read(reg.ADDR_STATUS, at=apply + COMMIT_CLEAR)
-        sc.read(reg.SETTING_ADDR["seed_thr"], at=apply + COMMIT_CLEAR + 2)
+        sc.read(reg.SETTING_ADDR["seed_thr"], at=apply + COMMIT_CLEAR + 3)
         schedule[apply] = (shadow["bcid_step"], shadow["orbit_len"])
         prev_apply = apply
         slot += 1

@@ -827,8 +827,8 @@ SOAK_SETTINGS = {
 
 def axi_soak_case(sc, count):
     """Random writes and reads on the shadow settings and tables, LANE_ENABLE and SPY_MATCH
-    under traffic: AW and W apart in either order, BREADY and RREADY stalls, accesses held off
-    while a response waits, random strobes, and a commit about every two slots. Shadow writes
+    under traffic: AW and W apart in either order, BREADY and RREADY stalls, accesses and first
+    write channels held off while a response waits, random strobes, and a commit about every two slots. Shadow writes
     and commits keep clear of the cycles in which the pending bit may be clearing."""
     ne = sc.build.num_eta
     nl = sc.build.num_lanes
@@ -873,11 +873,11 @@ def axi_soak_case(sc, count):
         lead = int(rng.choice([0, 0, 0, 1, -1, 2, -3, 4]))
         stall = int(rng.choice([0, 0, 0, 1, 3, 7]))
         early = 0
-        if previous is not None and previous.stall and lead == 0 and rng.random() < 0.3:
-            cycle = done
-            early = int(rng.integers(1, previous.stall + 1))
+        if previous is not None and previous.stall and rng.random() < 0.3:
+            cycle = done + 2 + abs(lead)
+            early = int(rng.integers(1, previous.stall + 2))
         else:
-            cycle = done + 1 + abs(lead) + int(rng.integers(0, 4))
+            cycle = done + 2 + abs(lead) + int(rng.integers(0, 4))
         if cycle > stop:
             break
         strb = int(rng.choice([0xF, 0xF, 0xF, 0x1, 0x3, 0xC, 0x2, 0x0]))
@@ -904,10 +904,10 @@ def axi_soak_case(sc, count):
         stall = int(rng.choice([0, 0, 0, 0, 2, 5]))
         early = 0
         if previous is not None and previous.stall and rng.random() < 0.3:
-            cycle = done
-            early = int(rng.integers(1, previous.stall + 1))
+            cycle = done + 2
+            early = int(rng.integers(1, previous.stall + 2))
         else:
-            cycle = done + 1 + int(rng.integers(0, 3))
+            cycle = done + 2 + int(rng.integers(0, 3))
         if cycle > stop:
             break
         if rng.random() < 0.5:

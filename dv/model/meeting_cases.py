@@ -248,55 +248,59 @@ def crossing_wrap_case(sc, count):
 # SHADOW WRITES AND COMMITS PAIRED WITH STATUS READS
 
 def pending_pairs_case(sc, count):
-    """A shadow write and a STATUS read in every cycle from before a commit's T0 to past the
-    latest cycle of its copy, then a COMMIT with a STATUS read in every cycle over the same span
-    of the next commit. In the cycles where the pending bit may be clearing, each write must be
-    refused exactly when its read shows the bit set."""
+    """Shadow writes and COMMITs, each with a STATUS read acting in the same cycle, from before
+    a commit's T0 to past the latest cycle of its copy. A side takes an access every third
+    cycle, so each sweep runs three times, one cycle apart, over three commits. In the cycles
+    where the pending bit may be clearing, each write must be refused exactly when its read
+    shows the bit set."""
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1100))
     for t0 in t0s:
         sc.intended[t0] = 0
-    if count < 9:
-        raise ValueError("the pending pairs case needs at least 9 slots")
+    if count < 15:
+        raise ValueError("the pending pairs case needs at least 15 slots")
     status = reg.ADDR_STATUS
     seed = reg.SETTING_ADDR["seed_thr"]
     nbr = reg.SETTING_ADDR["nbr_thr"]
-    span = range(-2, COMMIT_LATEST + 3)
 
     # Before the first lock, where a commit acts at once and its pending bit clears within
-    # four cycles
+    # four cycles. The writes three and four cycles after a commit are paired, and the next
+    # one, surely accepted, settles the register.
     early = sc.write_free + 10
     if early + 40 > first_h:
         raise ValueError("the setup leaves no room before the lock")
-    sc.commit(at=early)
-    for offset in range(1, 7):
-        sc.write(nbr, 8 if offset == 6 else 0x1FFF - offset, at=early + offset)
-        sc.read(status, at=early + offset)
-    sc.read(nbr, at=early + 8)
-    sc.commit(at=early + 20)
-    for offset in range(21, 26):
+    for start, offset in ((early, 3), (early + 9, 4)):
+        sc.commit(at=start)
+        sc.write(nbr, 0x1FFF - offset, at=start + offset)
+        sc.read(status, at=start + offset)
+        sc.write(nbr, 8, at=start + offset + 3)
+    sc.read(nbr, at=early + 19)
+    sc.commit(at=early + 22)
+    for offset in (25, 28):
         sc.commit(at=early + offset)
         sc.read(status, at=early + offset)
-    sc.read(status, at=early + 33)
+    sc.read(status, at=early + 36)
 
     # Refused writes carry a seed threshold that would leave the events without clusters
-    sc.setting("seed_thr", 45, at=t0s[1] + 30)
-    sc.commit(at=t0s[1] + 40)
-    for offset in span:
-        at = t0s[2] + offset
-        data = 45 if offset == span[-1] else 4000 + offset
-        sc.write(seed, data, at=at)
-        sc.read(status, at=at)
-    sc.read(seed, at=t0s[2] + span[-1] + 2)
+    for k, phase in ((2, -2), (4, -1), (6, 0)):
+        sc.setting("seed_thr", 45, at=t0s[k - 1] + 30)
+        sc.commit(at=t0s[k - 1] + 40)
+        span = range(phase, COMMIT_LATEST + 4, 3)
+        for offset in span:
+            at = t0s[k] + offset
+            sc.write(seed, 45 if offset == span[-1] else 4000 + offset, at=at)
+            sc.read(status, at=at)
+        sc.read(seed, at=t0s[k] + span[-1] + 3)
 
-    sc.setting("nbr_thr", 10, at=t0s[3] + 30)
-    sc.commit(at=t0s[3] + 40)
-    for offset in span:
-        at = t0s[4] + offset
-        sc.commit(at=at)
-        sc.read(status, at=at)
-    sc.read(status, at=t0s[5] - 5)
-    sc.read(status, at=t0s[5] + COMMIT_LATEST + 1)
+    for k, phase in ((8, -2), (10, -1), (12, 0)):
+        sc.setting("nbr_thr", 10 + k, at=t0s[k - 1] + COMMIT_LATEST + 4)
+        sc.commit(at=t0s[k - 1] + 40)
+        for offset in range(phase, COMMIT_LATEST + 4, 3):
+            at = t0s[k] + offset
+            sc.commit(at=at)
+            sc.read(status, at=at)
+    sc.read(status, at=t0s[13] - 5)
+    sc.read(status, at=t0s[13] + COMMIT_LATEST + 1)
     sc.finish(t0s[-1])
 
 
