@@ -822,35 +822,35 @@ def lock_case(sc, count):
 def axi_case(sc, count):
     addr = reg.SETTING_ADDR
 
-    # AW ahead of W, and W ahead of AW, with reads around the completing cycle
+    # AW ahead of W, and W ahead of AW, with reads around the act cycle
     c = sc.write(addr["seed_thr"], 41, lead=3)
-    sc.read(addr["seed_thr"], at=c - 2)
+    sc.read(addr["seed_thr"], at=c - 3)
     sc.read(addr["seed_thr"], at=c)
-    sc.read(addr["seed_thr"], at=c + 2)
+    sc.read(addr["seed_thr"], at=c + 3)
     c = sc.write(addr["nbr_thr"], 9, lead=-4)
     sc.read(addr["nbr_thr"], at=c - 1)
-    sc.read(addr["nbr_thr"], at=c + 1)
+    sc.read(addr["nbr_thr"], at=c + 2)
 
-    # Responses held by BREADY and RREADY, the other channel going on meanwhile
+    # Responses held by BREADY and RREADY, the other side going on meanwhile
     c = sc.write(addr["pu_cut"], 17, stall=40)
-    sc.read(addr["pu_cut"], at=c + 1, stall=25)
+    sc.read(addr["pu_cut"], at=c + 2, stall=25)
     sc.read(addr["pu_cut"])
     sc.read(addr["jet_thr"], stall=3)
     sc.write(addr["pu_cut"], 15)
     sc.write(addr["ht_thr"], 0x1234, strb=0x1, lead=1, stall=1)
 
-    # Accesses presented while the previous response waits are taken with that response, and
-    # with READY high a write or a read is taken in every cycle
+    # Accesses presented while the previous response waits are taken in the cycle after it is
+    # taken, and with READY high a write or a read is taken every third cycle
     c = sc.write(addr["seed_thr"], 42, stall=6)
-    c = sc.write(addr["seed_thr"], 43, at=c + 7, early=4)
+    c = sc.write(addr["seed_thr"], 43, at=c + 9, early=4)
     sc.read(addr["seed_thr"], at=c - 1)
-    c = sc.read(addr["seed_thr"], at=c + 1, stall=5)
-    sc.read(addr["seed_thr"], at=c + 6, early=3)
+    c = sc.read(addr["seed_thr"], at=c + 2, stall=5)
+    sc.read(addr["seed_thr"], at=c + 8, early=3)
     c = sc.write(addr["nbr_thr"], 10, at=max(sc.write_free, sc.read_free))
     for i in range(4):
-        c = sc.write(addr["nbr_thr"], 11 + i, at=c + 1)
+        c = sc.write(addr["nbr_thr"], 11 + i, at=c + 3)
         sc.read(addr["nbr_thr"], at=c)
-    sc.write_free = c + 2
+    sc.write_free = c + 3
 
     # Back-to-back accesses with every channel order
     leads = [0, 1, -1, 2, -2, 5, -5, 0]
@@ -893,7 +893,7 @@ def axi_case(sc, count):
     for name in reg.COUNTERS:
         sc.read(reg.COUNTER_ADDR[name], stall=1)
         sc.read(reg.COUNTER_ADDR[name] + 4)
-    sc.end(last + END_MARGIN)
+    sc.end(max(last + END_MARGIN, sc.read_free + 10))
 
 
 # LOCK CORNERS

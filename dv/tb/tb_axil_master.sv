@@ -26,11 +26,13 @@ module tb_axil_master
 );
 
   typedef struct packed {
-    longint      at;          // cycle in which the access takes effect
+    longint      at;          // act cycle, one after the access is accepted
     longint      aw_at;       // cycle AW is accepted (AR for a read)
     longint      w_at;        // cycle W is accepted
+    longint      aw_from;     // first cycle AW is presented (AR for a read)
+    longint      w_from;      // first cycle W is presented
     longint      stall;       // cycles the response waits for its READY
-    longint      early;       // cycles presented before acceptance, while a response waits
+    longint      early;       // cycles the first channel is presented before it is accepted
     bit          is_write;
     logic [15:0] addr;
     logic [31:0] data;
@@ -38,7 +40,7 @@ module tb_axil_master
     logic [31:0] check_mask;  // RDATA bits that are compared
     logic [1:0]  resp;
     bit          paired;      // SLVERR exactly when the STATUS read of its cycle shows pending
-    bit          cut;         // second channel never presented, a reset must end the write
+    bit          cut;         // ended by a reset, see add_write
     int          line;
   } access_t;
 
@@ -60,32 +62,39 @@ module tb_axil_master
   longint paired_refused = 0;
   longint paired_accepted = 0;
   longint cut_writes = 0;
+  longint dropped_writes = 0;
   bit status_pending[longint];  // COMMIT_PENDING returned by the STATUS read of each cycle
 
   // LOADING
-  // A positive lead presents AW that many cycles before W, a negative one W before AW. A cut
-  // write never presents the channel due at its cycle, and a reset must come first.
+  // A positive lead presents AW that many cycles before W, a negative one W before AW, and the
+  // later channel is accepted in the cycle before the act cycle. Early presents the first channel
+  // that many cycles before it is accepted. A cut write with a lead never presents its later
+  // channel, and a reset must come first. A cut write without a lead is accepted whole, and
+  // rst_n is low in its act cycle.
   function automatic void add_write(
       input longint at, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
       input logic [1:0] resp, input bit paired, input bit cut, input longint lead,
       input longint stall, input longint early, input int line);
-    longint aw_at, w_at, first, done;
-    aw_at = (lead > 0) ? at - lead : at;
-    w_at  = (lead < 0) ? at + lead : at;
-    first = (aw_at < w_at ? aw_at : w_at) - early;
+    longint aw_at, w_at, aw_from, w_from, done;
+    aw_at = (lead > 0) ? at - 1 - lead : at - 1;
+    w_at = (lead < 0) ? at - 1 + lead : at - 1;
+    aw_from = (aw_at <= w_at) ? aw_at - early : aw_at;
+    w_from = (w_at <= aw_at) ? w_at - early : w_at;
     if (stall < 0 || early < 0) fail($sformatf("stim line %0d: negative stall or wait", line));
-    if (cut && (lead == 0 || stall != 0 || paired)) begin
-      fail($sformatf("stim line %0d: a cut write needs a lead and no stall", line));
+    if (cut && (stall != 0 || early != 0 || paired)) begin
+      fail($sformatf("stim line %0d: a cut write has a stall or a wait", line));
     end
     if (writes.size() > 0) begin
       done = writes[$].at + 1 + writes[$].stall;
-      if (!(first > done || (lead == 0 && at == done && first > writes[$].at))) begin
+      if ((aw_at < w_at ? aw_at : w_at) <= done
+          || (aw_from < w_from ? aw_from : w_from) < writes[$].at) begin
         fail($sformatf("stim line %0d: write overlaps the previous one", line));
       end
     end
-    writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, stall: stall, early: early,
-                     is_write: 1'b1, addr: addr, data: data, strb: strb, check_mask: 32'h0,
-                     resp: resp, paired: paired, cut: cut, line: line});
+    writes.push_back('{at: at, aw_at: aw_at, w_at: w_at, aw_from: aw_from, w_from: w_from,
+                     stall: stall, early: early, is_write: 1'b1, addr: addr, data: data,
+                     strb: strb, check_mask: 32'h0, resp: resp, paired: paired, cut: cut,
+                     line: line});
   endfunction
 
   function automatic void add_read(input longint at, input logic [15:0] addr,
@@ -96,11 +105,12 @@ module tb_axil_master
     if (stall < 0 || early < 0) fail($sformatf("stim line %0d: negative stall or wait", line));
     if (reads.size() > 0) begin
       done = reads[$].at + 1 + reads[$].stall;
-      if (!(at - early > done || (at == done && at - early > reads[$].at))) begin
+      if (at - 1 <= done || at - 1 - early < reads[$].at) begin
         fail($sformatf("stim line %0d: read overlaps the previous one", line));
       end
     end
-    reads.push_back('{at: at, aw_at: at, w_at: at, stall: stall, early: early, is_write: 1'b0,
+    reads.push_back('{at: at, aw_at: at - 1, w_at: at - 1, aw_from: at - 1 - early,
+                    w_from: at - 1 - early, stall: stall, early: early, is_write: 1'b0,
                     addr: addr, data: data, strb: 4'h0, check_mask: check_mask, resp: resp,
                     paired: 1'b0, cut: 1'b0, line: line});
   endfunction
@@ -111,7 +121,7 @@ module tb_axil_master
     name = register_name(access.addr);
     if (access.is_write) begin
       return $sformatf(
-          "AXI write %s (0x%04h) data 0x%08h strobe %h at cycle %0d, stim line %0d",
+          "AXI write %s (0x%04h) data 0x%08h strobe %h acting at cycle %0d, stim line %0d",
           name,
           access.addr,
           access.data,
@@ -121,7 +131,7 @@ module tb_axil_master
       );
     end
     return $sformatf(
-        "AXI read %s (0x%04h) at cycle %0d, stim line %0d",
+        "AXI read %s (0x%04h) acting at cycle %0d, stim line %0d",
         name,
         access.addr,
         access.at,
@@ -161,13 +171,18 @@ module tb_axil_master
   // DRIVER
   // Address and data lines carry noise while their valid is low. Each channel of a write is
   // presented from its own first cycle until it is taken.
+  function automatic bit never_shown(input access_t access, input longint channel_at);
+    // The later channel of a cut write with a lead
+    return access.cut && access.aw_at != access.w_at && channel_at == access.at - 1;
+  endfunction
+
   task automatic drive(input longint at);
     bit show_aw, show_w;
+    longint first;
     if (!write_active && writes.size() > 0) begin
-      if (writes[0].aw_at - writes[0].early < at || writes[0].w_at - writes[0].early < at) begin
-        fail({describe(writes[0]), " presented too late"});
-      end
-      if (writes[0].aw_at - writes[0].early == at || writes[0].w_at - writes[0].early == at) begin
+      first = writes[0].aw_from < writes[0].w_from ? writes[0].aw_from : writes[0].w_from;
+      if (first < at) fail({describe(writes[0]), " presented too late"});
+      if (first == at) begin
         write_shown  = writes.pop_front();
         write_active = 1'b1;
         aw_taken     = 1'b0;
@@ -176,17 +191,17 @@ module tb_axil_master
       end
     end
     if (!read_active && reads.size() > 0) begin
-      if (reads[0].at - reads[0].early < at) fail({describe(reads[0]), " presented too late"});
-      if (reads[0].at - reads[0].early == at) begin
+      if (reads[0].aw_from < at) fail({describe(reads[0]), " presented too late"});
+      if (reads[0].aw_from == at) begin
         read_shown  = reads.pop_front();
         read_active = 1'b1;
       end
     end
 
-    show_aw = write_active && !aw_taken && at >= write_shown.aw_at - write_shown.early
-              && !(write_shown.cut && write_shown.aw_at == write_shown.at);
-    show_w  = write_active && !w_taken && at >= write_shown.w_at - write_shown.early
-              && !(write_shown.cut && write_shown.w_at == write_shown.at);
+    show_aw = write_active && !aw_taken && at >= write_shown.aw_from
+              && !never_shown(write_shown, write_shown.aw_at);
+    show_w  = write_active && !w_taken && at >= write_shown.w_from
+              && !never_shown(write_shown, write_shown.w_at);
     awvalid <= show_aw;
     awaddr  <= show_aw ? write_shown.addr : 16'($urandom());
     wvalid  <= show_w;
@@ -201,8 +216,8 @@ module tb_axil_master
   endtask
 
   // CHECKS
-  // Every channel must be taken in the cycle it is presented, and the response must appear in
-  // the cycle after the access takes effect and stay unchanged until it is taken.
+  // Every channel must be taken in its planned cycle, and the response must appear in the cycle
+  // after the act cycle and stay unchanged until it is taken.
   logic [ 1:0] held_bresp;
   logic [ 1:0] held_rresp;
   logic [31:0] held_rdata;
@@ -263,20 +278,31 @@ module tb_axil_master
   endtask
 
   task automatic check();
-    // Reset withdraws a response that has not been taken, and the access gets none
+    // Reset withdraws a response that has not been taken, and an access that has not acted
+    // gets none
     if (in_reset) begin
-      withdrawn += longint'(write_waiting.size() + read_waiting.size());
+      foreach (write_waiting[i]) begin
+        if (write_waiting[i].cut) dropped_writes++;
+        else withdrawn++;
+      end
+      withdrawn += longint'(read_waiting.size());
       write_waiting.delete();
       read_waiting.delete();
-    end else if (check_enable) begin
-      check_read_response();
-      check_write_response();
+    end else begin
+      if (write_waiting.size() > 0 && write_waiting[0].cut && cycle >= write_waiting[0].at) begin
+        fail({describe(write_waiting[0]), $sformatf(" was not cut by a reset at cycle %0d", cycle)
+             });
+      end
+      if (check_enable) begin
+        check_read_response();
+        check_write_response();
+      end
     end
 
     // CUT WRITES
     // Reset forgets a write with one channel taken. Until then the taken channel's ready stays
     // low and the other one's high.
-    if (write_active && write_shown.cut) begin
+    if (write_active && write_shown.cut && write_shown.aw_at != write_shown.w_at) begin
       if (in_reset) begin
         write_active = 1'b0;
         cut_writes++;
@@ -292,7 +318,8 @@ module tb_axil_master
       end
     end
 
-    // A channel presented while a response waits is held off until the response is taken
+    // A channel presented while a response waits is held off until the cycle after the
+    // response is taken
     if (awvalid && cycle < write_shown.aw_at) begin
       if (awready)
         fail({describe(write_shown), $sformatf(" AW accepted early at cycle %0d", cycle)});
@@ -308,13 +335,13 @@ module tb_axil_master
       w_taken = 1'b1;
     end
     if (write_active && aw_taken && w_taken) begin
-      if (cycle != write_shown.at) begin
-        fail({describe(write_shown), $sformatf(" completed at cycle %0d", cycle)});
+      if (cycle != write_shown.at - 1) begin
+        fail({describe(write_shown), $sformatf(" accepted at cycle %0d", cycle)});
       end
       write_waiting.push_back(write_shown);
       write_active = 1'b0;
     end
-    if (arvalid && cycle < read_shown.at) begin
+    if (arvalid && cycle < read_shown.aw_at) begin
       if (arready) fail({describe(read_shown), $sformatf(" accepted early at cycle %0d", cycle)});
     end else if (arvalid) begin
       if (!arready) fail({describe(read_shown), " not accepted (arready 0)"});
@@ -350,6 +377,8 @@ module tb_axil_master
     if (withdrawn > 0) $display("AXI4-Lite: %0d responses withdrawn by reset", withdrawn);
     if (cut_writes > 0)
       $display("AXI4-Lite: %0d writes cut by reset after one channel", cut_writes);
+    if (dropped_writes > 0)
+      $display("AXI4-Lite: %0d writes dropped by a reset before their act cycle", dropped_writes);
     if (paired_refused + paired_accepted > 0) begin
       $display("AXI4-Lite: %0d writes paired with a STATUS read, %0d refused and %0d accepted",
                paired_refused + paired_accepted, paired_refused, paired_accepted);

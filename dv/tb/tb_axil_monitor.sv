@@ -31,10 +31,12 @@ module tb_axil_monitor
   bit            aw_alone = 1'b0;  // AW taken, W not yet
   bit            w_alone = 1'b0;  // W taken, AW not yet
   longint        alone_at;
-  bit            write_owed = 1'b0;  // write took effect, response not yet taken
-  longint        write_at;
+  bit            write_owed = 1'b0;  // write accepted, response not yet taken
+  longint        write_at;  // acceptance cycle
   bit            read_owed = 1'b0;
   longint        read_at;
+  bit            write_taken_last = 1'b0;  // a write response was taken at the previous edge
+  bit            read_taken_last = 1'b0;
   logic   [ 1:0] held_bresp;
   logic   [ 1:0] held_rresp;
   logic   [31:0] held_rdata;
@@ -47,6 +49,11 @@ module tb_axil_monitor
   logic   [ 3:0] held_wstrb;
   logic   [15:0] held_araddr;
 
+  // Port levels at the previous edge
+  logic   [ 2:0] last_readies;  // awready, wready, arready
+  logic   [54:0] last_master;  // every master output but BREADY and RREADY
+  logic   [ 1:0] last_takers;  // bready, rready
+
   // TALLIES
   longint        checked_edges = 0;
   longint        joint_writes = 0;
@@ -56,10 +63,11 @@ module tb_axil_monitor
   longint        reads = 0;
   longint        held_writes = 0;
   longint        held_reads = 0;
-  longint        taken_at_response = 0;  // channels accepted in the cycle a response was taken
+  longint        taken_after_response = 0;  // accepted in the cycle after a response was taken
   longint        reset_edges = 0;
   longint        cut_writes = 0;
   longint        withdrawn = 0;
+  longint        dropped = 0;  // accepted, no response yet when the reset came
 
   function automatic void flag(input string rule, input string text);
     fail($sformatf("AXI monitor, %s: %s at cycle %0d", rule, text, edge_index));
@@ -90,15 +98,23 @@ module tb_axil_monitor
            "%s arready %0d rvalid %0d in the internal reset", levels(), arready, rvalid));
     end
     if (aw_alone || w_alone) cut_writes++;
-    if (write_owed) withdrawn++;
-    if (read_owed) withdrawn++;
-    aw_alone   = 1'b0;
-    w_alone    = 1'b0;
-    write_owed = 1'b0;
-    read_owed  = 1'b0;
-    aw_waiting = 1'b0;
-    w_waiting  = 1'b0;
-    ar_waiting = 1'b0;
+    if (write_owed) begin
+      if (edge_index > write_at + 2) withdrawn++;
+      else dropped++;
+    end
+    if (read_owed) begin
+      if (edge_index > read_at + 2) withdrawn++;
+      else dropped++;
+    end
+    aw_alone         = 1'b0;
+    w_alone          = 1'b0;
+    write_owed       = 1'b0;
+    read_owed        = 1'b0;
+    write_taken_last = 1'b0;
+    read_taken_last  = 1'b0;
+    aw_waiting       = 1'b0;
+    w_waiting        = 1'b0;
+    ar_waiting       = 1'b0;
     reset_edges++;
   endfunction
 
@@ -131,55 +147,91 @@ module tb_axil_monitor
     held_araddr = araddr;
   endfunction
 
-  // WRITE CHANNELS
-  function automatic void check_write();
-    bit waits, taken, aw_taken, w_taken;
+  // READIES
+  // The readies come from flops. A ready is low from the cycle after its channel is accepted up
+  // to the cycle in which the response is taken, and no ready may follow BREADY or RREADY within
+  // the cycle.
+  function automatic void check_readies(input bit compare);
+    logic [2:0] readies;
+    logic [54:0] master;
+    logic [2:0] rising;
+    bit only_takers;
+    readies = {awready, wready, arready};
+    master = {awvalid, awaddr, wvalid, wdata, wstrb, arvalid};
+    if (bvalid && (awready || wready)) flag("write ready", {"ready high with BVALID, ", levels()});
+    if (rvalid && arready) flag("read ready", "ARREADY high with RVALID");
 
-    // Response one cycle after the write takes effect, held until BREADY
-    if (write_owed) begin
+    only_takers = compare && master == last_master && {bready, rready} != last_takers;
+    rising = readies & ~last_readies;
+    if (only_takers && (rising[2:1] != 2'b00 && !write_taken_last || rising[0] && !read_taken_last))
+    begin
+      flag("combinational ready", $sformatf(
+           "ready rose with BREADY %0d to %0d and RREADY %0d to %0d alone, %s arready %0d",
+           last_takers[1],
+           bready,
+           last_takers[0],
+           rready,
+           levels(),
+           arready
+           ));
+    end
+
+    if (!aw_alone && !w_alone && !write_owed && (!awready || !wready)) begin
+      flag("write ready", {"idle write side not ready, ", levels()});
+    end else if (write_owed && (awready || wready)) begin
+      flag("write ready", $sformatf(
+           "ready high before the response of the write accepted at cycle %0d is taken, %s",
+           write_at,
+           levels()
+           ));
+    end else if (aw_alone && (awready || !wready)) begin
+      flag("split write", $sformatf("AW taken alone at cycle %0d, then %s", alone_at, levels()));
+    end else if (w_alone && (!awready || wready)) begin
+      flag("split write", $sformatf("W taken alone at cycle %0d, then %s", alone_at, levels()));
+    end
+    if (!read_owed && !arready) begin
+      flag("read ready", $sformatf("idle read side not ready (arvalid %0d)", arvalid));
+    end else if (read_owed && arready) begin
+      flag("read ready", $sformatf(
+           "ARREADY high before the response of the read accepted at cycle %0d is taken", read_at
+           ));
+    end
+    last_readies = readies;
+    last_master  = master;
+    last_takers  = {bready, rready};
+  endfunction
+
+  // WRITE CHANNELS
+  // The response is valid from two cycles after acceptance and held until BREADY.
+  function automatic void check_write();
+    bit taken, aw_taken, w_taken;
+
+    if (write_owed && edge_index >= write_at + 2) begin
       if (!bvalid) begin
-        flag("write response", (edge_index == write_at + 1) ? $sformatf(
-             "BVALID low one cycle after the write took effect at cycle %0d", write_at) : $sformatf(
-             "BVALID dropped before BREADY, write took effect at cycle %0d", write_at));
+        flag("write response", (edge_index == write_at + 2) ? $sformatf(
+             "BVALID low two cycles after the write was accepted at cycle %0d", write_at
+             ) : $sformatf(
+             "BVALID dropped before BREADY, write accepted at cycle %0d", write_at));
       end
       if (!legal_response(bresp)) flag("write response", $sformatf("BRESP %0d", bresp));
-      if (edge_index > write_at + 1 && bresp != held_bresp) begin
+      if (edge_index > write_at + 2 && bresp != held_bresp) begin
         flag("write response", $sformatf(
              "BRESP changed from %0d to %0d before BREADY", held_bresp, bresp));
       end
       held_bresp = bresp;
     end else if (bvalid) begin
-      flag("write response", "BVALID without a write taking effect in the cycle before");
+      flag("write response", write_owed ? $sformatf(
+           "BVALID one cycle after the write was accepted at cycle %0d", write_at) :
+           "BVALID without a write accepted two cycles before");
     end
-    waits = write_owed && !bready;
-    taken = write_owed && bready;
+    taken = write_owed && edge_index >= write_at + 2 && bready;
+    if (write_owed && edge_index == write_at + 2 && !bready) held_writes++;
 
-    // Ready levels
-    if (waits) begin
-      if (awready || wready) flag("write ready", {"ready high while a response waits, ", levels()});
-    end else if (taken) begin
-      if (!awready || !wready) begin
-        flag("write ready", {"ready low in the cycle BREADY takes the response, ", levels()});
-      end
-    end else if (aw_alone) begin
-      if (awready || !wready) begin
-        flag("split write", $sformatf("AW taken alone at cycle %0d, then %s", alone_at, levels()));
-      end
-    end else if (w_alone) begin
-      if (!awready || wready) begin
-        flag("split write", $sformatf("W taken alone at cycle %0d, then %s", alone_at, levels()));
-      end
-    end else if (!awready || !wready) begin
-      flag("write ready", {"idle write side not ready, ", levels()});
-    end
-
-    // Acceptance
     aw_taken = awvalid && awready;
     w_taken  = wvalid && wready;
-    if (taken) begin
-      write_owed = 1'b0;
-      if (aw_taken || w_taken) taken_at_response++;
-    end
+    if ((aw_taken || w_taken) && write_taken_last) taken_after_response++;
+    if (taken) write_owed = 1'b0;
+    write_taken_last = taken;
     if ((aw_taken || aw_alone) && (w_taken || w_alone)) begin
       if (aw_alone) begin
         aw_first_writes++;
@@ -199,22 +251,22 @@ module tb_axil_monitor
       w_alone  = w_taken;
       alone_at = edge_index;
     end
-    if (waits && edge_index == write_at + 1) held_writes++;
   endfunction
 
   // READ CHANNELS
   // The read side never waits for the write side.
   function automatic void check_read();
-    bit waits, taken;
+    bit taken;
 
-    if (read_owed) begin
+    if (read_owed && edge_index >= read_at + 2) begin
       if (!rvalid) begin
-        flag("read response", (edge_index == read_at + 1) ? $sformatf(
-             "RVALID low one cycle after the read was taken at cycle %0d", read_at) : $sformatf(
-             "RVALID dropped before RREADY, read taken at cycle %0d", read_at));
+        flag("read response", (edge_index == read_at + 2) ? $sformatf(
+             "RVALID low two cycles after the read was accepted at cycle %0d", read_at
+             ) : $sformatf(
+             "RVALID dropped before RREADY, read accepted at cycle %0d", read_at));
       end
       if (!legal_response(rresp)) flag("read response", $sformatf("RRESP %0d", rresp));
-      if (edge_index > read_at + 1 && (rresp != held_rresp || rdata != held_rdata)) begin
+      if (edge_index > read_at + 2 && (rresp != held_rresp || rdata != held_rdata)) begin
         flag("read response", $sformatf(
              "RDATA 0x%08h RRESP %0d changed to 0x%08h %0d before RREADY",
              held_rdata,
@@ -226,32 +278,21 @@ module tb_axil_monitor
       held_rresp = rresp;
       held_rdata = rdata;
     end else if (rvalid) begin
-      flag("read response", "RVALID without a read taken in the cycle before");
+      flag("read response", read_owed ? $sformatf(
+           "RVALID one cycle after the read was accepted at cycle %0d", read_at) :
+           "RVALID without a read accepted two cycles before");
     end
-    waits = read_owed && !rready;
-    taken = read_owed && rready;
+    taken = read_owed && edge_index >= read_at + 2 && rready;
+    if (read_owed && edge_index == read_at + 2 && !rready) held_reads++;
 
-    if (waits) begin
-      if (arready) flag("read ready", "ARREADY high while a read response waits");
-    end else if (taken) begin
-      if (!arready) begin
-        flag("read ready", $sformatf(
-             "ARREADY low in the cycle RREADY takes the response (arvalid %0d)", arvalid));
-      end
-    end else if (!arready) begin
-      flag("read ready", $sformatf("idle read side not ready (arvalid %0d)", arvalid));
-    end
-
-    if (taken) begin
-      read_owed = 1'b0;
-      if (arvalid) taken_at_response++;
-    end
+    if (arvalid && arready && read_taken_last) taken_after_response++;
+    if (taken) read_owed = 1'b0;
+    read_taken_last = taken;
     if (arvalid && arready) begin
       read_owed = 1'b1;
       read_at   = edge_index;
       reads++;
     end
-    if (waits && edge_index == read_at + 1) held_reads++;
   endfunction
 
   // SAMPLING
@@ -262,6 +303,7 @@ module tb_axil_monitor
       was_reset = 1'b1;
     end else begin
       check_master(!was_reset);
+      check_readies(!was_reset);
       check_write();
       check_read();
       checked_edges++;
@@ -279,11 +321,12 @@ module tb_axil_monitor
              checked_edges, joint_writes, aw_first_writes,
              $sformatf("%0d W first (up to %0d cycles apart)", w_first_writes, widest_split));
     $display("AXI monitor: %0d reads, %0d write and %0d read responses held, %0d %s", reads,
-             held_writes, held_reads, taken_at_response,
-             "channels taken in the cycle of a response");
+             held_writes, held_reads, taken_after_response,
+             "channels taken in the cycle after a response was taken");
     if (reset_edges > 0) begin
-      $display("AXI monitor: %0d reset cycles, %0d writes cut after one channel, %0d %s",
-               reset_edges, cut_writes, withdrawn, "responses withdrawn");
+      $display("AXI monitor: %0d reset cycles, %0d writes cut after one channel, %0d %s, %0d %s",
+               reset_edges, cut_writes, withdrawn, "responses withdrawn", dropped,
+               "accesses dropped before their response");
     end
   endfunction
 

@@ -16,7 +16,7 @@ module tb_top;
   localparam int NumEta = Cfg.num_eta;
   localparam longint Latency = longint'(Cfg.latency);
   localparam longint SlotCycles = longint'(Cfg.slot_cycles);
-  localparam longint Lookahead = 128;  // cycles of stimulus loaded ahead of the drivers
+  localparam longint Lookahead = 160;  // cycles of stimulus loaded ahead of the drivers
   localparam longint EndMargin = 1000;
   localparam longint MaxLead = 64;  // AW to W distance, kept inside the lookahead
 
