@@ -63,10 +63,10 @@ record                             meaning
 ``S cycle bcid``                   a slot's header cycle and crossing ID, followed by 72 lines
                                    ``T phi towers`` and at most one ``K lane skew mode arg`` per
                                    lane
-``W cycle addr data strb resp``    write taking effect at ``cycle``, with the expected response and
+``W cycle addr data strb resp``    write acting at ``cycle``, with the expected response and
                                    optional ``lead``, ``stall`` and ``early``
-``R cycle addr data resp``         read, with ``data`` as a value, ``value/mask`` or ``x`` and
-                                   optional ``stall`` and ``early``
+``R cycle addr data resp``         read acting at ``cycle``, with ``data`` as a value,
+                                   ``value/mask`` or ``x`` and optional ``stall`` and ``early``
 ``B cycle length``                 ``out_tready_i`` low
 ``Y cycle length``                 ``spy_tready_i`` low
 ``X cycle length``                 ``rst_n`` low
@@ -84,18 +84,23 @@ from the slot's header cycle, which repeats the lane's header word, and 10 the f
 start strobe. Two frame words or strobes on one lane in one cycle stop the
 test.
 
-A positive ``lead`` presents ``AWVALID`` that many cycles before ``WVALID`` and a negative one
-``WVALID`` first, and the line's cycle is that of the later channel. ``stall`` holds ``BREADY`` or
-``RREADY`` low that many cycles after the response rises. ``early`` presents the access while the
-previous response waits, and the access must then be taken in the cycle that response is taken. An
-access in the first cycle after a reset may also be raised one cycle early, in the last cycle of the
-internal reset, as an AXI master may once it has seen ``rst_n`` high. It must then wait for that
-first cycle. Two write responses are special:
+The line's cycle is the act cycle of the access. Its later channel is accepted in the cycle before,
+and the response is due in the cycle after. A positive ``lead`` presents ``AWVALID`` that many
+cycles before ``WVALID`` and a negative one ``WVALID`` first. ``stall`` holds ``BREADY`` or
+``RREADY`` low that many cycles after the response rises. An access on one side can therefore act
+at the earliest three cycles plus the stall after the one before. ``early`` presents the access,
+or the earlier channel of a split write, that many cycles before it is accepted, while the previous
+response waits, and it must then be taken in the cycle after that response is taken. An access
+accepted in the first cycle after a reset may also be raised one cycle early, in the last cycle of
+the internal reset, as an AXI master may once it has seen ``rst_n`` high. It must then wait for
+that first cycle. Two write responses are special:
 
 * ``p`` pairs the write with the ``STATUS`` read of its cycle and expects ``SLVERR`` exactly when
   that read shows COMMIT_PENDING set.
-* ``c`` marks a write cut by a reset. Only its earlier channel is presented, the reset starts after
-  that channel is taken and no later than the line's cycle, and no response is expected.
+* ``c`` marks a write cut by a reset, and no response is expected. With a lead only its earlier
+  channel is presented, and the reset starts after that channel is taken and no later than the
+  line's cycle. Without a lead the write is accepted whole in the cycle before the line's cycle,
+  and ``rst_n`` falls in the line's cycle, so the write never acts.
 
 ``rst_n`` falls at time 0, before the first edge, for the asynchronous reset to act, and a response
 still waiting for its ``READY`` in reset is withdrawn. ``expect.txt`` starts with ``L latency`` and
@@ -114,17 +119,20 @@ A failed check prints one message and ``TEST FAILED`` and ends the run with ``$f
 check             fails when
 ================  ==================================================================================
 AXI acceptance    a ready is low in the cycle its channel is due or high earlier while a response
-                  waits, or a write that a reset cuts sees the wrong ready levels or is still open
-                  at its cycle
-AXI response      a response does not rise one cycle after the access takes effect, drops or changes
+                  waits, a write is not accepted in the cycle before its act cycle, or a write that
+                  a reset cuts sees the wrong ready levels or is still open at its cycle
+AXI response      a response does not rise in the cycle after the act cycle, drops or changes
                   before its ``READY``, differs in ``BRESP``, ``RRESP`` or the compared ``RDATA``
                   bits, or comes without an access
-AXI protocol      an idle ready is low, a channel taken alone sees its own ready high or the other
-                  one low before the write takes effect, a ready is high while its response waits
-                  or low in the cycle its response is taken, presented or not, a response
-                  does not rise in the cycle after its access takes effect, drops or changes before
-                  its ``READY``, comes without an access or is neither ``OKAY`` nor ``SLVERR``, or
-                  the master withdraws or changes a channel before its ``READY``
+AXI protocol      ``AWREADY`` or ``WREADY`` is high with ``BVALID``, or ``ARREADY`` with
+                  ``RVALID``, a ready rises in a cycle in which only ``BREADY`` or ``RREADY``
+                  changed and no response was taken in the cycle before, an idle ready is low, a
+                  channel taken alone sees its own ready high or the other one low before the write
+                  is accepted, a ready is high from the cycle after its channel is accepted to the
+                  cycle its response is taken, a response does not rise exactly two cycles after
+                  acceptance, drops or changes before its ``READY``, comes without an access or is
+                  neither ``OKAY`` nor ``SLVERR``, or the master withdraws or changes a channel
+                  before its ``READY``
 reset             an AXI ready or valid, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
                   that samples ``rst_n`` low or at the two edges after it
 stream            a beat offered without ``TREADY`` changes or disappears, or ``TLAST`` is not on
@@ -151,8 +159,9 @@ The AXI protocol check is made by ``tb_axil_monitor``, which sees only the regis
 ``rst_n`` and derives the internal reset itself. It therefore applies to every transfer of every
 case, whatever the stimulus planned. Its rules are those of the interface specification
 (Registers, AXI4-Lite rules and Reset), and the hold of a presented channel is the AXI4 rule for
-the master. A passing run prints the monitor's counts of joint and split writes, held responses and
-channels taken in the cycle of a response.
+the master. A passing run prints the monitor's counts of joint and split writes, held responses,
+channels taken in the cycle after a response was taken, and accesses that a reset withdrew or
+dropped before their response.
 
 A frame is exact when the output FIFO is empty at its release and ``TREADY`` is high for its 40
 beats from T0 + L. Any other frame waits behind another frame or a stall and its time depends on the
@@ -192,15 +201,15 @@ Open behaviour
 ~~~~~~~~~~~~~~
 
 Where the specification leaves a detail open, or the model does not follow a rule to the cycle, the
-cases stay clear of it. The timing layer refuses such a stimulus and names the cycle, which fails
-the expansion. Examples are a snapshot that races a lane-error count and a spy command or reset
-that may meet the end of a readout.
+cases stay clear of it. The timing layer refuses such a stimulus and names the act cycle, which
+fails the expansion. An example is a spy command or reset that may meet the end of a readout.
 
 * ``STATUS`` is unchecked in the two cycles after the verdict of the first lock.
 * A shadow write or ``CTRL.COMMIT`` while the pending bit may be clearing is allowed only as a ``p``
   write. The model takes paired writes from the clearing cycle on as accepted and earlier ones as
-  refused. A paired ``COMMIT`` is repeated in each cycle until the last commit is surely clear,
-  exactly one of the chain is accepted, and ``STATUS`` is masked over the chain.
+  refused. A paired ``COMMIT`` is repeated on each free cycle of the write side until the last
+  commit is surely clear, the first of the chain that finds the bit clear counts as the commit, no
+  T0 may fall inside the chain, and ``STATUS`` is masked over the chain.
 * A read beside a write of another address that changes it returns the value before the write.
 * A bit defined only after a window is read masked: ``SPY_STATUS.TRIGGERED`` and ``SPY_EVENT``
   before ``T0+2``, ``OUT_DROPPED`` up to ``T0+L+4``, ``READ_SEL`` outside a readout, ``PHASE``
@@ -208,11 +217,9 @@ that may meet the end of a readout.
   cycles after its takeover (``RESYNC_ACTIVE`` must be set from the third cycle of the search to the
   new verdict), and ``COMMIT_PENDING`` while it may be clearing.
 * The first spy word may come one to four cycles after its command.
-* A deposit after the first lock, an access presented during reset (other than one raised in its
-  last cycle for the first cycle after it) and a frame left in the output FIFO at ``E`` are refused
-  as well.
-* A ``SNAPSHOT`` at T0+89 or T0+90 of a slot with lane failures is refused, because the
-  specification does not say whether it takes in that slot's lane errors.
+* A deposit after the first lock, an access presented or acting during reset (other than one
+  raised in its last cycle for the first cycle after it, or a ``c`` write) and a frame left in the
+  output FIFO at ``E`` are refused as well.
 * The lock rule does not say whether disabled lanes' headers are compared. The model compares those
   of enabled lanes only.
 
@@ -343,6 +350,12 @@ and ends 60 cycles after the last frame. The expansion fails when a slot's lane 
 those the case was built for, or when the model departs from a builder's plan (seed positions, queue
 drops and flag, locks and attempts, resync frames). A case that no longer tests what it names
 therefore cannot pass.
+
+Builders place each access at its act cycle. An access that the response before it on the same
+side still blocks is moved to the first free cycle, and one whose first channel would be accepted
+in an internal reset goes to the first cycle after it. ``summary.txt`` counts the moves and lists
+those of accesses that the builder placed at a given cycle, because such a move can take an access
+off the edge it was placed on, which only the builders with a plan check notice.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
 small build and the others on the large build. These 28 are outside CI: ``showers_20k``,
@@ -611,7 +624,13 @@ Registers, commits and reset
   and read-only bits.
 * ``commits`` commits at each cycle of the slot period with ``SLVERR`` probes.
 * ``axi`` presents AW and W up to five cycles apart, ``READY`` stalls up to 40 cycles, held
-  accesses, and a write and a read in every cycle.
+  accesses, and a write and a read every third cycle.
+* ``axi_port`` and ``small_axi_port`` hold write and read responses at once, present early reads,
+  writes and split writes in both orders, and drop a write accepted in the cycle before ``rst_n``
+  falls. After the lock they act one cycle before, at and after T0 with ``STATUS`` reads,
+  ``LANE_ENABLE`` writes and commits, and at T0+89 to T0+91 with snapshots against lane-error
+  counts and releases and with ``LANE_SKEW`` reads. The expansion fails if it moves any of these
+  accesses or no commit is pinned to its slot boundary.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
 * ``held_responses`` and ``small_held_responses`` hold responses with ``BREADY`` or ``RREADY`` low
   while what they report changes: ``SLVERR`` writes and reads, a shadow write refused while a
@@ -622,7 +641,7 @@ Registers, commits and reset
   ``SNAPSHOT`` while pending.
 * ``small_pending_writes`` drives the writes a pending commit allows and refuses, and
   ``pending_pairs`` and ``small_pending_pairs`` drive ``p`` writes and ``COMMIT`` chains round the
-  clearing.
+  clearing, every third cycle and in three sweeps one cycle apart.
 * ``small_commit_dead_slot`` commits at a slot with all lanes disabled or silent.
 * ``ctrl_bits`` and ``small_ctrl_bits`` read ``STATUS`` in each cycle and write ``CTRL`` reserved
   bits and combined commands.
@@ -766,8 +785,8 @@ register map and strobes      ``registers``, ``address_decode``, ``ctrl_bits``, 
 counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, ``lane_counters``,
                               ``jets_counter``, ``flag_drops``
 ``STATUS``                    ``status``, ``ctrl_bits``, ``verdict_access``
-AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``held_responses``,
-                              ``read_before_write``
+AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port``,
+                              ``held_responses``, ``read_before_write``
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``
@@ -797,8 +816,6 @@ These have no check, or none in CI, for the reasons given:
 
 * The small build has no 20,000-event shower run, since use case 1 names no build. Its clusters
   are compared on ``small_showers`` and the other small cases.
-* Whether a ``SNAPSHOT`` at T0+90 takes in that slot's lane errors is not specified, so the model
-  refuses a snapshot at T0+89 or T0+90 of a slot with lane failures (Open behaviour).
 * ``STATUS`` in the two cycles after the first verdict and round a resync, and the first spy word
   within its four cycles, are left open by the specification and masked.
 * Whether a lock attempt compares the headers of disabled lanes is not specified.

@@ -29,11 +29,11 @@ def mark(image, towers):
     return image
 
 
-def read_every_cycle(sc, addresses, start):
+def read_back_to_back(sc, addresses, start):
     for i, addr in enumerate(addresses):
-        sc.read(addr, at=start + i)
-    sc.read_free = max(sc.read_free, start + len(addresses) + 1)
-    return start + len(addresses)
+        sc.read(addr, at=start + 3 * i)
+    sc.read_free = max(sc.read_free, start + 3 * len(addresses))
+    return start + 3 * len(addresses)
 
 
 # TABLES AND SETTINGS ACROSS A RESET IN TRAFFIC
@@ -86,40 +86,43 @@ def reset_tables_case(sc, count):
     for t in after[:count - before]:
         sc.intended[t] = 0
 
-    # Snapshot and reads before the reset
+    # Snapshot and reads before the reset. SPY_EVENT is read at T0+2 of the spy event, and the
+    # other reads fall in around it.
+    cut = max(i for i, t in enumerate(t0) if t < reset_at)
     snap = t0[1] + latency + FRAME_BEATS + 1
     sc.snapshot(at=snap)
     counters = [reg.COUNTER_ADDR[name] + 4 * high for name in reg.COUNTERS for high in (0, 1)]
-    read_every_cycle(sc, counters + [reg.ADDR_CNT_LANE_ERR + 8]
-                     + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)] + [ADDR_SPY_MATCH],
-                     snap + 2)
+    reads = counters + [reg.ADDR_CNT_LANE_ERR + 8] + [reg.ADDR_LANE_SKEW + 4 * k
+                                                       for k in range(nl)] + [ADDR_SPY_MATCH]
+    start = snap + 2 + (t0[cut] - snap) % 3
+    reads.insert(min(len(reads), (t0[cut] + 2 - start) // 3), ADDR_SPY_EVENT)
+    read_back_to_back(sc, reads, start)
 
     # The spy event is the slot whose input capture the reset cuts, matched by crossing ID
-    cut = max(i for i, t in enumerate(t0) if t < reset_at)
-    sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 30)
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 31)
     sc.write(ADDR_SPY_CTRL, ARM, at=t0[cut] - 28)
-    sc.read(ADDR_SPY_EVENT, at=t0[cut] + 2)
     sc.records.append(Reset(reset_at, 1))
 
-    # First cycles after the internal reset
+    # First accesses after the internal reset, taken in its first cycle and acting in the next
     cal = reg.cal_addr(*new_gain)
     mask = reg.mask_addr(new_mask[0], False)
-    sc.write(cal, 0x0000_0180, at=first_free)
-    sc.read(cal, at=first_free)
-    sc.write(ADDR_SPY_CTRL, READ_IN, at=first_free + 1)
-    sc.read(cal, at=first_free + 1)
-    sc.write(mask, 1 << new_mask[1], at=first_free + 2)
-    sc.write(ADDR_SPY_CTRL, ARM, at=first_free + 3)
-    sc.commit(at=first_free + 4)
+    act = first_free + 1
+    sc.write(cal, 0x0000_0180, at=act)
+    sc.read(cal, at=act)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=act + 3)
+    sc.read(cal, at=act + 3)
+    sc.write(mask, 1 << new_mask[1], at=act + 6)
+    sc.write(ADDR_SPY_CTRL, ARM, at=act + 9)
+    sc.commit(at=act + 12)
     # Not committed, so the events after the lock keep identity there
-    sc.write(reg.cal_addr(*idle_gain), 0x0000_0300, at=first_free + 9)
-    start = read_every_cycle(sc, [mask, reg.SETTING_ADDR["seed_thr"],
-                                  reg.SETTING_ADDR["pu_cut"], reg.ADDR_LANE_ENABLE,
-                                  ADDR_SPY_MATCH, ADDR_SPY_STATUS, ADDR_SPY_EVENT,
-                                  reg.COUNTER_ADDR["events"], reg.ADDR_CNT_LANE_ERR + 8]
-                             + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)],
-                             first_free + 2)
-    read_every_cycle(sc, table_addresses(ne), start + 1)
+    sc.write(reg.cal_addr(*idle_gain), 0x0000_0300, at=act + 18)
+    start = read_back_to_back(sc, [mask, reg.SETTING_ADDR["seed_thr"],
+                                   reg.SETTING_ADDR["pu_cut"], reg.ADDR_LANE_ENABLE,
+                                   ADDR_SPY_MATCH, ADDR_SPY_STATUS, ADDR_SPY_EVENT,
+                                   reg.COUNTER_ADDR["events"], reg.ADDR_CNT_LANE_ERR + 8]
+                              + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)],
+                              act + 6)
+    read_back_to_back(sc, table_addresses(ne), start)
 
     # The spy armed after the reset takes the first slot after the new lock
     spy_t0 = after[0]
@@ -166,7 +169,7 @@ def table_reads_case(sc, count):
     c = sc.commit()
     watched = ([reg.cal_addr(ring, s) for s in range(4)]
                + [reg.cal_addr(edge, 15), reg.cal_addr(edge, 11), reg.cal_addr(0, 0)])
-    read_every_cycle(sc, watched + watched, c)
+    read_back_to_back(sc, watched + watched, c)
     # Written once the pending bit is clear and never committed before commit 1, so the first
     # events keep a gain of 0x200 there
     sc.write(reg.cal_addr(ring, 2), 0x0000_0400, at=c + 5)
@@ -202,7 +205,7 @@ def table_reads_case(sc, count):
     # shadow write and a same-cycle read of its entry in the middle
     rows = t0s[3]
     cal_table = [reg.cal_addr(r, s) for r in range(ne) for s in range(NUM_SEGMENTS)]
-    read_every_cycle(sc, cal_table[:SLOT_CYCLES], rows + 5)
+    read_back_to_back(sc, cal_table[:SLOT_CYCLES], rows + 5)
     sc.write(reg.cal_addr(edge, 11), 0x0000_0180, at=rows + 50)
     sc.write(reg.cal_addr(0, 0), 0x0000_00C0, at=rows + 60)
 
@@ -298,15 +301,17 @@ def ctrl_bits_case(sc, count):
 
     def counts(at):
         for i, addr in enumerate(counters):
-            sc.read(addr, at=at + 2 * i)
+            sc.read(addr, at=at + 3 * i)
 
-    # PHASE in every cycle of one slot and the cycles either side
-    read_every_cycle(sc, [reg.ADDR_STATUS] * (SLOT_CYCLES + 6), t0s[5] - 3)
+    # PHASE in every cycle of a slot and the cycles either side, a third of them in each of
+    # three slots
+    for k in range(3):
+        read_back_to_back(sc, [reg.ADDR_STATUS] * (SLOT_CYCLES // 3 + 2), t0s[1 + 2 * k] - 3 + k)
 
     # Reserved bits alone do nothing, and beside SNAPSHOT they leave it to act
     sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8, at=t0s[7] + 10)
-    sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8 | reg.CTRL_SNAPSHOT, at=t0s[7] + 12)
-    counts(t0s[7] + 14)
+    sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8 | reg.CTRL_SNAPSHOT, at=t0s[7] + 13)
+    counts(t0s[7] + 16)
 
     # A snapshot, then a commit whose pending bit refuses the write with all three bits
     base = t0s[8]
@@ -322,7 +327,7 @@ def ctrl_bits_case(sc, count):
     # slot, and the upstream moves 50 cycles later
     apply = t0s[9]
     sc.setting("seed_thr", 35, at=apply + 31)
-    sc.setting("nbr_thr", 6, at=apply + 33)
+    sc.setting("nbr_thr", 6, at=apply + 34)
     command = apply + 40
     sc.write(reg.ADDR_CTRL, every, at=command)
     counts(command + 2)
@@ -456,7 +461,7 @@ def reset_pending_case(sc, count):
 
     def table_reads(at, rings):
         addresses = [reg.cal_addr(ring, segment) for ring in rings for segment in range(4)]
-        return read_every_cycle(sc, addresses, at)
+        return read_back_to_back(sc, addresses, at)
 
     # Commit of ring 2 accepted 10 cycles before its T0, reset 5 cycles before it. The header of
     # that slot comes in the first cycle after the internal reset and restarts the quiet count.
@@ -698,7 +703,7 @@ def flag_drops_case(sc, count):
     names = ["events", "dropped", "unconverged", "seed_overflow", "far_drop", "clusters"]
     for at in (release[4], release[5] + 1, release[6]):
         sc.snapshot(at=at)
-        read_every_cycle(sc, [reg.COUNTER_ADDR[name] for name in names], at + 2)
+        read_back_to_back(sc, [reg.COUNTER_ADDR[name] for name in names], at + 2)
     if count < 12:
         raise ValueError("the flag drops case needs more slots")
     sc.finish(t0s[-1])
@@ -976,7 +981,7 @@ def fifo_soak_case(sc, count):
     for i in range(8, count - 2, 6):
         at = t0s[i] + latency + 45
         sc.snapshot(at=at)
-        read_every_cycle(sc, [reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["dropped"],
+        read_back_to_back(sc, [reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["dropped"],
                               reg.COUNTER_ADDR["clusters"]], at + 2)
     sc.finish(t0s[-1])
 

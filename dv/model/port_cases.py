@@ -2,7 +2,7 @@ import numpy as np
 
 from . import registers as reg
 from .build import FRAME_BEATS, FRAME_WORDS, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
-from .control_cases import many_seeds, mark, read_every_cycle
+from .control_cases import many_seeds, mark, read_back_to_back
 from .event import EventSettings, process_event
 from .events import deadline_snake, showers_event
 from .far_cases import far_columns
@@ -111,7 +111,7 @@ def address_decode_case(sc, count):
     check += [reg.cal_addr(1, 2), reg.mask_addr(5, False)] + list(reg.SETTINGS)
     check += [reg.mask_addr(0, False), reg.cal_addr(0, 0)]
     sc.read_free = cycle
-    end = read_every_cycle(sc, check, cycle)
+    end = read_back_to_back(sc, check, cycle)
     last = max(i for i, t in enumerate(t0s) if t < end)
     if last + 3 >= count:
         raise ValueError("the address decode case needs more slots")
@@ -143,7 +143,7 @@ def counter_wraps_case(sc, count):
     sc.snapshot(at=first_h - 30)
     every = [reg.COUNTER_ADDR[name] + 4 * high for name in reg.COUNTERS for high in (0, 1)]
     every += [reg.ADDR_CNT_LANE_ERR + 8 * k + 4 * high for k in range(nl) for high in (0, 1)]
-    read_every_cycle(sc, every[:16], first_h - 28)
+    read_back_to_back(sc, every[:16], first_h - 28)
 
     images = [showers_event(rng, ne) for _ in range(count)]
     images[2] = flagged_image(ne, many_seeds(ne, rng, 100), "seed_overflow")
@@ -177,10 +177,10 @@ def counter_wraps_case(sc, count):
     # stops count again. The frame counters are read after the resync frame.
     lane_snap = t0s[silent] + SLOT_CYCLES + 5
     sc.snapshot(at=lane_snap)
-    read_every_cycle(sc, every, lane_snap + 2)
+    read_back_to_back(sc, every, lane_snap + 2)
     snap = release[resync + 1] + 10
     sc.snapshot(at=snap)
-    read_every_cycle(sc, every[:16], snap + 2)
+    read_back_to_back(sc, every[:16], snap + 2)
     sc.finish(t0s[-1], counters=False)
 
 
@@ -241,7 +241,7 @@ def commit_errors_case(sc, count):
         sc.snapshot(at=at)
         errors = [reg.ADDR_CNT_LANE_ERR + 8 * k for k in range(nl)]
         skews = [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)]
-        read_every_cycle(sc, errors + skews, at + 2)
+        read_back_to_back(sc, errors + skews, at + 2)
 
     commit(2, [(reg.SETTING_ADDR["bcid_step"], 13)])
     lane_reads(2)
@@ -515,7 +515,7 @@ def stray_words_case(sc, count):
         raise ValueError("the stray words case needs more slots after its last failure")
     snap = t0s[last] + 20
     sc.snapshot(at=snap)
-    read_every_cycle(sc, [reg.ADDR_CNT_LANE_ERR + 8 * k for k in range(nl)], snap + 2)
+    read_back_to_back(sc, [reg.ADDR_CNT_LANE_ERR + 8 * k for k in range(nl)], snap + 2)
     sc.finish(t0s[-1])
 
 
