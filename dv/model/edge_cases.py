@@ -482,7 +482,7 @@ def lane_skew_case(sc, count):
     # The lock event is no slot, so its headers leave LANE_SKEW at its reset value
     verdict = first_h + 3 * (nl - 1) + FRAME_WORDS
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=verdict + 1 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=verdict + 1 + 3 * k)
     for i, t0 in enumerate(t0s):
         sc.intended[t0] = plan[i][1] if i in plan else 0
     sc.intended[t0s[1]] |= 1 << 2
@@ -490,10 +490,10 @@ def lane_skew_case(sc, count):
     sc.write(reg.ADDR_LANE_ENABLE, sc.build.lane_mask, at=t0s[1] + 40)
     for i in range(5):
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 3 * k)
         # The headers of the slot have arrived, and LANE_SKEW still holds the slot before
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + 60 + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + 60 + 3 * k)
     snap = t0s[3] + sc.build.latency + 5
     sc.snapshot(at=snap)
     sc.read_counters(lanes=True, at=snap + 2)

@@ -380,10 +380,10 @@ def held_responses_case(sc, count):
     """Responses held by BREADY or RREADY low while the state they report changes underneath:
     SLVERR writes to an unmapped address and refused SPY_CTRL commands, an unmapped read, a
     shadow write refused while a commit is pending and held until long after the pending bit
-    clears, with a COMMIT presented meanwhile and taken with that response, and reads of
-    STATUS, a setting, LANE_SKEW, SPY_STATUS and a counter held across a T0, a write to the
-    setting, the LANE_SKEW update, an ARM and a SNAPSHOT. Each response must stay as it was
-    when its access was taken."""
+    clears, with a COMMIT presented meanwhile and taken in the cycle after that response, and
+    reads of STATUS, a setting, LANE_SKEW, SPY_STATUS and a counter held across a T0, a write
+    to the setting, the LANE_SKEW update, an ARM and a SNAPSHOT. Each response must stay as it
+    was when its access was taken."""
     first_h = sc.setup(sc.options)
     if count < 12:
         raise ValueError("the held responses case needs at least 12 slots")
@@ -404,27 +404,27 @@ def held_responses_case(sc, count):
         sc.intended[t0] = 0
 
     # A refused shadow write held across the clearing of the pending bit, and a COMMIT presented
-    # meanwhile, taken with that response and acting then. A STATUS read held the same way.
+    # meanwhile, taken in the cycle after that response is taken. A STATUS read held the same way.
     sc.setting("seed_thr", 55, at=t0s[1] + 40)
     sc.commit(at=t0s[1] + 50)
     apply = t0s[2]
     refused = sc.write(reg.SETTING_ADDR["seed_thr"], 90, at=apply - 2, stall=45)
-    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=refused + 46, early=20)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=refused + 48, early=20)
     status = sc.read(reg.ADDR_STATUS, at=apply - 1, stall=45)
-    sc.read(reg.ADDR_STATUS, at=status + 46, early=10)
+    sc.read(reg.ADDR_STATUS, at=status + 48, early=10)
 
     # A setting read held while it is written
     base = t0s[5]
     sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 10, stall=8)
     sc.setting("seed_thr", 45, at=base + 12)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 20)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 21)
 
     # SPY_STATUS held across an ARM, a refused READ_OUT held, and LANE_SKEW held across its
     # update at T0+90
     base = t0s[skew_slot]
     sc.read(ADDR_SPY_STATUS, at=base + 20, stall=10)
     sc.write(ADDR_SPY_CTRL, ARM, at=base + 22)
-    sc.read(ADDR_SPY_STATUS, at=base + 32)
+    sc.read(ADDR_SPY_STATUS, at=base + 33)
     sc.write(ADDR_SPY_CTRL, DISARM, at=base + 40)
     sc.read(ADDR_SPY_STATUS, at=base + 42)
     sc.write(ADDR_SPY_CTRL, READ_OUT, at=base + 50, stall=30)
