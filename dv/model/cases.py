@@ -50,7 +50,8 @@ class Scenario:
         self.attempts = None  # (header cycle, success) of every lock attempt
         self.resync_frames = None  # T0 of every released resync frame
         self.mix = None
-        self.moved = []  # (kind, asked, placed) of accesses moved by the port spacing
+        self.moved = []  # (kind, asked, placed, fixed) of accesses moved by the port spacing
+        self.after_reset = 0  # accesses moved to the first cycle after a reset
 
     # ACCESSES
 
@@ -94,8 +95,7 @@ class Scenario:
                 opened = r.cycle - 1 - lead
                 for start, last in windows:
                     if start <= opened <= last:
-                        self.moved.append((type(r).__name__, r.cycle, r.cycle + last + 1 - opened,
-                                           True))
+                        self.after_reset += 1
                         r.cycle += last + 1 - opened
         for kind in (Write, Read):
             last = None
