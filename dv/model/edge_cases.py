@@ -796,7 +796,7 @@ def status_case(sc, count):
     with a failed attempt and after the takeover, and after a reset in traffic."""
     first_h = sc.setup(sc.options)
     status = reg.ADDR_STATUS
-    for at in (16, 18, first_h - 10, first_h + 30):
+    for at in (19, 22, first_h - 10, first_h + 30):
         sc.read(status, at=at)
     upstream = SlotRuns(sc, 3400)
     hcycles = upstream.hcycles
