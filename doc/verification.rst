@@ -125,14 +125,14 @@ AXI response      a response does not rise in the cycle after the act cycle, dro
                   before its ``READY``, differs in ``BRESP``, ``RRESP`` or the compared ``RDATA``
                   bits, or comes without an access
 AXI protocol      ``AWREADY`` or ``WREADY`` is high with ``BVALID``, or ``ARREADY`` with
-                  ``RVALID``, a ready rises in a cycle in which only ``BREADY`` or ``RREADY``
-                  changed and no response was taken in the cycle before, an idle ready is low, a
-                  channel taken alone sees its own ready high or the other one low before the write
-                  is accepted, a ready is high from the cycle after its channel is accepted to the
-                  cycle its response is taken, a response does not rise exactly two cycles after
-                  acceptance, drops or changes before its ``READY``, comes without an access or is
-                  neither ``OKAY`` nor ``SLVERR``, or the master withdraws or changes a channel
-                  before its ``READY``
+                  ``RVALID``, a ready rises in a cycle in which no valid changed but ``BREADY``
+                  or ``RREADY`` did and no response was taken in the cycle before, an idle ready
+                  is low, a channel taken alone sees its own ready high or the other one low
+                  before the write is accepted, a ready is high from the cycle after its channel
+                  is accepted to the cycle its response is taken, a response does not rise
+                  exactly two cycles after acceptance, drops or changes before its ``READY``,
+                  comes without an access or is neither ``OKAY`` nor ``SLVERR``, or the master
+                  withdraws or changes a channel before its ``READY``
 reset             an AXI ready or valid, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
                   that samples ``rst_n`` low or at the two edges after it
 stream            a beat offered without ``TREADY`` changes or disappears, or ``TLAST`` is not on

@@ -51,7 +51,7 @@ module tb_axil_monitor
 
   // Port levels at the previous edge
   logic   [ 2:0] last_readies;  // awready, wready, arready
-  logic   [54:0] last_master;  // every master output but BREADY and RREADY
+  logic   [ 2:0] last_valids;  // awvalid, wvalid, arvalid
   logic   [ 1:0] last_takers;  // bready, rready
 
   // TALLIES
@@ -150,18 +150,18 @@ module tb_axil_monitor
   // READIES
   // The readies come from flops. A ready is low from the cycle after its channel is accepted up
   // to the cycle in which the response is taken, and no ready may follow BREADY or RREADY within
-  // the cycle.
+  // the cycle. Address and data lines may change in any cycle, so only the valids are compared.
   function automatic void check_readies(input bit compare);
     logic [2:0] readies;
-    logic [54:0] master;
+    logic [2:0] valids;
     logic [2:0] rising;
     bit only_takers;
     readies = {awready, wready, arready};
-    master = {awvalid, awaddr, wvalid, wdata, wstrb, arvalid};
+    valids = {awvalid, wvalid, arvalid};
     if (bvalid && (awready || wready)) flag("write ready", {"ready high with BVALID, ", levels()});
     if (rvalid && arready) flag("read ready", "ARREADY high with RVALID");
 
-    only_takers = compare && master == last_master && {bready, rready} != last_takers;
+    only_takers = compare && valids == last_valids && {bready, rready} != last_takers;
     rising = readies & ~last_readies;
     if (only_takers && (rising[2:1] != 2'b00 && !write_taken_last || rising[0] && !read_taken_last))
     begin
@@ -197,7 +197,7 @@ module tb_axil_monitor
            ));
     end
     last_readies = readies;
-    last_master  = master;
+    last_valids  = valids;
     last_takers  = {bready, rready};
   endfunction
 
