@@ -22,7 +22,7 @@ def run_slots(sc, hcycles, bcids, first_h, slots, bcid):
 # READS BESIDE WRITES TO OTHER ADDRESSES
 
 def read_before_write_case(sc, count):
-    """A read accepted with a write in the same cycle returns the state before the write: a
+    """A read acting with a write in the same cycle returns the state before the write: a
     counter beside SNAPSHOT, STATUS beside COMMIT and RESYNC, SPY_STATUS beside ARM, READ_IN
     and DISARM."""
     latency = sc.build.latency
@@ -39,31 +39,31 @@ def read_before_write_case(sc, count):
     second = t0s[4] + latency + 45
     sc.snapshot(at=second)
     sc.read(events, at=second)
-    sc.read(events, at=second + 1)
+    sc.read(events, at=second + 3)
 
     # COMMIT with no commit pending
     commit = t0s[5] + 30
     sc.setting("seed_thr", 70, at=commit - 4)
     sc.commit(at=commit)
     sc.read(status, at=commit)
-    sc.read(status, at=commit + 1)
+    sc.read(status, at=commit + 3)
 
     # ARM, then READ_IN once the input buffer is captured
     arm = t0s[7] - 5
     sc.write(ADDR_SPY_CTRL, ARM, at=arm)
     sc.read(ADDR_SPY_STATUS, at=arm)
-    sc.read(ADDR_SPY_STATUS, at=arm + 1)
+    sc.read(ADDR_SPY_STATUS, at=arm + 3)
     read_in = t0s[7] + SLOT_CYCLES + 5
     sc.write(ADDR_SPY_CTRL, READ_IN, at=read_in)
     sc.read(ADDR_SPY_STATUS, at=read_in)
-    sc.read(ADDR_SPY_STATUS, at=read_in + 1)
+    sc.read(ADDR_SPY_STATUS, at=read_in + 3)
 
     # ARM and DISARM once the readout is over, before the next T0
     arm = t0s[11] + 55
     sc.write(ADDR_SPY_CTRL, ARM, at=arm)
     sc.write(ADDR_SPY_CTRL, DISARM, at=arm + 10)
     sc.read(ADDR_SPY_STATUS, at=arm + 10)
-    sc.read(ADDR_SPY_STATUS, at=arm + 11)
+    sc.read(ADDR_SPY_STATUS, at=arm + 13)
 
     # RESYNC after the last driven T0, so no resync frame is released before the end
     resync = t0s[-1] + 20
@@ -91,7 +91,7 @@ def verdict_access_case(sc, count):
     sc.read(status, at=verdict + 6)
     sc.setting("nbr_thr", 10, at=verdict + 7)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=verdict + 9)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 11)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 12)
     # Three frames of the first lock are released before the reset
     first_run = max(10, count - 6)
     h, bcid = run_slots(sc, hcycles, bcids, first_h, first_run + 1, 2400)
@@ -103,7 +103,7 @@ def verdict_access_case(sc, count):
     verdict = relock + FRAME_WORDS
     sc.setting("seed_thr", 120, at=verdict)
     sc.read(status, at=verdict)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 1)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 3)
     sc.commit(at=verdict + 10)
     sc.read(status, at=verdict + 12)
     run_slots(sc, hcycles, bcids, h, max(4, count - first_run), bcid)
