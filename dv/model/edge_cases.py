@@ -540,8 +540,8 @@ def counter_edges_case(sc, count):
 
     def counts(at):
         sc.read(events, at=at)
-        sc.read(events + 4, at=at + 2)
-        sc.read(clusters, at=at + 4)
+        sc.read(events + 4, at=at + 3)
+        sc.read(clusters, at=at + 6)
 
     first = t0s[2] + latency
     sc.snapshot(at=first)
@@ -557,7 +557,7 @@ def counter_edges_case(sc, count):
     sc.setting("seed_thr", 35, at=third - 5)
     sc.write(reg.ADDR_CTRL, both, at=third)
     counts(third + 2)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=third + 8)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=third + 11)
     sc.finish(t0s[-1])
 
 
