@@ -937,16 +937,16 @@ def pending_writes_case(sc, count):
         (reg.ADDR_CTRL, reg.CTRL_COMMIT | reg.CTRL_SNAPSHOT, 0x1),
         (0x0014, 0x1, 0xF),
     ]
-    at = base + 12
+    at = base + 13
     for addr, data, strb in writes:
         sc.write(addr, data, strb=strb, at=at)
-        at += 2
+        at += 3
     sc.intended[t0s[3]] = 1 << (nl - 1)
     reads = [reg.ADDR_LANE_ENABLE, ADDR_SPY_MATCH, reg.COUNTER_ADDR["events"],
              reg.cal_addr(1, 1), reg.mask_addr(7, False), reg.SETTING_ADDR["jet_thr"],
              reg.SETTING_ADDR["nbr_thr"]]
     for i, addr in enumerate(reads):
-        sc.read(addr, at=base + 13 + 2 * i + 2 * len(writes))
+        sc.read(addr, at=base + 14 + 3 * i + 3 * len(writes))
     sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[3] + 40)
     sc.finish(t0s[-1])
 
@@ -964,7 +964,7 @@ def spy_disarm_case(sc, count):
         sc.write(ADDR_SPY_CTRL, ARM, at=t0 - 5)
         sc.write(ADDR_SPY_CTRL, command, at=t0 + offset)
         sc.read(ADDR_SPY_EVENT, at=t0 + 3)
-        sc.read(ADDR_SPY_STATUS, at=t0 + 5)
+        sc.read(ADDR_SPY_STATUS, at=t0 + 6)
         sc.write(ADDR_SPY_CTRL, READ_IN, at=t0 + SLOT_CYCLES + 5)
     sc.finish(t0s[-1])
 
