@@ -231,7 +231,7 @@ def commit_errors_case(sc, count):
     def commit(slot, writes):
         base = t0s[slot - 1]
         for j, (addr, value) in enumerate(writes):
-            sc.write(addr, value, at=base + 20 + 2 * j)
+            sc.write(addr, value, at=base + 20 + 3 * j)
         sc.commit(at=base + 60)
         sc.read(reg.ADDR_STATUS, at=base + 61)
         sc.read(reg.ADDR_STATUS, at=t0s[slot] + 31)
