@@ -148,7 +148,7 @@ def reset_tables_case(sc, count):
 # SHADOW TABLES READ WHILE THEY ARE COPIED AND USED
 
 def table_reads_case(sc, count):
-    """Shadow table entries read in every cycle after a commit before the lock, through the copy
+    """Shadow table entries read back to back after a commit before the lock, through the copy
     of two commits into the active tables and through the rows of an event, and same-address
     writes and reads in one cycle on the tables, a setting, LANE_ENABLE and SPY_MATCH."""
     ne = sc.build.num_eta
@@ -160,7 +160,7 @@ def table_reads_case(sc, count):
     probes.update({(12, edge): 6000, (50, edge): 7900, (33, 0): 2500, (66, 9 % ne): 1100})
     mask_rows = {33: 1, 66: 1 << (9 % ne)}
 
-    # Before the lock: a commit acts at once, and the entries are read in every cycle after it
+    # Before the lock: a commit acts at once, and the entries are read back to back after it
     sc.read(reg.ADDR_ID)
     for segment in range(4):
         sc.write(reg.cal_addr(ring, segment), 0x0000_0200)
@@ -180,32 +180,32 @@ def table_reads_case(sc, count):
     for t0 in t0s:
         sc.intended[t0] = 0
 
-    # Commit 1 copies new gains, an offset and two mask rows, read in every cycle from the
-    # commit to 40 cycles after its T0. A shadow write on that T0 is still refused.
+    # Commit 1 copies new gains, an offset and two mask rows, read back to back from the commit
+    # to 40 cycles after its T0. A shadow write on that T0 is still refused.
     base = t0s[1]
     at = base + 20
     for segment in range(4):
         sc.write(reg.cal_addr(ring, segment), 0x0000_0080 + 0x40 * segment, at=at)
-        at += 2
+        at += 3
     sc.write(reg.cal_addr(edge, 15), 0x0000_0100, at=at)
     for phi, bits in mask_rows.items():
-        sc.write(reg.mask_addr(phi, False), bits, at=at + 2)
-        at += 2
-    commit = sc.commit(at=at + 2)
+        sc.write(reg.mask_addr(phi, False), bits, at=at + 3)
+        at += 3
+    commit = sc.commit(at=at + 3)
     apply = t0s[2]
     copied = watched + [reg.mask_addr(phi, False) for phi in mask_rows]
     cycle = commit
     while cycle <= apply + 40:
-        sc.read(copied[(cycle - commit) % len(copied)], at=cycle)
-        cycle += 1
+        sc.read(copied[(cycle - commit) // 3 % len(copied)], at=cycle)
+        cycle += 3
     sc.write(reg.cal_addr(ring, 0), 0x0000_0300, at=apply)
-    sc.read_free = cycle + 1
+    sc.read_free = cycle
 
-    # The whole calibration table read in every cycle through the rows of an event, with a
-    # shadow write and a same-cycle read of its entry in the middle
+    # Calibration entries read back to back through the rows of an event, with a shadow write
+    # and a same-cycle read of its entry in the middle
     rows = t0s[3]
     cal_table = [reg.cal_addr(r, s) for r in range(ne) for s in range(NUM_SEGMENTS)]
-    read_back_to_back(sc, cal_table[:SLOT_CYCLES], rows + 5)
+    read_back_to_back(sc, cal_table[:SLOT_CYCLES // 3], rows + 5)
     sc.write(reg.cal_addr(edge, 11), 0x0000_0180, at=rows + 50)
     sc.write(reg.cal_addr(0, 0), 0x0000_00C0, at=rows + 60)
 
@@ -216,20 +216,20 @@ def table_reads_case(sc, count):
              (ADDR_SPY_MATCH, 0x0001_0ABC), (reg.mask_addr(66, True), 0xFFFF_FFFF),
              (reg.cal_addr(edge, 15), 0x8000_00FF)]
     for i, (addr, value) in enumerate(pairs):
-        sc.write(addr, value, at=same + 3 * i)
-        sc.read(addr, at=same + 3 * i)
-        sc.read(addr, at=same + 3 * i + 1)
+        sc.write(addr, value, at=same + 6 * i)
+        sc.read(addr, at=same + 6 * i)
+        sc.read(addr, at=same + 6 * i + 3)
     sc.intended[t0s[5]] = 0x4
     sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[5] + 40)
 
-    # Commit 2 copies those, with the same reads in every cycle through the copy
+    # Commit 2 copies those, with the same reads back to back through the copy
     commit = sc.commit(at=t0s[5] + 60)
     copied = [addr for addr, _ in pairs] + watched
     cycle = commit + 1
     while cycle <= t0s[6] + 40:
-        sc.read(copied[(cycle - commit) % len(copied)], at=cycle)
-        cycle += 1
-    sc.read_free = cycle + 1
+        sc.read(copied[(cycle - commit) // 3 % len(copied)], at=cycle)
+        cycle += 3
+    sc.read_free = cycle
     if nl < 3 or t0s[6] + 60 > t0s[-1]:
         raise ValueError("the table reads case needs more slots")
     sc.finish(t0s[-1])

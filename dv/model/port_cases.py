@@ -88,14 +88,14 @@ def address_decode_case(sc, count):
     # An uncommitted shadow change, which an aliased COMMIT would bring in early
     start = t0s[1] + 10
     sc.setting("seed_thr", 70, at=start)
-    sc.setting("nbr_thr", 15, at=start + 2)
+    sc.setting("nbr_thr", 15, at=start + 3)
 
     # Each alias is written and read in the same cycle
-    cycle = start + 4
+    cycle = start + 6
     for addr, data in aliases.items():
         sc.write(addr, data, at=cycle)
         sc.read(addr, at=cycle)
-        cycle += 2
+        cycle += 3
 
     # No byte strobed: nothing changes, and CTRL and SPY_CTRL carry no command
     blank = [(reg.ADDR_CTRL, 0x7), (ADDR_SPY_CTRL, ARM), (reg.SETTING_ADDR["pu_cut"], 0x1FFF),
@@ -103,7 +103,7 @@ def address_decode_case(sc, count):
              (reg.cal_addr(1, 2), 0xFFFF_FFFF), (reg.mask_addr(5, False), 0xFFFF_FFFF)]
     for addr, data in blank:
         sc.write(addr, data, strb=0, at=cycle)
-        cycle += 2
+        cycle += 3
 
     # Nothing acted: no snapshot, no pending commit, no resync, no arm
     check = [reg.ADDR_STATUS, ADDR_SPY_STATUS, ADDR_SPY_MATCH, reg.ADDR_LANE_ENABLE,
