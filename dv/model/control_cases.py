@@ -390,14 +390,14 @@ def lane_period_case(sc, count):
     # LANE_SKEW after each slot, and the spy on the slot with the gaps
     for i in range(1, 6):
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 3 * k)
     for slot in (1, 7):
         sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 30)
         sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[slot] + SLOT_CYCLES + 20)
     snap = t0s[5] + latency + 5
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     sc.finish(t0s[-1])
 
 
@@ -810,13 +810,13 @@ def inner_header_case(sc, count):
         sc.intended[t0] = plan.get(i, ([], 0))[1]
     for i in (1, 2, 4):
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 3 * k)
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 30)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES + 20)
     snap = t0s[4] + SLOT_CYCLES + 5
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     if count < 6 or snap + 20 > t0s[-1] + latency:
         raise ValueError("the inner header case needs more slots")
     sc.finish(t0s[-1])

@@ -396,25 +396,25 @@ def resync_commits_case(sc, count):
         sc.intended[h + 1] = 0x2 if i == 2 else 0
     old = t0s[-1]
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=old + 5 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=old + 5 + 3 * k)
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=old + 20)
 
     # Commit A applies at the first resync slot, B at the second, C at the takeover. A shadow
     # write waits for the pending bit of each.
     sc.setting("seed_thr", 60, at=old + 25)
     sc.commit(at=old + 30)
-    sc.setting("seed_thr", 99, at=old + 32)
+    sc.setting("seed_thr", 99, at=old + 33)
     resync_t0 = [old + SLOT_CYCLES * i for i in (1, 2, 3)]
     sc.setting("nbr_thr", 12, at=resync_t0[0] + 31)
     sc.read(reg.SETTING_ADDR["seed_thr"], at=resync_t0[0] + 32)
-    sc.commit(at=resync_t0[0] + 33)
+    sc.commit(at=resync_t0[0] + 34)
     sc.setting("pu_cut", 20, at=resync_t0[1] + 31)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=resync_t0[1] + 32)
 
     # No lane header in the resync slots: the upstream is silent for one slot and comes back
     # 45 cycles later, every lane in time
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=resync_t0[0] + 92 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=resync_t0[0] + 92 + 3 * k)
     h_new = resync_t0[1] - 1 + 45
     bcid = sc.next_bcid(bcid, 2)
     sc.frame(h_new, bcid)
@@ -445,9 +445,9 @@ def resync_commits_case(sc, count):
         raise ValueError("the lane counter snapshot meets the takeover")
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=new_t0s[1] + 95 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=new_t0s[1] + 95 + 3 * k)
     sc.finish(new_t0s[-1])
 
 
@@ -608,7 +608,7 @@ def lanes_off_case(sc, count):
         raise ValueError("the lanes off case needs more slots")
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     sc.finish(t0s[-1])
 
 
@@ -676,7 +676,7 @@ def lane_counters_case(sc, count):
     after = t0s[3] + SLOT_CYCLES + 1
     sc.snapshot(at=after)
     for k in range(nl):
-        lane_count(k, after + 1 + 2 * k)
+        lane_count(k, after + 1 + 3 * k)
     sc.finish(t0s[-1])
 
 

@@ -288,13 +288,13 @@ def spy_commit_case(sc, count):
     # Round 1: match on slot 2's crossing ID under the new step, then the commit
     base = t0s[1]
     sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[3], at=base + 10)
-    sc.write(ADDR_SPY_CTRL, ARM, at=base + 12)
-    sc.read(ADDR_SPY_STATUS, at=base + 13)
+    sc.write(ADDR_SPY_CTRL, ARM, at=base + 13)
+    sc.read(ADDR_SPY_STATUS, at=base + 14)
     writes = [(reg.SETTING_ADDR["seed_thr"], 300), (reg.SETTING_ADDR["jet_thr"], 150),
               (reg.SETTING_ADDR["bcid_step"], 21)]
     writes += [(reg.cal_addr(1, segment), 0x0000_0180) for segment in range(4)]
     for j, (addr, value) in enumerate(writes):
-        sc.write(addr, value, at=base + 20 + 2 * j)
+        sc.write(addr, value, at=base + 20 + 3 * j)
     sc.commit(at=base + 50)
     sc.read(reg.ADDR_STATUS, at=base + 51)
     sc.read(ADDR_SPY_EVENT, at=t0s[2] + 2)
