@@ -643,8 +643,8 @@ Registers, commits and reset
   ``pending_pairs`` and ``small_pending_pairs`` drive ``p`` writes and ``COMMIT`` chains round the
   clearing, every third cycle and in three sweeps one cycle apart.
 * ``small_commit_dead_slot`` commits at a slot with all lanes disabled or silent.
-* ``ctrl_bits`` and ``small_ctrl_bits`` read ``STATUS`` in each cycle and write ``CTRL`` reserved
-  bits and combined commands.
+* ``ctrl_bits`` and ``small_ctrl_bits`` read ``STATUS`` at each phase of the slot, a third of the
+  phases in each of three slots, and write ``CTRL`` reserved bits and combined commands.
 * ``read_before_write`` and ``small_read_before_write`` read beside writes that change the value,
   and ``verdict_access`` and ``small_verdict_access`` access in the verdict cycle of a lock.
 * ``table_reads`` and ``small_table_reads`` read shadow entries through commits and events, and

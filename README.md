@@ -287,10 +287,13 @@ the gate copy of the synchronized reset. The copy changes only the top-level glu
   block leaves reset, and a write taken in that cycle gets no response (architecture notes,
   Reset). No unit test drives the copy out of step with the reset, and the reset-time assertions
   no longer check the first edge of a reset.
-- The model refuses a `CTRL.SNAPSHOT` taken at T0+89 or T0+90 of a slot with lane errors, and no
-  case snapshots in those cycles, although the interface specification defines the result (Skew).
-  The verification notes still call it unspecified. The model and testbench also refuse a split
-  write whose first channel is presented while a response waits, which AXI4-Lite allows.
+- Many case builders were laid out for the former register port, which took an access on each
+  side in every cycle. The expansion moves an access that the response before it still blocks to
+  the first free cycle and lists the moves in `summary.txt` (verification notes, Top-level
+  cases). In 52 cases accesses placed at a given cycle are moved, among them the spy, resync,
+  reset and settings-limit cases, and such an access may no longer sit on the edge it was placed
+  on. `spy_event_commands` no longer reads `SPY_EVENT` in the cycles right before and after each
+  command.
 - A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
