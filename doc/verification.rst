@@ -90,10 +90,10 @@ cycles before ``WVALID`` and a negative one ``WVALID`` first. ``stall`` holds ``
 ``RREADY`` low that many cycles after the response rises. An access on one side can therefore act
 at the earliest three cycles plus the stall after the one before. ``early`` presents the access,
 or the earlier channel of a split write, that many cycles before it is accepted, while the previous
-response waits, and it must then be taken in the cycle after that response is taken. An access
-accepted in the first cycle after a reset may also be raised one cycle early, in the last cycle of
-the internal reset, as an AXI master may once it has seen ``rst_n`` high. It must then wait for
-that first cycle. Two write responses are special:
+response waits, and it must then be taken in the cycle after that response is taken. The readies
+open in the second cycle after the internal reset. An access taken then may also be raised in the
+last cycle of the internal reset, as an AXI master may once it has seen ``rst_n`` high, or in the
+cycle after it, and it must then wait for the readies. Two write responses are special:
 
 * ``p`` pairs the write with the ``STATUS`` read of its cycle and expects ``SLVERR`` exactly when
   that read shows COMMIT_PENDING set.
@@ -134,7 +134,8 @@ AXI protocol      ``AWREADY`` or ``WREADY`` is high with ``BVALID``, or ``ARREAD
                   comes without an access or is neither ``OKAY`` nor ``SLVERR``, or the master
                   withdraws or changes a channel before its ``READY``
 reset             an AXI ready or valid, ``out_tvalid_o`` or ``spy_tvalid_o`` is high at an edge
-                  that samples ``rst_n`` low or at the two edges after it
+                  that samples ``rst_n`` low or at the two edges after it, or an AXI ready at the
+                  edge after those
 stream            a beat offered without ``TREADY`` changes or disappears, or ``TLAST`` is not on
                   beat 39 only
 frame content     a beat differs or arrives after the last expected frame, or a reset cuts a frame
@@ -218,8 +219,8 @@ fails the expansion. An example is a spy command or reset that may meet the end 
   new verdict), and ``COMMIT_PENDING`` while it may be clearing.
 * The first spy word may come one to four cycles after its command.
 * A deposit after the first lock, an access presented or acting during reset (other than one
-  raised in its last cycle for the first cycle after it, or a ``c`` write) and a frame left in the
-  output FIFO at ``E`` are refused as well.
+  raised in its last cycle and held until the readies open, or a ``c`` write) and a frame left in
+  the output FIFO at ``E`` are refused as well.
 * The lock rule does not say whether disabled lanes' headers are compared. The model compares those
   of enabled lanes only.
 
@@ -353,9 +354,10 @@ therefore cannot pass.
 
 Builders place each access at its act cycle. An access that the response before it on the same
 side still blocks is moved to the first free cycle, and one whose first channel would be accepted
-in an internal reset goes to the first cycle after it. ``summary.txt`` counts the moves and lists
-those of accesses that the builder placed at a given cycle, because such a move can take an access
-off the edge it was placed on, which only the builders with a plan check notice.
+in an internal reset or the cycle after it goes to the first cycle in which the readies are open.
+``summary.txt`` counts the moves and lists those of accesses that the builder placed at a given
+cycle, because such a move can take an access off the edge it was placed on, which only the
+builders with a plan check notice.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
 small build and the others on the large build. These 28 are outside CI: ``showers_20k``,

@@ -1,5 +1,5 @@
 from . import registers as reg
-from .build import SLOT_CYCLES
+from .build import RESET_SYNC_CYCLES, SLOT_CYCLES
 from .stimulus import CUT, LaneMod, Reset, Write
 
 MODE_CRC = 1
@@ -38,13 +38,14 @@ def axi_port_case(sc, count):
 
     # RESET
     # A write accepted in the cycle before rst_n falls never acts. Accesses raised in the last
-    # cycle of the internal reset are taken in the first cycle after it.
+    # cycle of the internal reset wait through the cycle after it, where the readies are still
+    # low, and are taken in the next.
     low = max(sc.write_free, sc.read_free) + 5
     sc.records.append(Write(low, addr["ht_thr"], 0x4321, 0xF, CUT))
     sc.records.append(Reset(low, 4))
-    first = low + 4 + 2  # first cycle after the internal reset
-    sc.write_free = sc.read_free = first + 1
-    sc.write(addr["ht_thr"], 0x77, early=1)
+    opened = low + 4 + RESET_SYNC_CYCLES + 1
+    sc.write_free = sc.read_free = opened + 1
+    sc.write(addr["ht_thr"], 0x77, early=2)
     sc.read(addr["ht_thr"], early=1)
     sc.read(addr["ht_thr"])
 

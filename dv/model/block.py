@@ -152,12 +152,15 @@ class BlockModel:
                 self.header_lanes[cycle] = self.header_lanes.get(cycle, 0) | (1 << lane)
 
         self.in_reset = bytearray(self.end + 1)
+        self.closed = bytearray(self.end + 2)  # the readies are low
         rst_low = bytearray(self.end + 1)
         for r in records:
             if isinstance(r, Reset):
                 last = min(self.end, r.cycle + r.length - 1 + RESET_SYNC_CYCLES)
                 for n in range(r.cycle, last + 1):
                     self.in_reset[n] = 1
+                for n in range(r.cycle, last + 2):
+                    self.closed[n] = 1
                 for n in range(r.cycle, min(self.end + 1, r.cycle + r.length)):
                     rst_low[n] = 1
         self.tready = bytearray([1]) * (self.end + FRAME_BEATS + 1)
@@ -191,7 +194,8 @@ class BlockModel:
     # A record's cycle is its act cycle. Its later channel is accepted in the cycle before, and
     # the response is valid from the cycle after. The readies stay low from the cycle after
     # acceptance up to the cycle in which the response is taken, so the next access is accepted
-    # at the earliest one cycle later.
+    # at the earliest one cycle later. They are also low in the internal reset and the cycle
+    # after it.
 
     def plan_channel(self, kind, table, rst_low):
         taken = None  # cycle in which the previous response is taken
@@ -205,15 +209,19 @@ class BlockModel:
             if opened < free or first <= accepted:
                 raise AmbiguousStimulus(f"access at cycle {first} while the one before is"
                                         f" still open until {free - 1}")
+            if 0 <= opened <= self.end and self.closed[opened] and r.resp != CUT:
+                raise AmbiguousStimulus(f"access taken at {opened} while the readies are low"
+                                        " after a reset")
 
             # An AXI master may raise a valid at the edge after it sees rst_n high, which falls
-            # in the last cycles of the internal reset. Such an access is held and taken in the
-            # first cycle after the internal reset.
+            # in the last cycles of the internal reset. Such an access, or one presented in the
+            # first cycle after the internal reset, is held and taken in the second.
             tail = range(first, opened)
-            held = (r.early and 0 < opened and r.cycle <= self.end
-                    and not self.in_reset[opened] and self.in_reset[opened - 1]
-                    and all(self.in_reset[n] and not rst_low[n] and not rst_low[n - 1]
-                            for n in tail))
+            held = (r.early and 1 < opened and r.cycle <= self.end
+                    and not self.closed[opened] and self.closed[opened - 1]
+                    and not self.in_reset[opened - 1] and self.in_reset[opened - 2]
+                    and all(n == opened - 1 or self.in_reset[n] and not rst_low[n]
+                            and not rst_low[n - 1] for n in tail))
             waiting = taken is not None and opened == taken + 1
             if r.early and not waiting and not held:
                 raise AmbiguousStimulus(f"access at {r.cycle} held off with no response"
@@ -226,6 +234,8 @@ class BlockModel:
                 self.plan_cut(r, lead, first, opened)
                 taken = None
                 continue
+            if taken > self.end:
+                raise ValueError(f"access at {r.cycle} is answered after the end cycle")
             table[r.cycle] = r
             self.presented.update(range(first, r.cycle + 1))
 

@@ -24,7 +24,7 @@ from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS
 from .stimulus import (CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot,
                        SpyBackpressure, Write)
 
-FIRST_ACCESS = 13  # act cycle of an access taken in the first cycle after the reset
+FIRST_ACCESS = 14  # act cycle of an access taken as soon as the readies open after the reset
 COMMIT_CLEAR = 31  # first cycle after an applying T0 with the pending bit surely clear
 LOCK_MARGIN = 60
 END_MARGIN = 60  # last frame done, next undriven slot not yet released
@@ -51,7 +51,7 @@ class Scenario:
         self.resync_frames = None  # T0 of every released resync frame
         self.mix = None
         self.moved = []  # (kind, asked, placed, fixed) of accesses moved by the port spacing
-        self.after_reset = 0  # accesses moved to the first cycle after a reset
+        self.after_reset = 0  # accesses moved to the first open cycle after a reset
 
     # ACCESSES
 
@@ -84,10 +84,10 @@ class Scenario:
 
     def settle_accesses(self):
         """Moves accesses that a later-placed access before them now blocks, in cycle order. An
-        access whose first channel would be accepted in the internal reset is taken in the first
-        cycle after it instead."""
+        access whose first channel would be accepted while the readies are low in or just after
+        a reset is taken in the first cycle they are high instead."""
         end = max((r.cycle for r in self.records if isinstance(r, End)), default=None)
-        windows = [(r.cycle, r.cycle + r.length + RESET_SYNC_CYCLES - 1) for r in self.records
+        windows = [(r.cycle, r.cycle + r.length + RESET_SYNC_CYCLES) for r in self.records
                    if isinstance(r, Reset)]
         for r in self.records:
             if type(r) in (Write, Read) and r.resp != CUT:

@@ -41,7 +41,7 @@ def read_back_to_back(sc, addresses, start):
 def reset_tables_case(sc, count):
     """Calibration, mask, settings, LANE_ENABLE, SPY_MATCH, LANE_SKEW and the counter snapshots
     away from their reset values, then a reset of one cycle in traffic that cuts the input
-    capture of the spy. Every table entry is read from the first cycle after the internal reset,
+    capture of the spy. Every table entry is read as soon as the readies open after the reset,
     a calibration entry is written and read in that cycle, a mask row is written and both are
     committed before the new lock. The events after the lock must see identity tables apart
     from those two entries."""
@@ -103,10 +103,10 @@ def reset_tables_case(sc, count):
     sc.write(ADDR_SPY_CTRL, ARM, at=t0[cut] - 28)
     sc.records.append(Reset(reset_at, 1))
 
-    # First accesses after the internal reset, taken in its first cycle and acting in the next
+    # First accesses after the internal reset, taken when the readies open in its second cycle
     cal = reg.cal_addr(*new_gain)
     mask = reg.mask_addr(new_mask[0], False)
-    act = first_free + 1
+    act = first_free + 2
     sc.write(cal, 0x0000_0180, at=act)
     sc.read(cal, at=act)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=act + 3)

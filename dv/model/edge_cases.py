@@ -695,8 +695,8 @@ def resync_edges_case(sc, count):
     # Lock, and a commit in the cycle after its verdict with new gains on ring 5
     verdict = first_h + FRAME_WORDS
     for segment in range(4):
-        sc.write(reg.cal_addr(5 % ne, segment), 0x0200, at=first_h + 40 + 2 * segment)
-    sc.setting("seed_thr", 30, at=first_h + 50)
+        sc.write(reg.cal_addr(5 % ne, segment), 0x0200, at=first_h + 40 + 3 * segment)
+    sc.setting("seed_thr", 30, at=first_h + 52)
     sc.commit(at=verdict + 1)
     sc.setting("nbr_thr", 7, at=verdict + 7)
     h = upstream.run(first_h, per_run + 1)
@@ -732,7 +732,7 @@ def resync_edges_case(sc, count):
     relock = hcycles[-1]
     locks.append(relock)
     verdict = relock + FRAME_WORDS
-    sc.setting("pu_cut", 12, at=verdict - 5)
+    sc.setting("pu_cut", 12, at=verdict - 6)
     sc.commit(at=verdict - 3)
     sc.setting("nbr_thr", 9, at=verdict + 2)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=verdict + 3)
@@ -1008,7 +1008,7 @@ def verdict_edges_case(sc, count):
     last = hcycles[-1] + 1 + sc.build.latency
     sc.snapshot(at=last + 2)
     sc.read_counters(lanes=True, at=last + 4)
-    sc.end(last + 60)
+    sc.end(max(last + 60, sc.read_free + 5))
 
 
 # COMMITS THAT APPLY AT A SLOT WITHOUT A GOOD LANE

@@ -59,7 +59,7 @@ def summarise(name, spec, build, model, scenario, frames):
                  f"{sum(s.resync for s in released)}")
     fixed = [m for m in scenario.moved if m[3]]
     lines.append(f"accesses moved by the port spacing {len(scenario.moved)}, of them placed at a"
-                 f" given cycle {len(fixed)}, and taken in the first cycle after a reset"
+                 f" given cycle {len(fixed)}, and moved to the first open cycle after a reset"
                  f" {scenario.after_reset}")
     for kind, asked, placed, _ in fixed[:20]:
         lines.append(f"  {kind} asked at {asked}, placed at {placed}")

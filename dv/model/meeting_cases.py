@@ -397,7 +397,7 @@ def spy_event_commands_case(sc, count):
 def reset_cut_write_case(sc, count):
     """Resets that catch a write with AW taken and W not yet presented, or W taken alone, three
     before the first lock and one in traffic. The write has no effect, and the first access
-    presented in the first cycle after the internal reset completes normally: a write with W
+    taken when the readies open after the internal reset completes normally: a write with W
     first, one with AW first and one with both together, each beside a register read. A design
     that kept the taken channel would pair it with the next write's other channel, complete that
     write early and write the wrong register."""

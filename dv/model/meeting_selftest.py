@@ -96,7 +96,7 @@ def test_crossing_ids_in_lock_window():
 def test_cut_write_has_no_effect():
     seed = reg.SETTING_ADDR["seed_thr"]
     records = [Reset(0, 10), Write(30, seed, 90, 0xF, CUT, lead=2), Reset(30, 4),
-               Write(39, seed, 70, lead=-2), Read(37, seed), Read(40, seed)]
+               Write(40, seed, 70, lead=-2), Read(38, seed), Read(41, seed)]
     run(records, 100)
     assert [r.data for r in records if isinstance(r, Read)] == [40, 70]
     assert records[1].resp == CUT

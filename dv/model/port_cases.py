@@ -354,16 +354,17 @@ def reset_mid_frame_case(sc, count):
     sc.write(reg.SETTING_ADDR["nbr_thr"], 12, at=reset - 4, stall=length + 2)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=reset - 2, stall=length + 2)
 
-    # Accesses in the first cycle after the internal reset
+    # Accesses as soon as the readies open, in the second cycle after the internal reset
     ready = reset + length + RESET_SYNC_CYCLES
-    sc.read(reg.SETTING_ADDR["nbr_thr"], at=ready)
-    sc.write(reg.SETTING_ADDR["seed_thr"], 48, at=ready)
-    sc.read(ADDR_SPY_STATUS, at=ready + 1)
-    sc.read(reg.ADDR_STATUS, at=ready + 2)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 3)
-    sc.commit(at=ready + 4)
-    sc.snapshot(at=ready + 6)
-    sc.read(reg.COUNTER_ADDR["events"], at=ready + 8)
+    act = ready + 2
+    sc.read(reg.SETTING_ADDR["nbr_thr"], at=act)
+    sc.write(reg.SETTING_ADDR["seed_thr"], 48, at=act)
+    sc.read(ADDR_SPY_STATUS, at=act + 3)
+    sc.read(reg.ADDR_STATUS, at=act + 6)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=act + 9)
+    sc.commit(at=act + 3)
+    sc.snapshot(at=act + 6)
+    sc.read(reg.COUNTER_ADDR["events"], at=act + 12)
     hcycles = [t - 1 for t in t0s]
     relock = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
     if ready != ignored + 1 or relock != ignored + SLOT_CYCLES:
@@ -523,21 +524,22 @@ def stray_words_case(sc, count):
 
 def held_over_reset(sc, reset_at, length, write=None, read=None):
     """A reset, and a write and a read raised in its last cycle, after rst_n has risen, and held
-    until they are taken in the first cycle after the internal reset. Returns that cycle."""
+    until the readies open in the second cycle after the internal reset. Returns their act
+    cycle."""
     sc.records.append(Reset(reset_at, length))
-    free = reset_at + length + RESET_SYNC_CYCLES
+    act = reset_at + length + RESET_SYNC_CYCLES + 2
     if write is not None:
-        sc.records.append(Write(free, write[0], write[1], early=1))
+        sc.records.append(Write(act, write[0], write[1], early=2))
     if read is not None:
-        sc.records.append(Read(free, read, early=1))
-    sc.write_free = max(sc.write_free, free + 2)
-    sc.read_free = max(sc.read_free, free + 2)
-    return free
+        sc.records.append(Read(act, read, early=2))
+    sc.write_free = max(sc.write_free, act + 3)
+    sc.read_free = max(sc.read_free, act + 3)
+    return act
 
 
 def reset_tail_case(sc, count):
     """Accesses raised in the last cycle of the internal reset and held, each of which must wait
-    for the first cycle after it: two resets with the block idle before the first lock, then
+    for the readies to open in the second cycle after it: two resets with the block idle before the first lock, then
     two in traffic. The held writes change a setting, send READ_IN to a spy without buffers,
     disable a lane and ARM the spy, and the held reads return the setting, SPY_STATUS, a
     setting changed before the reset and STATUS. The first reset in traffic cuts a frame on
@@ -553,11 +555,11 @@ def reset_tail_case(sc, count):
     start = sc.write_free + 10
     sc.setting("seed_thr", 70, at=start)
     free = held_over_reset(sc, start + 6, 4, write=(seed, 60), read=seed)
-    sc.read(seed, at=free + 2)
+    sc.read(seed, at=free + 3)
     free = held_over_reset(sc, free + 20, 1, write=(ADDR_SPY_CTRL, READ_IN),
                            read=ADDR_SPY_STATUS)
-    sc.read(ADDR_SPY_STATUS, at=free + 2)
-    sc.read(seed, at=free + 4)
+    sc.read(ADDR_SPY_STATUS, at=free + 3)
+    sc.read(seed, at=free + 6)
 
     # Lock, then the upstream runs through both resets
     sc.options.setdefault("settings", {"nbr_thr": 11})
@@ -571,7 +573,7 @@ def reset_tail_case(sc, count):
     cut = hcycles[1] + 1 + latency + 20
     free = held_over_reset(sc, cut, 3, write=(reg.ADDR_LANE_ENABLE, sc.build.lane_mask
                                               & ~(1 << quiet)), read=nbr)
-    sc.read(reg.ADDR_LANE_ENABLE, at=free + 2)
+    sc.read(reg.ADDR_LANE_ENABLE, at=free + 3)
     again = next(h for h in hcycles if h - free >= QUIET_CYCLES)
 
     # Second reset in traffic. Lane 0 stops short of the cycle after the reset, where a lone
@@ -583,10 +585,10 @@ def reset_tail_case(sc, count):
     mods[j + 1] = [LaneMod(0, 0, MODE_EXTRA_HEADER, free - hcycles[j + 1])]
     held_over_reset(sc, free - RESET_SYNC_CYCLES - length, length, write=(ADDR_SPY_CTRL, ARM),
                     read=reg.ADDR_STATUS)
-    sc.read(ADDR_SPY_STATUS, at=free + 1)
+    sc.read(ADDR_SPY_STATUS, at=free + 5)
     relock = hcycles[j + 2]
 
-    # The spy armed in the first cycle after the reset takes the first slot after the lock
+    # The spy armed as the readies open after the reset takes the first slot after the lock
     spy = relock + 1 + SLOT_CYCLES
     sc.read(ADDR_SPY_EVENT, at=spy + 2)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=spy + SLOT_CYCLES + 2)

@@ -799,9 +799,10 @@ def test_jet_counter():
 def test_reset_access():
     upstream = [100 + 90 * i for i in range(6)]
     records = [Reset(0, 10)] + lane_frames(upstream, 0x300)
-    # Accepted in the first cycle after the internal reset (370), acting in the next
-    records += [Reset(364, 4), Write(371, reg.SETTING_ADDR["seed_thr"], 41),
-                Read(371, reg.ADDR_ID), Read(374, reg.SETTING_ADDR["seed_thr"])]
+    # The readies open in the second cycle after the internal reset (371), and the accesses
+    # taken then act in the next
+    records += [Reset(364, 4), Write(372, reg.SETTING_ADDR["seed_thr"], 41),
+                Read(372, reg.ADDR_ID), Read(375, reg.SETTING_ADDR["seed_thr"])]
     model, frames = run_block(records, 1100)
     reads = [r for r in records if isinstance(r, Read)]
     writes = [w for w in records if isinstance(w, Write)]
@@ -879,17 +880,18 @@ def test_words_without_start():
 
 
 def test_access_held_over_reset_end():
-    # Raised in the last cycle of the internal reset (35), taken in the first cycle after it and
-    # acting in the next
+    # Raised in the last cycle of the internal reset (35) or the cycle after it, taken when the
+    # readies open (37) and acting in the next
     records = [Reset(0, 10), Write(20, reg.SETTING_ADDR["seed_thr"], 50), Reset(30, 4),
-               Write(37, reg.SETTING_ADDR["seed_thr"], 60, early=1),
-               Read(37, reg.SETTING_ADDR["seed_thr"], early=1),
-               Read(40, reg.SETTING_ADDR["seed_thr"])]
+               Write(38, reg.SETTING_ADDR["seed_thr"], 60, early=2),
+               Read(38, reg.SETTING_ADDR["seed_thr"], early=1),
+               Read(41, reg.SETTING_ADDR["seed_thr"])]
     run_block(records, 100)
     assert [r.data for r in records if isinstance(r, Read)] == [40, 60]
-    for early in (2, 3):
+    assert refused([Reset(0, 10), Reset(30, 4), Read(37, reg.ADDR_ID)])
+    for early in (3, 4):
         try:
-            run_block([Reset(0, 10), Reset(30, 4), Read(37, reg.ADDR_ID, early=early)], 100)
+            run_block([Reset(0, 10), Reset(30, 4), Read(38, reg.ADDR_ID, early=early)], 100)
         except AmbiguousStimulus:
             continue
         raise AssertionError(f"a read raised {early} cycles before the end of the reset passed")
@@ -946,7 +948,7 @@ def test_write_dropped_by_reset():
     # Accepted at 29, before rst_n falls at 30, a write never acts and gets no response
     seed_thr = reg.SETTING_ADDR["seed_thr"]
     records = [Reset(0, 10), Write(30, seed_thr, 50, resp=CUT), Reset(30, 4),
-               Read(37, seed_thr)]
+               Read(38, seed_thr)]
     run_block(records, 100)
     assert records[-1].data == 40
     for cycle in (29, 31):

@@ -27,6 +27,7 @@ module tb_axil_monitor
   logic          rst_n_last = 1'b0;  // rst_n at the previous edge
   logic          rst_n_before = 1'b0;  // rst_n at the edge before that
   bit            was_reset = 1'b1;  // previous edge was inside the internal reset
+  bit            opening = 1'b1;  // previous edge was the first after the internal reset
 
   bit            aw_alone = 1'b0;  // AW taken, W not yet
   bit            w_alone = 1'b0;  // W taken, AW not yet
@@ -148,16 +149,21 @@ module tb_axil_monitor
   endfunction
 
   // READIES
-  // The readies come from flops. A ready is low from the cycle after its channel is accepted up
-  // to the cycle in which the response is taken, and no ready may follow BREADY or RREADY within
-  // the cycle. Address and data lines may change in any cycle, so only the valids are compared.
-  function automatic void check_readies(input bit compare);
+  // The readies come from flops. They open in the second cycle after the internal reset. A ready
+  // is low from the cycle after its channel is accepted up to the cycle in which the response is
+  // taken, and no ready may follow BREADY or RREADY within the cycle. Address and data lines may
+  // change in any cycle, so only the valids are compared.
+  function automatic void check_readies(input bit first, input bit compare);
     logic [2:0] readies;
     logic [2:0] valids;
     logic [2:0] rising;
     bit only_takers;
     readies = {awready, wready, arready};
     valids = {awvalid, wvalid, arvalid};
+    if (first && (awready || wready || arready)) begin
+      flag("reset", $sformatf(
+           "%s arready %0d in the first cycle after the internal reset", levels(), arready));
+    end
     if (bvalid && (awready || wready)) flag("write ready", {"ready high with BVALID, ", levels()});
     if (rvalid && arready) flag("read ready", "ARREADY high with RVALID");
 
@@ -176,7 +182,7 @@ module tb_axil_monitor
            ));
     end
 
-    if (!aw_alone && !w_alone && !write_owed && (!awready || !wready)) begin
+    if (!first && !aw_alone && !w_alone && !write_owed && (!awready || !wready)) begin
       flag("write ready", {"idle write side not ready, ", levels()});
     end else if (write_owed && (awready || wready)) begin
       flag("write ready", $sformatf(
@@ -189,7 +195,7 @@ module tb_axil_monitor
     end else if (w_alone && (!awready || wready)) begin
       flag("split write", $sformatf("W taken alone at cycle %0d, then %s", alone_at, levels()));
     end
-    if (!read_owed && !arready) begin
+    if (!first && !read_owed && !arready) begin
       flag("read ready", $sformatf("idle read side not ready (arvalid %0d)", arvalid));
     end else if (read_owed && arready) begin
       flag("read ready", $sformatf(
@@ -303,10 +309,11 @@ module tb_axil_monitor
       was_reset = 1'b1;
     end else begin
       check_master(!was_reset);
-      check_readies(!was_reset);
+      check_readies(was_reset, !was_reset && !opening);
       check_write();
       check_read();
       checked_edges++;
+      opening   = was_reset;
       was_reset = 1'b0;
     end
     rst_n_before <= rst_n_last;
