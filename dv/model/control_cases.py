@@ -449,8 +449,8 @@ def spy_readout_case(sc, count):
 
 def reset_pending_case(sc, count):
     """A reset while a commit waits for its T0 and one while a commit is being copied into the
-    active tables. After each the pending bit reads clear, a shadow write in the first cycle
-    is taken, and the tables read as identity apart from that write. Only the events after the
+    active tables. After each the pending bit reads clear, a shadow write taken as soon as the
+    readies open is accepted, and the tables read as identity apart from that write. Only the events after the
     last lock are sent, and they must run on identity tables."""
     ne = sc.build.num_eta
     first_h = sc.setup(sc.options)
@@ -466,32 +466,34 @@ def reset_pending_case(sc, count):
     # Commit of ring 2 accepted 10 cycles before its T0, reset 5 cycles before it. The header of
     # that slot comes in the first cycle after the internal reset and restarts the quiet count.
     for segment in range(4):
-        sc.write(reg.cal_addr(2, segment), 0x0000_0200, at=t0[1] + 30 + 2 * segment)
+        sc.write(reg.cal_addr(2, segment), 0x0000_0200, at=t0[1] + 30 + 3 * segment)
     sc.commit(at=t0[2] - 10)
     sc.read(reg.ADDR_STATUS, at=t0[2] - 8)
     first = t0[2] - 5
     sc.records.append(Reset(first, 2))
     free = first + 2 + RESET_SYNC_CYCLES
-    sc.read(reg.ADDR_STATUS, at=free)
-    sc.write(reg.cal_addr(2, 1), 0x0000_0180, at=free)
-    sc.commit(at=free + 2)
-    sc.read(reg.ADDR_STATUS, at=free + 1)
-    table_reads(free + 2, (2,))
+    act = free + 2  # taken when the readies open, a cycle after the internal reset
+    sc.read(reg.ADDR_STATUS, at=act)
+    sc.write(reg.cal_addr(2, 1), 0x0000_0180, at=act)
+    sc.commit(at=act + 3)
+    sc.read(reg.ADDR_STATUS, at=act + 3)
+    table_reads(act + 6, (2,))
     relock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
 
     # Commit of ring 3 applying at the second slot after the lock, reset while it is copied
     slot = t0[hcycles.index(relock) + 2]
     for segment in range(4):
-        sc.write(reg.cal_addr(3, segment), 0x0000_0080, at=slot - 60 + 2 * segment)
+        sc.write(reg.cal_addr(3, segment), 0x0000_0080, at=slot - 60 + 3 * segment)
     sc.commit(at=slot - 40)
     second = slot + 20
     sc.records.append(Reset(second, 2))
     free = second + 2 + RESET_SYNC_CYCLES
-    sc.read(reg.ADDR_STATUS, at=free)
-    sc.write(reg.cal_addr(3, 2), 0x0000_0300, at=free)
-    sc.write(reg.cal_addr(3, 3), 0x0000_0100, at=free + 1)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=free + 1)
-    table_reads(free + 2, (2, 3))
+    act = free + 2
+    sc.read(reg.ADDR_STATUS, at=act)
+    sc.write(reg.cal_addr(3, 2), 0x0000_0300, at=act)
+    sc.write(reg.cal_addr(3, 3), 0x0000_0100, at=act + 3)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=act + 3)
+    table_reads(act + 6, (2, 3))
     last_lock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
     sent = [t for t in t0 if t > last_lock + 1][:count]
     if len(sent) < count:

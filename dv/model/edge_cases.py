@@ -120,7 +120,7 @@ def settings_limits_case(sc, count):
         cycle = (t0s[first - 1] if first else first_h + 1) + 35
         for name, value in settings.items():
             sc.setting(name, value, at=cycle)
-            cycle += 2
+            cycle += 3
         sc.commit(at=cycle)
         sc.read(reg.SETTING_ADDR["jet_thr"], at=cycle + 1)
     sc.finish(t0s[-1])
@@ -796,7 +796,7 @@ def status_case(sc, count):
     with a failed attempt and after the takeover, and after a reset in traffic."""
     first_h = sc.setup(sc.options)
     status = reg.ADDR_STATUS
-    for at in (19, 22, first_h - 10, first_h + 30):
+    for at in (20, 23, first_h - 10, first_h + 30):
         sc.read(status, at=at)
     upstream = SlotRuns(sc, 3400)
     hcycles = upstream.hcycles

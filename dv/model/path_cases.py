@@ -283,7 +283,7 @@ def phased_case(sc, count, phases, failures=None):
         cycle = (t0s[first - 1] if first else first_h + 1) + 35
         for name, value in values.items():
             sc.setting(name, value, at=cycle)
-            cycle += 2
+            cycle += 3
         sc.commit(at=cycle)
         first += len(events)
     sc.finish(t0s[-1])
@@ -601,7 +601,7 @@ def closed_plateaus_case(sc, count):
                        if (eta >= 32) == high)
             if bits:
                 sc.write(reg.mask_addr(int(phi), high), bits, at=cycle)
-                cycle += 2
+                cycle += 3
     sc.commit(at=cycle)
     sc.finish(t0s[-1])
 
