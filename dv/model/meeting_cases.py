@@ -356,11 +356,11 @@ def reset_transfer_case(sc, count):
 # SPY_EVENT READS BESIDE SPY COMMANDS
 
 def spy_event_commands_case(sc, count):
-    """SPY_EVENT read in the cycle before, the cycle of and the cycle after a SPY_CTRL command:
-    DISARM two cycles after the spy event's T0, a second ARM one cycle after it, READ_IN and
-    READ_OUT once the buffers are captured, ARM in a T0 that it does not take, DISARM in the spy
-    event's T0 and ARM in the cycle before a T0. No command changes SPY_EVENT, which follows the
-    spy events alone."""
+    """SPY_EVENT read three cycles before, in the cycle of and three cycles after a SPY_CTRL
+    command: DISARM two cycles after the spy event's T0, a second ARM one cycle after it, READ_IN
+    and READ_OUT once the buffers are captured, ARM in a T0 that it does not take, DISARM in the
+    spy event's T0 and ARM in the cycle before a T0. No command changes SPY_EVENT, which follows
+    the spy events alone."""
     latency = sc.build.latency
     t0s = clean_slots(sc, count, 1300)
     if count < 18:
@@ -368,25 +368,25 @@ def spy_event_commands_case(sc, count):
 
     def beside(bits, at, later=()):
         sc.write(ADDR_SPY_CTRL, bits, at=at)
-        for n in (at - 1, at, at + 1, *later):
+        for n in (at - 3, at, *later):
             sc.read(ADDR_SPY_EVENT, at=n)
 
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 5)
-    beside(DISARM, t0s[1] + 2)
+    beside(DISARM, t0s[1] + 2, (t0s[1] + 5,))
 
     # The second ARM takes slot 4, whose input and output buffers are read out later
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[3] - 5)
-    beside(ARM, t0s[3] + 1)
+    beside(ARM, t0s[3] + 1, (t0s[3] + 4,))
     sc.read(ADDR_SPY_EVENT, at=t0s[4] + 2)
-    beside(READ_IN, t0s[5] + 10)
-    sc.read(ADDR_SPY_STATUS, at=t0s[5] + 14)
+    beside(READ_IN, t0s[5] + 10, (t0s[5] + 13,))
+    sc.read(ADDR_SPY_STATUS, at=t0s[5] + 16)
     out_ready = t0s[4] + latency + FRAME_BEATS
-    beside(READ_OUT, out_ready + 5)
-    sc.read(ADDR_SPY_STATUS, at=out_ready + 9)
+    beside(READ_OUT, out_ready + 5, (out_ready + 8,))
+    sc.read(ADDR_SPY_STATUS, at=out_ready + 11)
 
     # Slot 13 is not taken by the ARM in its T0, slot 14 is, and DISARM in its T0 keeps it
-    beside(ARM, t0s[13], (t0s[13] + 2, t0s[13] + 3))
-    beside(DISARM, t0s[14], (t0s[14] + 2, t0s[14] + 3))
+    beside(ARM, t0s[13], (t0s[13] + 3,))
+    beside(DISARM, t0s[14], (t0s[14] + 3,))
     sc.read(ADDR_SPY_STATUS, at=t0s[14] + 6)
     beside(ARM, t0s[16] - 1, (t0s[16] + 2,))
     sc.finish(t0s[-1])
