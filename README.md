@@ -284,10 +284,9 @@ register port staged, and no gate-level check has run on that RTL.
 - Many case builders were laid out for the former register port, which took an access on each
   side in every cycle. The expansion moves an access that the response before it still blocks to
   the first free cycle and lists the moves in `summary.txt` (verification notes, Top-level
-  cases). In 52 cases accesses placed at a given cycle are moved, among them the spy, resync,
-  reset and settings-limit cases, and such an access may no longer sit on the edge it was placed
-  on. `spy_event_commands` no longer reads `SPY_EVENT` in the cycles right before and after each
-  command.
+  cases). In 34 cases accesses placed at a given cycle are still moved, among them the spy, resync,
+  reset, crossing-ID and stray-word cases, and such an access may no longer sit on the edge it was
+  placed on.
 - A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
