@@ -1045,7 +1045,7 @@ class SpyPlan:
 
     def read_out(self, kind, at):
         """Start a readout at `at` and return the first cycle after its latest end."""
-        self.command(READ_IN if kind == "in" else READ_OUT, at)
+        at = self.command(READ_IN if kind == "in" else READ_OUT, at)
         words = 1 + FRAME_WORDS * self.sc.build.num_lanes if kind == "in" else OUT_WORDS
         n = at + FIRST_WORD_LATEST
         while True:
