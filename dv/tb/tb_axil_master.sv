@@ -198,10 +198,10 @@ module tb_axil_master
       end
     end
 
-    show_aw = write_active && !aw_taken && at >= write_shown.aw_from
-              && !never_shown(write_shown, write_shown.aw_at);
-    show_w  = write_active && !w_taken && at >= write_shown.w_from
-              && !never_shown(write_shown, write_shown.w_at);
+    show_aw = write_active && !aw_taken && at >= write_shown.aw_from &&
+        !never_shown(write_shown, write_shown.aw_at);
+    show_w = write_active && !w_taken && at >= write_shown.w_from &&
+        !never_shown(write_shown, write_shown.w_at);
     awvalid <= show_aw;
     awaddr  <= show_aw ? write_shown.addr : 16'($urandom());
     wvalid  <= show_w;

@@ -159,7 +159,7 @@ module tb_axil_monitor
     logic [2:0] rising;
     bit only_takers;
     readies = {awready, wready, arready};
-    valids = {awvalid, wvalid, arvalid};
+    valids  = {awvalid, wvalid, arvalid};
     if (first && (awready || wready || arready)) begin
       flag("reset", $sformatf(
            "%s arready %0d in the first cycle after the internal reset", levels(), arready));
@@ -199,8 +199,7 @@ module tb_axil_monitor
       flag("read ready", $sformatf("idle read side not ready (arvalid %0d)", arvalid));
     end else if (read_owed && arready) begin
       flag("read ready", $sformatf(
-           "ARREADY high before the response of the read accepted at cycle %0d is taken", read_at
-           ));
+           "ARREADY high before the response of the read accepted at cycle %0d is taken", read_at));
     end
     last_readies = readies;
     last_valids  = valids;
@@ -216,8 +215,7 @@ module tb_axil_monitor
       if (!bvalid) begin
         flag("write response", (edge_index == write_at + 2) ? $sformatf(
              "BVALID low two cycles after the write was accepted at cycle %0d", write_at
-             ) : $sformatf(
-             "BVALID dropped before BREADY, write accepted at cycle %0d", write_at));
+             ) : $sformatf("BVALID dropped before BREADY, write accepted at cycle %0d", write_at));
       end
       if (!legal_response(bresp)) flag("write response", $sformatf("BRESP %0d", bresp));
       if (edge_index > write_at + 2 && bresp != held_bresp) begin
@@ -227,8 +225,8 @@ module tb_axil_monitor
       held_bresp = bresp;
     end else if (bvalid) begin
       flag("write response", write_owed ? $sformatf(
-           "BVALID one cycle after the write was accepted at cycle %0d", write_at) :
-           "BVALID without a write accepted two cycles before");
+           "BVALID one cycle after the write was accepted at cycle %0d", write_at
+           ) : "BVALID without a write accepted two cycles before");
     end
     taken = write_owed && edge_index >= write_at + 2 && bready;
     if (write_owed && edge_index == write_at + 2 && !bready) held_writes++;
@@ -267,8 +265,7 @@ module tb_axil_monitor
     if (read_owed && edge_index >= read_at + 2) begin
       if (!rvalid) begin
         flag("read response", (edge_index == read_at + 2) ? $sformatf(
-             "RVALID low two cycles after the read was accepted at cycle %0d", read_at
-             ) : $sformatf(
+             "RVALID low two cycles after the read was accepted at cycle %0d", read_at) : $sformatf(
              "RVALID dropped before RREADY, read accepted at cycle %0d", read_at));
       end
       if (!legal_response(rresp)) flag("read response", $sformatf("RRESP %0d", rresp));
@@ -285,8 +282,8 @@ module tb_axil_monitor
       held_rdata = rdata;
     end else if (rvalid) begin
       flag("read response", read_owed ? $sformatf(
-           "RVALID one cycle after the read was accepted at cycle %0d", read_at) :
-           "RVALID without a read accepted two cycles before");
+           "RVALID one cycle after the read was accepted at cycle %0d", read_at
+           ) : "RVALID without a read accepted two cycles before");
     end
     taken = read_owed && edge_index >= read_at + 2 && rready;
     if (read_owed && edge_index == read_at + 2 && !rready) held_reads++;
