@@ -2,7 +2,7 @@ import numpy as np
 
 from . import registers as reg
 from .build import (BUILDS, FRAME_BEATS, FRAME_WORDS, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS,
-                    SLOT_CYCLES)
+                    RESET_SYNC_CYCLES, SLOT_CYCLES)
 from .events import (GENERATORS, burst, convergence_images, deadline_images, edge_rows,
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
@@ -16,16 +16,17 @@ from .meeting_cases import MEETING_CASES
 from .path_cases import PATH_CASES, PATH_GENERATORS
 from .port_cases import PORT_CASES
 from .stall_cases import STALL_CASES
+from .axi_port_cases import AXI_PORT_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
 from .slots import clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
-from .stimulus import (Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, SpyBackpressure,
-                       Write)
+from .stimulus import (CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot,
+                       SpyBackpressure, Write)
 
-FIRST_ACCESS = 12
+FIRST_ACCESS = 14  # act cycle of an access taken as soon as the readies open after the reset
 COMMIT_CLEAR = 31  # first cycle after an applying T0 with the pending bit surely clear
 LOCK_MARGIN = 60
 END_MARGIN = 60  # last frame done, next undriven slot not yet released
@@ -51,21 +52,66 @@ class Scenario:
         self.attempts = None  # (header cycle, success) of every lock attempt
         self.resync_frames = None  # T0 of every released resync frame
         self.mix = None
+        self.moved = []  # (kind, asked, placed, fixed) of accesses moved by the port spacing
+        self.after_reset = 0  # accesses moved to the first open cycle after a reset
 
     # ACCESSES
 
     def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0, early=0):
         cycle = self.write_free + abs(lead) if at is None else at
+        cycle = self.place(Write, cycle, abs(lead), stall, at is not None)
         self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall,
                                   early=early))
-        self.write_free = max(self.write_free, cycle + 2 + stall)
+        self.write_free = max(self.write_free, cycle + 3 + stall)
         return cycle
 
     def read(self, addr, at=None, stall=0, early=0):
         cycle = self.read_free if at is None else at
+        cycle = self.place(Read, cycle, 0, stall, at is not None)
         self.records.append(Read(cycle, addr, stall=stall, early=early))
-        self.read_free = max(self.read_free, cycle + 2 + stall)
+        self.read_free = max(self.read_free, cycle + 3 + stall)
         return cycle
+
+    def place(self, kind, cycle, lead, stall, fixed):
+        """Act cycle of an access asked for at cycle. An access that the response of the one
+        before still blocks is moved to the first free cycle, and the move is listed."""
+        before = [r for r in self.records if type(r) is kind and r.cycle <= cycle]
+        if before:
+            last = max(before, key=lambda r: r.cycle)
+            earliest = last.cycle + 3 + last.stall + lead
+            if cycle < earliest:
+                self.moved.append((kind.__name__, cycle, earliest, fixed))
+                cycle = earliest
+        return cycle
+
+    def settle_accesses(self):
+        """Moves accesses that a later-placed access before them now blocks, in cycle order. An
+        access whose first channel would be accepted while the readies are low in or just after
+        a reset is taken in the first cycle they are high instead."""
+        end = max((r.cycle for r in self.records if isinstance(r, End)), default=None)
+        windows = [(r.cycle, r.cycle + r.length + RESET_SYNC_CYCLES) for r in self.records
+                   if isinstance(r, Reset)]
+        for r in self.records:
+            if type(r) in (Write, Read) and r.resp != CUT:
+                lead = abs(r.lead) if type(r) is Write else 0
+                opened = r.cycle - 1 - lead
+                for start, last in windows:
+                    if start <= opened <= last:
+                        self.after_reset += 1
+                        r.cycle += last + 1 - opened
+        for kind in (Write, Read):
+            last = None
+            for r in sorted((r for r in self.records if type(r) is kind), key=lambda r: r.cycle):
+                lead = abs(r.lead) if kind is Write else 0
+                if last is not None and last.resp != CUT:
+                    earliest = last.cycle + 3 + last.stall + lead
+                    if r.cycle < earliest:
+                        self.moved.append((kind.__name__, r.cycle, earliest, True))
+                        r.cycle = earliest
+                        if end is not None and r.cycle + 2 + r.stall > end:
+                            raise ValueError(f"{kind.__name__} moved to {r.cycle} runs past the"
+                                             " end of the case")
+                last = r
 
     def write_then_read(self, addr, data, strb=0xF):
         cycle = max(self.write_free, self.read_free)
@@ -528,21 +574,21 @@ def commits_case(sc, count):
             writes.append((reg.SETTING_ADDR["nbr_thr"], shadow["nbr_thr"]))
 
         # First slot whose writes clear the previous commit's pending window
-        while t0_lock + SLOT_CYCLES * slot + d - 2 * len(writes) < prev_apply + 32:
+        while t0_lock + SLOT_CYCLES * slot + d - 3 * len(writes) < prev_apply + 32:
             slot += 1
         t0 = t0_lock + SLOT_CYCLES * slot
         c = t0 + d
         apply = t0 + SLOT_CYCLES
         for i, (addr, value) in enumerate(writes):
-            sc.write(addr, value, at=c - 2 * (len(writes) - i))
+            sc.write(addr, value, at=c - 3 * (len(writes) - i))
         sc.commit(at=c)
         sc.read(reg.ADDR_STATUS, at=c + 1)
-        if c + 2 <= apply:
-            sc.setting("seed_thr", 99, at=c + 2)
-        if c + 4 <= apply:
-            sc.commit(at=c + 4)
+        if c + 3 <= apply:
+            sc.setting("seed_thr", 99, at=c + 3)
+        if c + 6 <= apply:
+            sc.commit(at=c + 6)
         sc.read(reg.ADDR_STATUS, at=apply + COMMIT_CLEAR)
-        sc.read(reg.SETTING_ADDR["seed_thr"], at=apply + COMMIT_CLEAR + 2)
+        sc.read(reg.SETTING_ADDR["seed_thr"], at=apply + COMMIT_CLEAR + 3)
         schedule[apply] = (shadow["bcid_step"], shadow["orbit_len"])
         prev_apply = apply
         slot += 1
@@ -778,35 +824,35 @@ def lock_case(sc, count):
 def axi_case(sc, count):
     addr = reg.SETTING_ADDR
 
-    # AW ahead of W, and W ahead of AW, with reads around the completing cycle
+    # AW ahead of W, and W ahead of AW, with reads around the act cycle
     c = sc.write(addr["seed_thr"], 41, lead=3)
-    sc.read(addr["seed_thr"], at=c - 2)
+    sc.read(addr["seed_thr"], at=c - 3)
     sc.read(addr["seed_thr"], at=c)
-    sc.read(addr["seed_thr"], at=c + 2)
+    sc.read(addr["seed_thr"], at=c + 3)
     c = sc.write(addr["nbr_thr"], 9, lead=-4)
     sc.read(addr["nbr_thr"], at=c - 1)
-    sc.read(addr["nbr_thr"], at=c + 1)
+    sc.read(addr["nbr_thr"], at=c + 2)
 
-    # Responses held by BREADY and RREADY, the other channel going on meanwhile
+    # Responses held by BREADY and RREADY, the other side going on meanwhile
     c = sc.write(addr["pu_cut"], 17, stall=40)
-    sc.read(addr["pu_cut"], at=c + 1, stall=25)
+    sc.read(addr["pu_cut"], at=c + 2, stall=25)
     sc.read(addr["pu_cut"])
     sc.read(addr["jet_thr"], stall=3)
     sc.write(addr["pu_cut"], 15)
     sc.write(addr["ht_thr"], 0x1234, strb=0x1, lead=1, stall=1)
 
-    # Accesses presented while the previous response waits are taken with that response, and
-    # with READY high a write or a read is taken in every cycle
+    # Accesses presented while the previous response waits are taken in the cycle after it is
+    # taken, and with READY high a write or a read is taken every third cycle
     c = sc.write(addr["seed_thr"], 42, stall=6)
-    c = sc.write(addr["seed_thr"], 43, at=c + 7, early=4)
+    c = sc.write(addr["seed_thr"], 43, at=c + 9, early=4)
     sc.read(addr["seed_thr"], at=c - 1)
-    c = sc.read(addr["seed_thr"], at=c + 1, stall=5)
-    sc.read(addr["seed_thr"], at=c + 6, early=3)
+    c = sc.read(addr["seed_thr"], at=c + 2, stall=5)
+    sc.read(addr["seed_thr"], at=c + 8, early=3)
     c = sc.write(addr["nbr_thr"], 10, at=max(sc.write_free, sc.read_free))
     for i in range(4):
-        c = sc.write(addr["nbr_thr"], 11 + i, at=c + 1)
+        c = sc.write(addr["nbr_thr"], 11 + i, at=c + 3)
         sc.read(addr["nbr_thr"], at=c)
-    sc.write_free = c + 2
+    sc.write_free = c + 3
 
     # Back-to-back accesses with every channel order
     leads = [0, 1, -1, 2, -2, 5, -5, 0]
@@ -849,7 +895,7 @@ def axi_case(sc, count):
     for name in reg.COUNTERS:
         sc.read(reg.COUNTER_ADDR[name], stall=1)
         sc.read(reg.COUNTER_ADDR[name] + 4)
-    sc.end(last + END_MARGIN)
+    sc.end(max(last + END_MARGIN, sc.read_free + 10))
 
 
 # LOCK CORNERS
@@ -1001,7 +1047,7 @@ class SpyPlan:
 
     def read_out(self, kind, at):
         """Start a readout at `at` and return the first cycle after its latest end."""
-        self.command(READ_IN if kind == "in" else READ_OUT, at)
+        at = self.command(READ_IN if kind == "in" else READ_OUT, at)
         words = 1 + FRAME_WORDS * self.sc.build.num_lanes if kind == "in" else OUT_WORDS
         n = at + FIRST_WORD_LATEST
         while True:
@@ -1248,6 +1294,7 @@ CASES = {
     **PORT_CASES,
     **LOCK_RETRY_CASES,
     **STALL_CASES,
+    **AXI_PORT_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
@@ -1276,4 +1323,5 @@ def build_case(spec):
         CASES[generator](scenario, spec["events"])
     else:
         raise ValueError(f"unknown generator {generator}")
+    scenario.settle_accesses()
     return build, scenario

@@ -29,11 +29,11 @@ def mark(image, towers):
     return image
 
 
-def read_every_cycle(sc, addresses, start):
+def read_back_to_back(sc, addresses, start):
     for i, addr in enumerate(addresses):
-        sc.read(addr, at=start + i)
-    sc.read_free = max(sc.read_free, start + len(addresses) + 1)
-    return start + len(addresses)
+        sc.read(addr, at=start + 3 * i)
+    sc.read_free = max(sc.read_free, start + 3 * len(addresses))
+    return start + 3 * len(addresses)
 
 
 # TABLES AND SETTINGS ACROSS A RESET IN TRAFFIC
@@ -41,7 +41,7 @@ def read_every_cycle(sc, addresses, start):
 def reset_tables_case(sc, count):
     """Calibration, mask, settings, LANE_ENABLE, SPY_MATCH, LANE_SKEW and the counter snapshots
     away from their reset values, then a reset of one cycle in traffic that cuts the input
-    capture of the spy. Every table entry is read from the first cycle after the internal reset,
+    capture of the spy. Every table entry is read as soon as the readies open after the reset,
     a calibration entry is written and read in that cycle, a mask row is written and both are
     committed before the new lock. The events after the lock must see identity tables apart
     from those two entries."""
@@ -86,40 +86,43 @@ def reset_tables_case(sc, count):
     for t in after[:count - before]:
         sc.intended[t] = 0
 
-    # Snapshot and reads before the reset
+    # Snapshot and reads before the reset. SPY_EVENT is read at T0+2 of the spy event, and the
+    # other reads fall in around it.
+    cut = max(i for i, t in enumerate(t0) if t < reset_at)
     snap = t0[1] + latency + FRAME_BEATS + 1
     sc.snapshot(at=snap)
     counters = [reg.COUNTER_ADDR[name] + 4 * high for name in reg.COUNTERS for high in (0, 1)]
-    read_every_cycle(sc, counters + [reg.ADDR_CNT_LANE_ERR + 8]
-                     + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)] + [ADDR_SPY_MATCH],
-                     snap + 2)
+    reads = counters + [reg.ADDR_CNT_LANE_ERR + 8] + [reg.ADDR_LANE_SKEW + 4 * k
+                                                       for k in range(nl)] + [ADDR_SPY_MATCH]
+    start = snap + 2 + (t0[cut] - snap) % 3
+    reads.insert(min(len(reads), (t0[cut] + 2 - start) // 3), ADDR_SPY_EVENT)
+    read_back_to_back(sc, reads, start)
 
     # The spy event is the slot whose input capture the reset cuts, matched by crossing ID
-    cut = max(i for i, t in enumerate(t0) if t < reset_at)
-    sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 30)
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | sc.next_bcid(600, cut + 1), at=t0[cut] - 31)
     sc.write(ADDR_SPY_CTRL, ARM, at=t0[cut] - 28)
-    sc.read(ADDR_SPY_EVENT, at=t0[cut] + 2)
     sc.records.append(Reset(reset_at, 1))
 
-    # First cycles after the internal reset
+    # First accesses after the internal reset, taken when the readies open in its second cycle
     cal = reg.cal_addr(*new_gain)
     mask = reg.mask_addr(new_mask[0], False)
-    sc.write(cal, 0x0000_0180, at=first_free)
-    sc.read(cal, at=first_free)
-    sc.write(ADDR_SPY_CTRL, READ_IN, at=first_free + 1)
-    sc.read(cal, at=first_free + 1)
-    sc.write(mask, 1 << new_mask[1], at=first_free + 2)
-    sc.write(ADDR_SPY_CTRL, ARM, at=first_free + 3)
-    sc.commit(at=first_free + 4)
+    act = first_free + 2
+    sc.write(cal, 0x0000_0180, at=act)
+    sc.read(cal, at=act)
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=act + 3)
+    sc.read(cal, at=act + 3)
+    sc.write(mask, 1 << new_mask[1], at=act + 6)
+    sc.write(ADDR_SPY_CTRL, ARM, at=act + 9)
+    sc.commit(at=act + 12)
     # Not committed, so the events after the lock keep identity there
-    sc.write(reg.cal_addr(*idle_gain), 0x0000_0300, at=first_free + 9)
-    start = read_every_cycle(sc, [mask, reg.SETTING_ADDR["seed_thr"],
-                                  reg.SETTING_ADDR["pu_cut"], reg.ADDR_LANE_ENABLE,
-                                  ADDR_SPY_MATCH, ADDR_SPY_STATUS, ADDR_SPY_EVENT,
-                                  reg.COUNTER_ADDR["events"], reg.ADDR_CNT_LANE_ERR + 8]
-                             + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)],
-                             first_free + 2)
-    read_every_cycle(sc, table_addresses(ne), start + 1)
+    sc.write(reg.cal_addr(*idle_gain), 0x0000_0300, at=act + 18)
+    start = read_back_to_back(sc, [mask, reg.SETTING_ADDR["seed_thr"],
+                                   reg.SETTING_ADDR["pu_cut"], reg.ADDR_LANE_ENABLE,
+                                   ADDR_SPY_MATCH, ADDR_SPY_STATUS, ADDR_SPY_EVENT,
+                                   reg.COUNTER_ADDR["events"], reg.ADDR_CNT_LANE_ERR + 8]
+                              + [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)],
+                              act + 6)
+    read_back_to_back(sc, table_addresses(ne), start)
 
     # The spy armed after the reset takes the first slot after the new lock
     spy_t0 = after[0]
@@ -145,7 +148,7 @@ def reset_tables_case(sc, count):
 # SHADOW TABLES READ WHILE THEY ARE COPIED AND USED
 
 def table_reads_case(sc, count):
-    """Shadow table entries read in every cycle after a commit before the lock, through the copy
+    """Shadow table entries read back to back after a commit before the lock, through the copy
     of two commits into the active tables and through the rows of an event, and same-address
     writes and reads in one cycle on the tables, a setting, LANE_ENABLE and SPY_MATCH."""
     ne = sc.build.num_eta
@@ -157,7 +160,7 @@ def table_reads_case(sc, count):
     probes.update({(12, edge): 6000, (50, edge): 7900, (33, 0): 2500, (66, 9 % ne): 1100})
     mask_rows = {33: 1, 66: 1 << (9 % ne)}
 
-    # Before the lock: a commit acts at once, and the entries are read in every cycle after it
+    # Before the lock: a commit acts at once, and the entries are read back to back after it
     sc.read(reg.ADDR_ID)
     for segment in range(4):
         sc.write(reg.cal_addr(ring, segment), 0x0000_0200)
@@ -166,7 +169,7 @@ def table_reads_case(sc, count):
     c = sc.commit()
     watched = ([reg.cal_addr(ring, s) for s in range(4)]
                + [reg.cal_addr(edge, 15), reg.cal_addr(edge, 11), reg.cal_addr(0, 0)])
-    read_every_cycle(sc, watched + watched, c)
+    read_back_to_back(sc, watched + watched, c)
     # Written once the pending bit is clear and never committed before commit 1, so the first
     # events keep a gain of 0x200 there
     sc.write(reg.cal_addr(ring, 2), 0x0000_0400, at=c + 5)
@@ -177,32 +180,32 @@ def table_reads_case(sc, count):
     for t0 in t0s:
         sc.intended[t0] = 0
 
-    # Commit 1 copies new gains, an offset and two mask rows, read in every cycle from the
-    # commit to 40 cycles after its T0. A shadow write on that T0 is still refused.
+    # Commit 1 copies new gains, an offset and two mask rows, read back to back from the commit
+    # to 40 cycles after its T0. A shadow write on that T0 is still refused.
     base = t0s[1]
     at = base + 20
     for segment in range(4):
         sc.write(reg.cal_addr(ring, segment), 0x0000_0080 + 0x40 * segment, at=at)
-        at += 2
+        at += 3
     sc.write(reg.cal_addr(edge, 15), 0x0000_0100, at=at)
     for phi, bits in mask_rows.items():
-        sc.write(reg.mask_addr(phi, False), bits, at=at + 2)
-        at += 2
-    commit = sc.commit(at=at + 2)
+        sc.write(reg.mask_addr(phi, False), bits, at=at + 3)
+        at += 3
+    commit = sc.commit(at=at + 3)
     apply = t0s[2]
     copied = watched + [reg.mask_addr(phi, False) for phi in mask_rows]
     cycle = commit
     while cycle <= apply + 40:
-        sc.read(copied[(cycle - commit) % len(copied)], at=cycle)
-        cycle += 1
+        sc.read(copied[(cycle - commit) // 3 % len(copied)], at=cycle)
+        cycle += 3
     sc.write(reg.cal_addr(ring, 0), 0x0000_0300, at=apply)
-    sc.read_free = cycle + 1
+    sc.read_free = cycle
 
-    # The whole calibration table read in every cycle through the rows of an event, with a
-    # shadow write and a same-cycle read of its entry in the middle
+    # Calibration entries read back to back through the rows of an event, with a shadow write
+    # and a same-cycle read of its entry in the middle
     rows = t0s[3]
     cal_table = [reg.cal_addr(r, s) for r in range(ne) for s in range(NUM_SEGMENTS)]
-    read_every_cycle(sc, cal_table[:SLOT_CYCLES], rows + 5)
+    read_back_to_back(sc, cal_table[:SLOT_CYCLES // 3], rows + 5)
     sc.write(reg.cal_addr(edge, 11), 0x0000_0180, at=rows + 50)
     sc.write(reg.cal_addr(0, 0), 0x0000_00C0, at=rows + 60)
 
@@ -213,20 +216,20 @@ def table_reads_case(sc, count):
              (ADDR_SPY_MATCH, 0x0001_0ABC), (reg.mask_addr(66, True), 0xFFFF_FFFF),
              (reg.cal_addr(edge, 15), 0x8000_00FF)]
     for i, (addr, value) in enumerate(pairs):
-        sc.write(addr, value, at=same + 3 * i)
-        sc.read(addr, at=same + 3 * i)
-        sc.read(addr, at=same + 3 * i + 1)
+        sc.write(addr, value, at=same + 6 * i)
+        sc.read(addr, at=same + 6 * i)
+        sc.read(addr, at=same + 6 * i + 3)
     sc.intended[t0s[5]] = 0x4
     sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[5] + 40)
 
-    # Commit 2 copies those, with the same reads in every cycle through the copy
+    # Commit 2 copies those, with the same reads back to back through the copy
     commit = sc.commit(at=t0s[5] + 60)
     copied = [addr for addr, _ in pairs] + watched
     cycle = commit + 1
     while cycle <= t0s[6] + 40:
-        sc.read(copied[(cycle - commit) % len(copied)], at=cycle)
-        cycle += 1
-    sc.read_free = cycle + 1
+        sc.read(copied[(cycle - commit) // 3 % len(copied)], at=cycle)
+        cycle += 3
+    sc.read_free = cycle
     if nl < 3 or t0s[6] + 60 > t0s[-1]:
         raise ValueError("the table reads case needs more slots")
     sc.finish(t0s[-1])
@@ -298,15 +301,17 @@ def ctrl_bits_case(sc, count):
 
     def counts(at):
         for i, addr in enumerate(counters):
-            sc.read(addr, at=at + 2 * i)
+            sc.read(addr, at=at + 3 * i)
 
-    # PHASE in every cycle of one slot and the cycles either side
-    read_every_cycle(sc, [reg.ADDR_STATUS] * (SLOT_CYCLES + 6), t0s[5] - 3)
+    # PHASE in every cycle of a slot and the cycles either side, a third of them in each of
+    # three slots
+    for k in range(3):
+        read_back_to_back(sc, [reg.ADDR_STATUS] * (SLOT_CYCLES // 3 + 2), t0s[1 + 2 * k] - 3 + k)
 
     # Reserved bits alone do nothing, and beside SNAPSHOT they leave it to act
     sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8, at=t0s[7] + 10)
-    sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8 | reg.CTRL_SNAPSHOT, at=t0s[7] + 12)
-    counts(t0s[7] + 14)
+    sc.write(reg.ADDR_CTRL, 0xFFFF_FFF8 | reg.CTRL_SNAPSHOT, at=t0s[7] + 13)
+    counts(t0s[7] + 16)
 
     # A snapshot, then a commit whose pending bit refuses the write with all three bits
     base = t0s[8]
@@ -322,7 +327,7 @@ def ctrl_bits_case(sc, count):
     # slot, and the upstream moves 50 cycles later
     apply = t0s[9]
     sc.setting("seed_thr", 35, at=apply + 31)
-    sc.setting("nbr_thr", 6, at=apply + 33)
+    sc.setting("nbr_thr", 6, at=apply + 34)
     command = apply + 40
     sc.write(reg.ADDR_CTRL, every, at=command)
     counts(command + 2)
@@ -385,14 +390,14 @@ def lane_period_case(sc, count):
     # LANE_SKEW after each slot, and the spy on the slot with the gaps
     for i in range(1, 6):
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 3 * k)
     for slot in (1, 7):
         sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 30)
         sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[slot] + SLOT_CYCLES + 20)
     snap = t0s[5] + latency + 5
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     sc.finish(t0s[-1])
 
 
@@ -444,8 +449,8 @@ def spy_readout_case(sc, count):
 
 def reset_pending_case(sc, count):
     """A reset while a commit waits for its T0 and one while a commit is being copied into the
-    active tables. After each the pending bit reads clear, a shadow write in the first cycle
-    is taken, and the tables read as identity apart from that write. Only the events after the
+    active tables. After each the pending bit reads clear, a shadow write taken as soon as the
+    readies open is accepted, and the tables read as identity apart from that write. Only the events after the
     last lock are sent, and they must run on identity tables."""
     ne = sc.build.num_eta
     first_h = sc.setup(sc.options)
@@ -456,37 +461,39 @@ def reset_pending_case(sc, count):
 
     def table_reads(at, rings):
         addresses = [reg.cal_addr(ring, segment) for ring in rings for segment in range(4)]
-        return read_every_cycle(sc, addresses, at)
+        return read_back_to_back(sc, addresses, at)
 
     # Commit of ring 2 accepted 10 cycles before its T0, reset 5 cycles before it. The header of
     # that slot comes in the first cycle after the internal reset and restarts the quiet count.
     for segment in range(4):
-        sc.write(reg.cal_addr(2, segment), 0x0000_0200, at=t0[1] + 30 + 2 * segment)
+        sc.write(reg.cal_addr(2, segment), 0x0000_0200, at=t0[1] + 30 + 3 * segment)
     sc.commit(at=t0[2] - 10)
     sc.read(reg.ADDR_STATUS, at=t0[2] - 8)
     first = t0[2] - 5
     sc.records.append(Reset(first, 2))
     free = first + 2 + RESET_SYNC_CYCLES
-    sc.read(reg.ADDR_STATUS, at=free)
-    sc.write(reg.cal_addr(2, 1), 0x0000_0180, at=free)
-    sc.commit(at=free + 2)
-    sc.read(reg.ADDR_STATUS, at=free + 1)
-    table_reads(free + 2, (2,))
+    act = free + 2  # taken when the readies open, a cycle after the internal reset
+    sc.read(reg.ADDR_STATUS, at=act)
+    sc.write(reg.cal_addr(2, 1), 0x0000_0180, at=act)
+    sc.commit(at=act + 3)
+    sc.read(reg.ADDR_STATUS, at=act + 3)
+    table_reads(act + 6, (2,))
     relock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
 
     # Commit of ring 3 applying at the second slot after the lock, reset while it is copied
     slot = t0[hcycles.index(relock) + 2]
     for segment in range(4):
-        sc.write(reg.cal_addr(3, segment), 0x0000_0080, at=slot - 60 + 2 * segment)
+        sc.write(reg.cal_addr(3, segment), 0x0000_0080, at=slot - 60 + 3 * segment)
     sc.commit(at=slot - 40)
     second = slot + 20
     sc.records.append(Reset(second, 2))
     free = second + 2 + RESET_SYNC_CYCLES
-    sc.read(reg.ADDR_STATUS, at=free)
-    sc.write(reg.cal_addr(3, 2), 0x0000_0300, at=free)
-    sc.write(reg.cal_addr(3, 3), 0x0000_0100, at=free + 1)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=free + 1)
-    table_reads(free + 2, (2, 3))
+    act = free + 2
+    sc.read(reg.ADDR_STATUS, at=act)
+    sc.write(reg.cal_addr(3, 2), 0x0000_0300, at=act)
+    sc.write(reg.cal_addr(3, 3), 0x0000_0100, at=act + 3)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=act + 3)
+    table_reads(act + 6, (2, 3))
     last_lock = next(h for h in hcycles if h >= free + QUIET_AFTER_RESET)
     sent = [t for t in t0 if t > last_lock + 1][:count]
     if len(sent) < count:
@@ -698,7 +705,7 @@ def flag_drops_case(sc, count):
     names = ["events", "dropped", "unconverged", "seed_overflow", "far_drop", "clusters"]
     for at in (release[4], release[5] + 1, release[6]):
         sc.snapshot(at=at)
-        read_every_cycle(sc, [reg.COUNTER_ADDR[name] for name in names], at + 2)
+        read_back_to_back(sc, [reg.COUNTER_ADDR[name] for name in names], at + 2)
     if count < 12:
         raise ValueError("the flag drops case needs more slots")
     sc.finish(t0s[-1])
@@ -805,13 +812,13 @@ def inner_header_case(sc, count):
         sc.intended[t0] = plan.get(i, ([], 0))[1]
     for i in (1, 2, 4):
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 3 * k)
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 30)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES + 20)
     snap = t0s[4] + SLOT_CYCLES + 5
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     if count < 6 or snap + 20 > t0s[-1] + latency:
         raise ValueError("the inner header case needs more slots")
     sc.finish(t0s[-1])
@@ -827,8 +834,8 @@ SOAK_SETTINGS = {
 
 def axi_soak_case(sc, count):
     """Random writes and reads on the shadow settings and tables, LANE_ENABLE and SPY_MATCH
-    under traffic: AW and W apart in either order, BREADY and RREADY stalls, accesses held off
-    while a response waits, random strobes, and a commit about every two slots. Shadow writes
+    under traffic: AW and W apart in either order, BREADY and RREADY stalls, accesses and first
+    write channels held off while a response waits, random strobes, and a commit about every two slots. Shadow writes
     and commits keep clear of the cycles in which the pending bit may be clearing."""
     ne = sc.build.num_eta
     nl = sc.build.num_lanes
@@ -873,11 +880,11 @@ def axi_soak_case(sc, count):
         lead = int(rng.choice([0, 0, 0, 1, -1, 2, -3, 4]))
         stall = int(rng.choice([0, 0, 0, 1, 3, 7]))
         early = 0
-        if previous is not None and previous.stall and lead == 0 and rng.random() < 0.3:
-            cycle = done
-            early = int(rng.integers(1, previous.stall + 1))
+        if previous is not None and previous.stall and rng.random() < 0.3:
+            cycle = done + 2 + abs(lead)
+            early = int(rng.integers(1, previous.stall + 2))
         else:
-            cycle = done + 1 + abs(lead) + int(rng.integers(0, 4))
+            cycle = done + 2 + abs(lead) + int(rng.integers(0, 4))
         if cycle > stop:
             break
         strb = int(rng.choice([0xF, 0xF, 0xF, 0x1, 0x3, 0xC, 0x2, 0x0]))
@@ -904,10 +911,10 @@ def axi_soak_case(sc, count):
         stall = int(rng.choice([0, 0, 0, 0, 2, 5]))
         early = 0
         if previous is not None and previous.stall and rng.random() < 0.3:
-            cycle = done
-            early = int(rng.integers(1, previous.stall + 1))
+            cycle = done + 2
+            early = int(rng.integers(1, previous.stall + 2))
         else:
-            cycle = done + 1 + int(rng.integers(0, 3))
+            cycle = done + 2 + int(rng.integers(0, 3))
         if cycle > stop:
             break
         if rng.random() < 0.5:
@@ -976,7 +983,7 @@ def fifo_soak_case(sc, count):
     for i in range(8, count - 2, 6):
         at = t0s[i] + latency + 45
         sc.snapshot(at=at)
-        read_every_cycle(sc, [reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["dropped"],
+        read_back_to_back(sc, [reg.COUNTER_ADDR["events"], reg.COUNTER_ADDR["dropped"],
                               reg.COUNTER_ADDR["clusters"]], at + 2)
     sc.finish(t0s[-1])
 

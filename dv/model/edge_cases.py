@@ -120,7 +120,7 @@ def settings_limits_case(sc, count):
         cycle = (t0s[first - 1] if first else first_h + 1) + 35
         for name, value in settings.items():
             sc.setting(name, value, at=cycle)
-            cycle += 2
+            cycle += 3
         sc.commit(at=cycle)
         sc.read(reg.SETTING_ADDR["jet_thr"], at=cycle + 1)
     sc.finish(t0s[-1])
@@ -396,25 +396,25 @@ def resync_commits_case(sc, count):
         sc.intended[h + 1] = 0x2 if i == 2 else 0
     old = t0s[-1]
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=old + 5 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=old + 5 + 3 * k)
     sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=old + 20)
 
     # Commit A applies at the first resync slot, B at the second, C at the takeover. A shadow
     # write waits for the pending bit of each.
     sc.setting("seed_thr", 60, at=old + 25)
     sc.commit(at=old + 30)
-    sc.setting("seed_thr", 99, at=old + 32)
+    sc.setting("seed_thr", 99, at=old + 33)
     resync_t0 = [old + SLOT_CYCLES * i for i in (1, 2, 3)]
     sc.setting("nbr_thr", 12, at=resync_t0[0] + 31)
     sc.read(reg.SETTING_ADDR["seed_thr"], at=resync_t0[0] + 32)
-    sc.commit(at=resync_t0[0] + 33)
+    sc.commit(at=resync_t0[0] + 34)
     sc.setting("pu_cut", 20, at=resync_t0[1] + 31)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=resync_t0[1] + 32)
 
     # No lane header in the resync slots: the upstream is silent for one slot and comes back
     # 45 cycles later, every lane in time
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=resync_t0[0] + 92 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=resync_t0[0] + 92 + 3 * k)
     h_new = resync_t0[1] - 1 + 45
     bcid = sc.next_bcid(bcid, 2)
     sc.frame(h_new, bcid)
@@ -445,9 +445,9 @@ def resync_commits_case(sc, count):
         raise ValueError("the lane counter snapshot meets the takeover")
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=new_t0s[1] + 95 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=new_t0s[1] + 95 + 3 * k)
     sc.finish(new_t0s[-1])
 
 
@@ -482,7 +482,7 @@ def lane_skew_case(sc, count):
     # The lock event is no slot, so its headers leave LANE_SKEW at its reset value
     verdict = first_h + 3 * (nl - 1) + FRAME_WORDS
     for k in range(nl):
-        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=verdict + 1 + 2 * k)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=verdict + 1 + 3 * k)
     for i, t0 in enumerate(t0s):
         sc.intended[t0] = plan[i][1] if i in plan else 0
     sc.intended[t0s[1]] |= 1 << 2
@@ -490,10 +490,10 @@ def lane_skew_case(sc, count):
     sc.write(reg.ADDR_LANE_ENABLE, sc.build.lane_mask, at=t0s[1] + 40)
     for i in range(5):
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 3 * k)
         # The headers of the slot have arrived, and LANE_SKEW still holds the slot before
         for k in range(nl):
-            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + 60 + 2 * k)
+            sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + 60 + 3 * k)
     snap = t0s[3] + sc.build.latency + 5
     sc.snapshot(at=snap)
     sc.read_counters(lanes=True, at=snap + 2)
@@ -540,8 +540,8 @@ def counter_edges_case(sc, count):
 
     def counts(at):
         sc.read(events, at=at)
-        sc.read(events + 4, at=at + 2)
-        sc.read(clusters, at=at + 4)
+        sc.read(events + 4, at=at + 3)
+        sc.read(clusters, at=at + 6)
 
     first = t0s[2] + latency
     sc.snapshot(at=first)
@@ -557,7 +557,7 @@ def counter_edges_case(sc, count):
     sc.setting("seed_thr", 35, at=third - 5)
     sc.write(reg.ADDR_CTRL, both, at=third)
     counts(third + 2)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=third + 8)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=third + 11)
     sc.finish(t0s[-1])
 
 
@@ -608,7 +608,7 @@ def lanes_off_case(sc, count):
         raise ValueError("the lanes off case needs more slots")
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 2 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
     sc.finish(t0s[-1])
 
 
@@ -676,7 +676,7 @@ def lane_counters_case(sc, count):
     after = t0s[3] + SLOT_CYCLES + 1
     sc.snapshot(at=after)
     for k in range(nl):
-        lane_count(k, after + 1 + 2 * k)
+        lane_count(k, after + 1 + 3 * k)
     sc.finish(t0s[-1])
 
 
@@ -695,8 +695,8 @@ def resync_edges_case(sc, count):
     # Lock, and a commit in the cycle after its verdict with new gains on ring 5
     verdict = first_h + FRAME_WORDS
     for segment in range(4):
-        sc.write(reg.cal_addr(5 % ne, segment), 0x0200, at=first_h + 40 + 2 * segment)
-    sc.setting("seed_thr", 30, at=first_h + 50)
+        sc.write(reg.cal_addr(5 % ne, segment), 0x0200, at=first_h + 40 + 3 * segment)
+    sc.setting("seed_thr", 30, at=first_h + 52)
     sc.commit(at=verdict + 1)
     sc.setting("nbr_thr", 7, at=verdict + 7)
     h = upstream.run(first_h, per_run + 1)
@@ -732,7 +732,7 @@ def resync_edges_case(sc, count):
     relock = hcycles[-1]
     locks.append(relock)
     verdict = relock + FRAME_WORDS
-    sc.setting("pu_cut", 12, at=verdict - 5)
+    sc.setting("pu_cut", 12, at=verdict - 6)
     sc.commit(at=verdict - 3)
     sc.setting("nbr_thr", 9, at=verdict + 2)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=verdict + 3)
@@ -796,7 +796,7 @@ def status_case(sc, count):
     with a failed attempt and after the takeover, and after a reset in traffic."""
     first_h = sc.setup(sc.options)
     status = reg.ADDR_STATUS
-    for at in (16, 18, first_h - 10, first_h + 30):
+    for at in (20, 23, first_h - 10, first_h + 30):
         sc.read(status, at=at)
     upstream = SlotRuns(sc, 3400)
     hcycles = upstream.hcycles
@@ -937,16 +937,16 @@ def pending_writes_case(sc, count):
         (reg.ADDR_CTRL, reg.CTRL_COMMIT | reg.CTRL_SNAPSHOT, 0x1),
         (0x0014, 0x1, 0xF),
     ]
-    at = base + 12
+    at = base + 13
     for addr, data, strb in writes:
         sc.write(addr, data, strb=strb, at=at)
-        at += 2
+        at += 3
     sc.intended[t0s[3]] = 1 << (nl - 1)
     reads = [reg.ADDR_LANE_ENABLE, ADDR_SPY_MATCH, reg.COUNTER_ADDR["events"],
              reg.cal_addr(1, 1), reg.mask_addr(7, False), reg.SETTING_ADDR["jet_thr"],
              reg.SETTING_ADDR["nbr_thr"]]
     for i, addr in enumerate(reads):
-        sc.read(addr, at=base + 13 + 2 * i + 2 * len(writes))
+        sc.read(addr, at=base + 14 + 3 * i + 3 * len(writes))
     sc.write(reg.ADDR_LANE_ENABLE, everything, at=t0s[3] + 40)
     sc.finish(t0s[-1])
 
@@ -964,7 +964,7 @@ def spy_disarm_case(sc, count):
         sc.write(ADDR_SPY_CTRL, ARM, at=t0 - 5)
         sc.write(ADDR_SPY_CTRL, command, at=t0 + offset)
         sc.read(ADDR_SPY_EVENT, at=t0 + 3)
-        sc.read(ADDR_SPY_STATUS, at=t0 + 5)
+        sc.read(ADDR_SPY_STATUS, at=t0 + 6)
         sc.write(ADDR_SPY_CTRL, READ_IN, at=t0 + SLOT_CYCLES + 5)
     sc.finish(t0s[-1])
 
@@ -1008,7 +1008,7 @@ def verdict_edges_case(sc, count):
     last = hcycles[-1] + 1 + sc.build.latency
     sc.snapshot(at=last + 2)
     sc.read_counters(lanes=True, at=last + 4)
-    sc.end(last + 60)
+    sc.end(max(last + 60, sc.read_free + 5))
 
 
 # COMMITS THAT APPLY AT A SLOT WITHOUT A GOOD LANE

@@ -22,7 +22,7 @@ def run_slots(sc, hcycles, bcids, first_h, slots, bcid):
 # READS BESIDE WRITES TO OTHER ADDRESSES
 
 def read_before_write_case(sc, count):
-    """A read accepted with a write in the same cycle returns the state before the write: a
+    """A read acting with a write in the same cycle returns the state before the write: a
     counter beside SNAPSHOT, STATUS beside COMMIT and RESYNC, SPY_STATUS beside ARM, READ_IN
     and DISARM."""
     latency = sc.build.latency
@@ -39,31 +39,31 @@ def read_before_write_case(sc, count):
     second = t0s[4] + latency + 45
     sc.snapshot(at=second)
     sc.read(events, at=second)
-    sc.read(events, at=second + 1)
+    sc.read(events, at=second + 3)
 
     # COMMIT with no commit pending
     commit = t0s[5] + 30
     sc.setting("seed_thr", 70, at=commit - 4)
     sc.commit(at=commit)
     sc.read(status, at=commit)
-    sc.read(status, at=commit + 1)
+    sc.read(status, at=commit + 3)
 
     # ARM, then READ_IN once the input buffer is captured
     arm = t0s[7] - 5
     sc.write(ADDR_SPY_CTRL, ARM, at=arm)
     sc.read(ADDR_SPY_STATUS, at=arm)
-    sc.read(ADDR_SPY_STATUS, at=arm + 1)
+    sc.read(ADDR_SPY_STATUS, at=arm + 3)
     read_in = t0s[7] + SLOT_CYCLES + 5
     sc.write(ADDR_SPY_CTRL, READ_IN, at=read_in)
     sc.read(ADDR_SPY_STATUS, at=read_in)
-    sc.read(ADDR_SPY_STATUS, at=read_in + 1)
+    sc.read(ADDR_SPY_STATUS, at=read_in + 3)
 
     # ARM and DISARM once the readout is over, before the next T0
     arm = t0s[11] + 55
     sc.write(ADDR_SPY_CTRL, ARM, at=arm)
     sc.write(ADDR_SPY_CTRL, DISARM, at=arm + 10)
     sc.read(ADDR_SPY_STATUS, at=arm + 10)
-    sc.read(ADDR_SPY_STATUS, at=arm + 11)
+    sc.read(ADDR_SPY_STATUS, at=arm + 13)
 
     # RESYNC after the last driven T0, so no resync frame is released before the end
     resync = t0s[-1] + 20
@@ -91,7 +91,7 @@ def verdict_access_case(sc, count):
     sc.read(status, at=verdict + 6)
     sc.setting("nbr_thr", 10, at=verdict + 7)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=verdict + 9)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 11)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 12)
     # Three frames of the first lock are released before the reset
     first_run = max(10, count - 6)
     h, bcid = run_slots(sc, hcycles, bcids, first_h, first_run + 1, 2400)
@@ -103,7 +103,7 @@ def verdict_access_case(sc, count):
     verdict = relock + FRAME_WORDS
     sc.setting("seed_thr", 120, at=verdict)
     sc.read(status, at=verdict)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 1)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=verdict + 3)
     sc.commit(at=verdict + 10)
     sc.read(status, at=verdict + 12)
     run_slots(sc, hcycles, bcids, h, max(4, count - first_run), bcid)
@@ -248,55 +248,59 @@ def crossing_wrap_case(sc, count):
 # SHADOW WRITES AND COMMITS PAIRED WITH STATUS READS
 
 def pending_pairs_case(sc, count):
-    """A shadow write and a STATUS read in every cycle from before a commit's T0 to past the
-    latest cycle of its copy, then a COMMIT with a STATUS read in every cycle over the same span
-    of the next commit. In the cycles where the pending bit may be clearing, each write must be
-    refused exactly when its read shows the bit set."""
+    """Shadow writes and COMMITs, each with a STATUS read acting in the same cycle, from before
+    a commit's T0 to past the latest cycle of its copy. A side takes an access every third
+    cycle, so each sweep runs three times, one cycle apart, over three commits. In the cycles
+    where the pending bit may be clearing, each write must be refused exactly when its read
+    shows the bit set."""
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 1100))
     for t0 in t0s:
         sc.intended[t0] = 0
-    if count < 9:
-        raise ValueError("the pending pairs case needs at least 9 slots")
+    if count < 15:
+        raise ValueError("the pending pairs case needs at least 15 slots")
     status = reg.ADDR_STATUS
     seed = reg.SETTING_ADDR["seed_thr"]
     nbr = reg.SETTING_ADDR["nbr_thr"]
-    span = range(-2, COMMIT_LATEST + 3)
 
     # Before the first lock, where a commit acts at once and its pending bit clears within
-    # four cycles
+    # four cycles. The writes three and four cycles after a commit are paired, and the next
+    # one, surely accepted, settles the register.
     early = sc.write_free + 10
     if early + 40 > first_h:
         raise ValueError("the setup leaves no room before the lock")
-    sc.commit(at=early)
-    for offset in range(1, 7):
-        sc.write(nbr, 8 if offset == 6 else 0x1FFF - offset, at=early + offset)
-        sc.read(status, at=early + offset)
-    sc.read(nbr, at=early + 8)
-    sc.commit(at=early + 20)
-    for offset in range(21, 26):
+    for start, offset in ((early, 3), (early + 9, 4)):
+        sc.commit(at=start)
+        sc.write(nbr, 0x1FFF - offset, at=start + offset)
+        sc.read(status, at=start + offset)
+        sc.write(nbr, 8, at=start + offset + 3)
+    sc.read(nbr, at=early + 19)
+    sc.commit(at=early + 22)
+    for offset in (25, 28):
         sc.commit(at=early + offset)
         sc.read(status, at=early + offset)
-    sc.read(status, at=early + 33)
+    sc.read(status, at=early + 36)
 
     # Refused writes carry a seed threshold that would leave the events without clusters
-    sc.setting("seed_thr", 45, at=t0s[1] + 30)
-    sc.commit(at=t0s[1] + 40)
-    for offset in span:
-        at = t0s[2] + offset
-        data = 45 if offset == span[-1] else 4000 + offset
-        sc.write(seed, data, at=at)
-        sc.read(status, at=at)
-    sc.read(seed, at=t0s[2] + span[-1] + 2)
+    for k, phase in ((2, -2), (4, -1), (6, 0)):
+        sc.setting("seed_thr", 45, at=t0s[k - 1] + 30)
+        sc.commit(at=t0s[k - 1] + 40)
+        span = range(phase, COMMIT_LATEST + 4, 3)
+        for offset in span:
+            at = t0s[k] + offset
+            sc.write(seed, 45 if offset == span[-1] else 4000 + offset, at=at)
+            sc.read(status, at=at)
+        sc.read(seed, at=t0s[k] + span[-1] + 3)
 
-    sc.setting("nbr_thr", 10, at=t0s[3] + 30)
-    sc.commit(at=t0s[3] + 40)
-    for offset in span:
-        at = t0s[4] + offset
-        sc.commit(at=at)
-        sc.read(status, at=at)
-    sc.read(status, at=t0s[5] - 5)
-    sc.read(status, at=t0s[5] + COMMIT_LATEST + 1)
+    for k, phase in ((8, -2), (10, -1), (12, 0)):
+        sc.setting("nbr_thr", 10 + k, at=t0s[k - 1] + COMMIT_LATEST + 4)
+        sc.commit(at=t0s[k - 1] + 40)
+        for offset in range(phase, COMMIT_LATEST + 4, 3):
+            at = t0s[k] + offset
+            sc.commit(at=at)
+            sc.read(status, at=at)
+    sc.read(status, at=t0s[13] - 5)
+    sc.read(status, at=t0s[13] + COMMIT_LATEST + 1)
     sc.finish(t0s[-1])
 
 
@@ -352,11 +356,11 @@ def reset_transfer_case(sc, count):
 # SPY_EVENT READS BESIDE SPY COMMANDS
 
 def spy_event_commands_case(sc, count):
-    """SPY_EVENT read in the cycle before, the cycle of and the cycle after a SPY_CTRL command:
-    DISARM two cycles after the spy event's T0, a second ARM one cycle after it, READ_IN and
-    READ_OUT once the buffers are captured, ARM in a T0 that it does not take, DISARM in the spy
-    event's T0 and ARM in the cycle before a T0. No command changes SPY_EVENT, which follows the
-    spy events alone."""
+    """SPY_EVENT read three cycles before, in the cycle of and three cycles after a SPY_CTRL
+    command: DISARM two cycles after the spy event's T0, a second ARM one cycle after it, READ_IN
+    and READ_OUT once the buffers are captured, ARM in a T0 that it does not take, DISARM in the
+    spy event's T0 and ARM in the cycle before a T0. No command changes SPY_EVENT, which follows
+    the spy events alone."""
     latency = sc.build.latency
     t0s = clean_slots(sc, count, 1300)
     if count < 18:
@@ -364,25 +368,25 @@ def spy_event_commands_case(sc, count):
 
     def beside(bits, at, later=()):
         sc.write(ADDR_SPY_CTRL, bits, at=at)
-        for n in (at - 1, at, at + 1, *later):
+        for n in (at - 3, at, *later):
             sc.read(ADDR_SPY_EVENT, at=n)
 
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 5)
-    beside(DISARM, t0s[1] + 2)
+    beside(DISARM, t0s[1] + 2, (t0s[1] + 5,))
 
     # The second ARM takes slot 4, whose input and output buffers are read out later
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[3] - 5)
-    beside(ARM, t0s[3] + 1)
+    beside(ARM, t0s[3] + 1, (t0s[3] + 4,))
     sc.read(ADDR_SPY_EVENT, at=t0s[4] + 2)
-    beside(READ_IN, t0s[5] + 10)
-    sc.read(ADDR_SPY_STATUS, at=t0s[5] + 14)
+    beside(READ_IN, t0s[5] + 10, (t0s[5] + 13,))
+    sc.read(ADDR_SPY_STATUS, at=t0s[5] + 16)
     out_ready = t0s[4] + latency + FRAME_BEATS
-    beside(READ_OUT, out_ready + 5)
-    sc.read(ADDR_SPY_STATUS, at=out_ready + 9)
+    beside(READ_OUT, out_ready + 5, (out_ready + 8,))
+    sc.read(ADDR_SPY_STATUS, at=out_ready + 11)
 
     # Slot 13 is not taken by the ARM in its T0, slot 14 is, and DISARM in its T0 keeps it
-    beside(ARM, t0s[13], (t0s[13] + 2, t0s[13] + 3))
-    beside(DISARM, t0s[14], (t0s[14] + 2, t0s[14] + 3))
+    beside(ARM, t0s[13], (t0s[13] + 3,))
+    beside(DISARM, t0s[14], (t0s[14] + 3,))
     sc.read(ADDR_SPY_STATUS, at=t0s[14] + 6)
     beside(ARM, t0s[16] - 1, (t0s[16] + 2,))
     sc.finish(t0s[-1])
@@ -393,7 +397,7 @@ def spy_event_commands_case(sc, count):
 def reset_cut_write_case(sc, count):
     """Resets that catch a write with AW taken and W not yet presented, or W taken alone, three
     before the first lock and one in traffic. The write has no effect, and the first access
-    presented in the first cycle after the internal reset completes normally: a write with W
+    taken when the readies open after the internal reset completes normally: a write with W
     first, one with AW first and one with both together, each beside a register read. A design
     that kept the taken channel would pair it with the next write's other channel, complete that
     write early and write the wrong register."""

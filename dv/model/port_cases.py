@@ -2,7 +2,7 @@ import numpy as np
 
 from . import registers as reg
 from .build import FRAME_BEATS, FRAME_WORDS, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
-from .control_cases import many_seeds, mark, read_every_cycle
+from .control_cases import many_seeds, mark, read_back_to_back
 from .event import EventSettings, process_event
 from .events import deadline_snake, showers_event
 from .far_cases import far_columns
@@ -88,14 +88,14 @@ def address_decode_case(sc, count):
     # An uncommitted shadow change, which an aliased COMMIT would bring in early
     start = t0s[1] + 10
     sc.setting("seed_thr", 70, at=start)
-    sc.setting("nbr_thr", 15, at=start + 2)
+    sc.setting("nbr_thr", 15, at=start + 3)
 
     # Each alias is written and read in the same cycle
-    cycle = start + 4
+    cycle = start + 6
     for addr, data in aliases.items():
         sc.write(addr, data, at=cycle)
         sc.read(addr, at=cycle)
-        cycle += 2
+        cycle += 3
 
     # No byte strobed: nothing changes, and CTRL and SPY_CTRL carry no command
     blank = [(reg.ADDR_CTRL, 0x7), (ADDR_SPY_CTRL, ARM), (reg.SETTING_ADDR["pu_cut"], 0x1FFF),
@@ -103,7 +103,7 @@ def address_decode_case(sc, count):
              (reg.cal_addr(1, 2), 0xFFFF_FFFF), (reg.mask_addr(5, False), 0xFFFF_FFFF)]
     for addr, data in blank:
         sc.write(addr, data, strb=0, at=cycle)
-        cycle += 2
+        cycle += 3
 
     # Nothing acted: no snapshot, no pending commit, no resync, no arm
     check = [reg.ADDR_STATUS, ADDR_SPY_STATUS, ADDR_SPY_MATCH, reg.ADDR_LANE_ENABLE,
@@ -111,7 +111,7 @@ def address_decode_case(sc, count):
     check += [reg.cal_addr(1, 2), reg.mask_addr(5, False)] + list(reg.SETTINGS)
     check += [reg.mask_addr(0, False), reg.cal_addr(0, 0)]
     sc.read_free = cycle
-    end = read_every_cycle(sc, check, cycle)
+    end = read_back_to_back(sc, check, cycle)
     last = max(i for i, t in enumerate(t0s) if t < end)
     if last + 3 >= count:
         raise ValueError("the address decode case needs more slots")
@@ -143,7 +143,7 @@ def counter_wraps_case(sc, count):
     sc.snapshot(at=first_h - 30)
     every = [reg.COUNTER_ADDR[name] + 4 * high for name in reg.COUNTERS for high in (0, 1)]
     every += [reg.ADDR_CNT_LANE_ERR + 8 * k + 4 * high for k in range(nl) for high in (0, 1)]
-    read_every_cycle(sc, every[:16], first_h - 28)
+    read_back_to_back(sc, every[:16], first_h - 28)
 
     images = [showers_event(rng, ne) for _ in range(count)]
     images[2] = flagged_image(ne, many_seeds(ne, rng, 100), "seed_overflow")
@@ -177,10 +177,10 @@ def counter_wraps_case(sc, count):
     # stops count again. The frame counters are read after the resync frame.
     lane_snap = t0s[silent] + SLOT_CYCLES + 5
     sc.snapshot(at=lane_snap)
-    read_every_cycle(sc, every, lane_snap + 2)
+    read_back_to_back(sc, every, lane_snap + 2)
     snap = release[resync + 1] + 10
     sc.snapshot(at=snap)
-    read_every_cycle(sc, every[:16], snap + 2)
+    read_back_to_back(sc, every[:16], snap + 2)
     sc.finish(t0s[-1], counters=False)
 
 
@@ -231,7 +231,7 @@ def commit_errors_case(sc, count):
     def commit(slot, writes):
         base = t0s[slot - 1]
         for j, (addr, value) in enumerate(writes):
-            sc.write(addr, value, at=base + 20 + 2 * j)
+            sc.write(addr, value, at=base + 20 + 3 * j)
         sc.commit(at=base + 60)
         sc.read(reg.ADDR_STATUS, at=base + 61)
         sc.read(reg.ADDR_STATUS, at=t0s[slot] + 31)
@@ -241,7 +241,7 @@ def commit_errors_case(sc, count):
         sc.snapshot(at=at)
         errors = [reg.ADDR_CNT_LANE_ERR + 8 * k for k in range(nl)]
         skews = [reg.ADDR_LANE_SKEW + 4 * k for k in range(nl)]
-        read_every_cycle(sc, errors + skews, at + 2)
+        read_back_to_back(sc, errors + skews, at + 2)
 
     commit(2, [(reg.SETTING_ADDR["bcid_step"], 13)])
     lane_reads(2)
@@ -288,13 +288,13 @@ def spy_commit_case(sc, count):
     # Round 1: match on slot 2's crossing ID under the new step, then the commit
     base = t0s[1]
     sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[3], at=base + 10)
-    sc.write(ADDR_SPY_CTRL, ARM, at=base + 12)
-    sc.read(ADDR_SPY_STATUS, at=base + 13)
+    sc.write(ADDR_SPY_CTRL, ARM, at=base + 13)
+    sc.read(ADDR_SPY_STATUS, at=base + 14)
     writes = [(reg.SETTING_ADDR["seed_thr"], 300), (reg.SETTING_ADDR["jet_thr"], 150),
               (reg.SETTING_ADDR["bcid_step"], 21)]
     writes += [(reg.cal_addr(1, segment), 0x0000_0180) for segment in range(4)]
     for j, (addr, value) in enumerate(writes):
-        sc.write(addr, value, at=base + 20 + 2 * j)
+        sc.write(addr, value, at=base + 20 + 3 * j)
     sc.commit(at=base + 50)
     sc.read(reg.ADDR_STATUS, at=base + 51)
     sc.read(ADDR_SPY_EVENT, at=t0s[2] + 2)
@@ -354,16 +354,17 @@ def reset_mid_frame_case(sc, count):
     sc.write(reg.SETTING_ADDR["nbr_thr"], 12, at=reset - 4, stall=length + 2)
     sc.read(reg.SETTING_ADDR["nbr_thr"], at=reset - 2, stall=length + 2)
 
-    # Accesses in the first cycle after the internal reset
+    # Accesses as soon as the readies open, in the second cycle after the internal reset
     ready = reset + length + RESET_SYNC_CYCLES
-    sc.read(reg.SETTING_ADDR["nbr_thr"], at=ready)
-    sc.write(reg.SETTING_ADDR["seed_thr"], 48, at=ready)
-    sc.read(ADDR_SPY_STATUS, at=ready + 1)
-    sc.read(reg.ADDR_STATUS, at=ready + 2)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 3)
-    sc.commit(at=ready + 4)
-    sc.snapshot(at=ready + 6)
-    sc.read(reg.COUNTER_ADDR["events"], at=ready + 8)
+    act = ready + 2
+    sc.read(reg.SETTING_ADDR["nbr_thr"], at=act)
+    sc.write(reg.SETTING_ADDR["seed_thr"], 48, at=act)
+    sc.read(ADDR_SPY_STATUS, at=act + 3)
+    sc.read(reg.ADDR_STATUS, at=act + 6)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=act + 9)
+    sc.commit(at=act + 3)
+    sc.snapshot(at=act + 6)
+    sc.read(reg.COUNTER_ADDR["events"], at=act + 12)
     hcycles = [t - 1 for t in t0s]
     relock = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
     if ready != ignored + 1 or relock != ignored + SLOT_CYCLES:
@@ -380,10 +381,10 @@ def held_responses_case(sc, count):
     """Responses held by BREADY or RREADY low while the state they report changes underneath:
     SLVERR writes to an unmapped address and refused SPY_CTRL commands, an unmapped read, a
     shadow write refused while a commit is pending and held until long after the pending bit
-    clears, with a COMMIT presented meanwhile and taken with that response, and reads of
-    STATUS, a setting, LANE_SKEW, SPY_STATUS and a counter held across a T0, a write to the
-    setting, the LANE_SKEW update, an ARM and a SNAPSHOT. Each response must stay as it was
-    when its access was taken."""
+    clears, with a COMMIT presented meanwhile and taken in the cycle after that response, and
+    reads of STATUS, a setting, LANE_SKEW, SPY_STATUS and a counter held across a T0, a write
+    to the setting, the LANE_SKEW update, an ARM and a SNAPSHOT. Each response must stay as it
+    was when its access was taken."""
     first_h = sc.setup(sc.options)
     if count < 12:
         raise ValueError("the held responses case needs at least 12 slots")
@@ -404,27 +405,27 @@ def held_responses_case(sc, count):
         sc.intended[t0] = 0
 
     # A refused shadow write held across the clearing of the pending bit, and a COMMIT presented
-    # meanwhile, taken with that response and acting then. A STATUS read held the same way.
+    # meanwhile, taken in the cycle after that response is taken. A STATUS read held the same way.
     sc.setting("seed_thr", 55, at=t0s[1] + 40)
     sc.commit(at=t0s[1] + 50)
     apply = t0s[2]
     refused = sc.write(reg.SETTING_ADDR["seed_thr"], 90, at=apply - 2, stall=45)
-    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=refused + 46, early=20)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=refused + 48, early=20)
     status = sc.read(reg.ADDR_STATUS, at=apply - 1, stall=45)
-    sc.read(reg.ADDR_STATUS, at=status + 46, early=10)
+    sc.read(reg.ADDR_STATUS, at=status + 48, early=10)
 
     # A setting read held while it is written
     base = t0s[5]
     sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 10, stall=8)
     sc.setting("seed_thr", 45, at=base + 12)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 20)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=base + 21)
 
     # SPY_STATUS held across an ARM, a refused READ_OUT held, and LANE_SKEW held across its
     # update at T0+90
     base = t0s[skew_slot]
     sc.read(ADDR_SPY_STATUS, at=base + 20, stall=10)
     sc.write(ADDR_SPY_CTRL, ARM, at=base + 22)
-    sc.read(ADDR_SPY_STATUS, at=base + 32)
+    sc.read(ADDR_SPY_STATUS, at=base + 33)
     sc.write(ADDR_SPY_CTRL, DISARM, at=base + 40)
     sc.read(ADDR_SPY_STATUS, at=base + 42)
     sc.write(ADDR_SPY_CTRL, READ_OUT, at=base + 50, stall=30)
@@ -515,7 +516,7 @@ def stray_words_case(sc, count):
         raise ValueError("the stray words case needs more slots after its last failure")
     snap = t0s[last] + 20
     sc.snapshot(at=snap)
-    read_every_cycle(sc, [reg.ADDR_CNT_LANE_ERR + 8 * k for k in range(nl)], snap + 2)
+    read_back_to_back(sc, [reg.ADDR_CNT_LANE_ERR + 8 * k for k in range(nl)], snap + 2)
     sc.finish(t0s[-1])
 
 
@@ -523,21 +524,22 @@ def stray_words_case(sc, count):
 
 def held_over_reset(sc, reset_at, length, write=None, read=None):
     """A reset, and a write and a read raised in its last cycle, after rst_n has risen, and held
-    until they are taken in the first cycle after the internal reset. Returns that cycle."""
+    until the readies open in the second cycle after the internal reset. Returns their act
+    cycle."""
     sc.records.append(Reset(reset_at, length))
-    free = reset_at + length + RESET_SYNC_CYCLES
+    act = reset_at + length + RESET_SYNC_CYCLES + 2
     if write is not None:
-        sc.records.append(Write(free, write[0], write[1], early=1))
+        sc.records.append(Write(act, write[0], write[1], early=2))
     if read is not None:
-        sc.records.append(Read(free, read, early=1))
-    sc.write_free = max(sc.write_free, free + 2)
-    sc.read_free = max(sc.read_free, free + 2)
-    return free
+        sc.records.append(Read(act, read, early=2))
+    sc.write_free = max(sc.write_free, act + 3)
+    sc.read_free = max(sc.read_free, act + 3)
+    return act
 
 
 def reset_tail_case(sc, count):
     """Accesses raised in the last cycle of the internal reset and held, each of which must wait
-    for the first cycle after it: two resets with the block idle before the first lock, then
+    for the readies to open in the second cycle after it: two resets with the block idle before the first lock, then
     two in traffic. The held writes change a setting, send READ_IN to a spy without buffers,
     disable a lane and ARM the spy, and the held reads return the setting, SPY_STATUS, a
     setting changed before the reset and STATUS. The first reset in traffic cuts a frame on
@@ -553,11 +555,11 @@ def reset_tail_case(sc, count):
     start = sc.write_free + 10
     sc.setting("seed_thr", 70, at=start)
     free = held_over_reset(sc, start + 6, 4, write=(seed, 60), read=seed)
-    sc.read(seed, at=free + 2)
+    sc.read(seed, at=free + 3)
     free = held_over_reset(sc, free + 20, 1, write=(ADDR_SPY_CTRL, READ_IN),
                            read=ADDR_SPY_STATUS)
-    sc.read(ADDR_SPY_STATUS, at=free + 2)
-    sc.read(seed, at=free + 4)
+    sc.read(ADDR_SPY_STATUS, at=free + 3)
+    sc.read(seed, at=free + 6)
 
     # Lock, then the upstream runs through both resets
     sc.options.setdefault("settings", {"nbr_thr": 11})
@@ -571,7 +573,7 @@ def reset_tail_case(sc, count):
     cut = hcycles[1] + 1 + latency + 20
     free = held_over_reset(sc, cut, 3, write=(reg.ADDR_LANE_ENABLE, sc.build.lane_mask
                                               & ~(1 << quiet)), read=nbr)
-    sc.read(reg.ADDR_LANE_ENABLE, at=free + 2)
+    sc.read(reg.ADDR_LANE_ENABLE, at=free + 3)
     again = next(h for h in hcycles if h - free >= QUIET_CYCLES)
 
     # Second reset in traffic. Lane 0 stops short of the cycle after the reset, where a lone
@@ -583,10 +585,10 @@ def reset_tail_case(sc, count):
     mods[j + 1] = [LaneMod(0, 0, MODE_EXTRA_HEADER, free - hcycles[j + 1])]
     held_over_reset(sc, free - RESET_SYNC_CYCLES - length, length, write=(ADDR_SPY_CTRL, ARM),
                     read=reg.ADDR_STATUS)
-    sc.read(ADDR_SPY_STATUS, at=free + 1)
+    sc.read(ADDR_SPY_STATUS, at=free + 5)
     relock = hcycles[j + 2]
 
-    # The spy armed in the first cycle after the reset takes the first slot after the lock
+    # The spy armed as the readies open after the reset takes the first slot after the lock
     spy = relock + 1 + SLOT_CYCLES
     sc.read(ADDR_SPY_EVENT, at=spy + 2)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=spy + SLOT_CYCLES + 2)

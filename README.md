@@ -359,10 +359,12 @@ register port staged, and no gate-level check has run on that RTL.
   The component-level remedy described there is not built.
 - Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
   because the shares carry four fraction bits.
-- The model refuses a `CTRL.SNAPSHOT` taken at T0+89 or T0+90 of a slot with lane errors, and no
-  case snapshots in those cycles, although the interface specification defines the result (Skew).
-  The verification notes still call it unspecified. The model and testbench also refuse a split
-  write whose first channel is presented while a response waits, which AXI4-Lite allows.
+- Many case builders were laid out for the former register port, which took an access on each
+  side in every cycle. The expansion moves an access that the response before it still blocks to
+  the first free cycle and lists the moves in `summary.txt` (verification notes, Top-level
+  cases). In 34 cases accesses placed at a given cycle are still moved, among them the spy, resync,
+  reset, crossing-ID and stray-word cases, and such an access may no longer sit on the edge it was
+  placed on.
 - A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
