@@ -692,21 +692,22 @@ Every labelled seed s gives one cluster. With sums over the shares that s receiv
 that it receives:
 
 * ``E`` is the sum of its shares and received pool ETs, at full width.
-* The centroid weights carry four fraction bits. A tower that s receives whole, as sole
-  candidate, weighs ``w = 16 ET_t``. Of a shared tower, the lower-ranked seed b weighs
-  ``w_b = floor(16 ET_t * E_b / (E_a + E_b))`` and the higher-ranked seed a weighs
-  ``w_a = 16 ET_t - w_b``. The integer shares of the Split section are ``floor(w_b / 16)`` and
-  the rest, so they are unchanged. A received pool weighs 16 times its ET.
-* ``W`` is the sum of the weights of s. ``M_eta`` is the sum of ``w * eta_t`` plus 16 times the
+* The centroid weights carry 15 fraction bits. A tower that s receives whole, as sole candidate,
+  weighs ``w = 32768 ET_t``. Of a shared tower, the lower-ranked seed b weighs
+  ``w_b = floor(32768 ET_t * E_b / (E_a + E_b))`` and the higher-ranked seed a weighs
+  ``w_a = 32768 ET_t - w_b``. The integer shares of the Split section are ``floor(w_b / 32768)``
+  and the rest, so they are unchanged. A received pool weighs 32768 times its ET.
+* ``W`` is the sum of the weights of s. ``M_eta`` is the sum of ``w * eta_t`` plus 32768 times the
   pools' eta sums. ``M_phi`` is the sum of ``w * dphi(t, s)`` plus, for each pool of label F,
-  16 times its phi sum plus ``16 E_pool * dphi(F, s)``, where ``dphi(F, s)`` is the phi
+  32768 times its phi sum plus ``32768 E_pool * dphi(F, s)``, where ``dphi(F, s)`` is the phi
   difference from seed s to the seed whose own label is F, modulo 72 into -36 to 35.
 * ``eta16 = floor((32 M_eta + W) / (2W))`` and
   ``phi16 = (16 phi_s + floor((32 M_phi + W) / (2W))) mod 1152``, with floor towards minus
-  infinity. With ``W = 0`` both are the seed's own position times 16. A cluster that spans more
-  than half the phi ring has its differences wrapped all the same, so its centroid can lie away
-  from the centre of its energy. The weights change only
-  the centroids, and ET, shape, sat and the ET balance use the integer shares.
+  infinity, so each is ``16 M / W`` rounded to the nearest integer, halves upwards. With
+  ``W = 0`` both are the seed's own position times 16. A cluster that spans more than half the
+  phi ring has its differences wrapped all the same, so its centroid can lie away from the centre
+  of its energy. The weights change only the centroids, and ET, shape, sat and the ET balance use
+  the integer shares.
 * ``E3``, ``B5`` and ``B9`` are the sums of ET over the 3x3, 5x5 and 9x9 boxes centred on the
   seed (phi wrapping, towers beyond the eta edges zero).
 * ``shape = min(255, floor(128 E3 / E))``, 0 when ``E = 0``.
@@ -715,6 +716,16 @@ that it receives:
   sharers, even a share that rounds to zero) or lies in an accumulated record of a pool that s
   receives, or if E is above 65535.
 * The reported ``et`` is ``min(65535, E)``.
+
+A cluster with ``W`` of at least 32768 (one count) has its centroid within 1/16 tower of the
+centroid with exact shares. Rounding to sixteenths costs at most 1/32 tower. A seed has at most 25
+shared towers, each weight is off by less than one unit, and each shared tower lies within 39
+towers of the centroid in eta and phi, so the weights move the centroid by less than
+``25 * 39 / W`` tower, under 1/32. The phi distance can reach 74 rows for a seed that receives the
+pool of a label whose own seed is another seed, but such a seed ranks first on all its shared
+towers and weighs at least half a count on each one whose weight is off, which bounds the move by
+0.005 tower. Clusters with ``W`` below 32768 rest on fractions of a count, and their centroids have
+no such bound.
 
 Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET of towers
 without a final label plus the ET of dropped far towers. Total ET equals the sum of the clusters'
