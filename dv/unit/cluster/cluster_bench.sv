@@ -92,6 +92,9 @@ module cluster_bench
     string name;
     longint unsigned full_et[MaxSeeds];
     logic [63:0] obj[MaxSeeds];
+    logic bound[MaxSeeds];  // weight sum of one count or more
+    real eta_float[MaxSeeds];  // centroid of exact shares, sixteenths
+    real phi_float[MaxSeeds];
   } expect_t;
 
   stim_t       stim       [        $];
@@ -157,14 +160,19 @@ module cluster_bench
       expected[event_index].far_drop = value[0];
       for (int label = 0; label < MaxSeeds; label++) begin
         int unsigned index;
+        int unsigned bound;
         status = $fscanf(
             file,
-            "C %d %d %h\n",
+            "C %d %d %h %d %f %f\n",
             index,
             expected[event_index].full_et[label],
-            expected[event_index].obj[label]
+            expected[event_index].obj[label],
+            bound,
+            expected[event_index].eta_float[label],
+            expected[event_index].phi_float[label]
         );
-        if (status != 3 || index != label) $fatal(1, "%s: bad expected cluster", Name);
+        if (status != 6 || index != label) $fatal(1, "%s: bad expected cluster", Name);
+        expected[event_index].bound[label] = bound[0];
       end
     end
     $fclose(file);
@@ -217,15 +225,34 @@ module cluster_bench
     end
   end
 
+  // FLOAT CENTROID
+  // Distance in sixteenths of a tower, phi taken round the ring
+  function automatic real centroid_error(int unsigned value, real target, int unsigned range);
+    real difference;
+    difference = real'(value) - target;
+    if (range != 0) begin
+      while (difference > real'(range) / 2.0) difference -= real'(range);
+      while (difference < -real'(range) / 2.0) difference += real'(range);
+    end
+    return (difference < 0.0) ? -difference : difference;
+  endfunction
+
+  localparam int unsigned PhiRange = NumPhi * 16;
+  localparam real CentroidTarget = 1.0;  // 1/16 tower
+
   // CHECK
   int unsigned checked;
   int unsigned flags_seen;
   int unsigned max_latency;
+  int unsigned float_checked;
+  real         float_worst;
 
   initial begin
     checked = 0;
     flags_seen = 0;
     max_latency = 0;
+    float_checked = 0;
+    float_worst = 0.0;
     done = 1'b0;
     wait (loaded && rst_n);
     forever begin
@@ -285,6 +312,21 @@ module cluster_bench
             end
             errors++;
           end
+          if (item.bound[label]) begin
+            real eta_error;
+            real phi_error;
+            eta_error = centroid_error(clusters[label].obj.eta16, item.eta_float[label], 0);
+            phi_error = centroid_error(clusters[label].obj.phi16, item.phi_float[label], PhiRange);
+            if (eta_error > CentroidTarget || phi_error > CentroidTarget) begin
+              $display("%s: event %0d label %0d centroid (%0d, %0d) float (%.3f, %.3f)", Name,
+                       checked, label, clusters[label].obj.eta16, clusters[label].obj.phi16,
+                       item.eta_float[label], item.phi_float[label]);
+              errors++;
+            end
+            if (eta_error > float_worst) float_worst = eta_error;
+            if (phi_error > float_worst) float_worst = phi_error;
+            float_checked++;
+          end
         end
         if (errors != 0) begin
           $fatal(1, "%s: event %0d (%s) failed with %0d mismatches", Name, checked, item.name,
@@ -304,6 +346,8 @@ module cluster_bench
         end
         if (!done) begin
           $display("%s: %0d events, longest latency %0d cycles", Name, num_events, max_latency);
+          $display("%s: %0d centroids within 1/16 tower of exact shares, largest %.4f tower", Name,
+                   float_checked, float_worst / 16.0);
         end
         done = 1'b1;
       end

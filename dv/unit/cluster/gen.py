@@ -2,6 +2,7 @@
 import os
 import random
 import sys
+from fractions import Fraction
 
 NUM_PHI = 72
 MAX_SEEDS = 64
@@ -11,7 +12,7 @@ NBR_THR = 8
 SLOT = 90
 HALO = 4
 DEADLINE = 606
-FRAC = 16  # centroid weight of one ET count
+FRAC = 32768  # centroid weight of one ET count
 FAR_LABELS = 8  # far labels accumulated per row
 TAG_BITS = 125
 SEQ_SHIFT = TAG_BITS - 16
@@ -35,6 +36,7 @@ class Event:
         self.integer_differs = False  # the case needs the fraction bits
         self.needs_weightless = False  # a seed with W = 0
         self.needs_weight_only = False  # a seed with E = 0 and W above 0
+        self.watch = None  # seed position whose cluster must be held to the float centroid
 
     def put(self, phi, eta, et, sat=False):
         if 0 <= eta < self.ne:
@@ -134,6 +136,9 @@ def model(ev, frac=FRAC):
     weight = {s: 0 for s in seeds}
     m_eta = {s: 0 for s in seeds}
     m_phi = {s: 0 for s in seeds}
+    exact_w = {s: Fraction(0) for s in seeds}  # exact shares, for the float centroid
+    exact_eta = {s: Fraction(0) for s in seeds}
+    exact_phi = {s: Fraction(0) for s in seeds}
     sat = {s: False for s in seeds}
     far = [[False] * ne for _ in range(NUM_PHI)]
 
@@ -153,17 +158,21 @@ def model(ev, frac=FRAC):
                 far[phi][eta] = True
                 continue
             if len(cands) == 1:
-                parts = [(cands[0], et, frac * et)]
+                parts = [(cands[0], et, frac * et, Fraction(et))]
             else:
                 a, b = cands[0], cands[1]
                 w_b = frac * et * e_seed[b] // (e_seed[a] + e_seed[b])
                 part_b = w_b // frac
-                parts = [(a, et - part_b, frac * et - w_b), (b, part_b, w_b)]
-            for s, part, w in parts:
+                exact_b = Fraction(et * e_seed[b], e_seed[a] + e_seed[b])
+                parts = [(a, et - part_b, frac * et - w_b, et - exact_b), (b, part_b, w_b, exact_b)]
+            for s, part, w, exact in parts:
                 energy[s] += part
                 weight[s] += w
                 m_eta[s] += w * eta
                 m_phi[s] += w * wrap(phi - seeds[s][0])
+                exact_w[s] += exact
+                exact_eta[s] += exact * eta
+                exact_phi[s] += exact * wrap(phi - seeds[s][0])
                 if ev.sat[phi][eta]:
                     sat[s] = True
 
@@ -208,12 +217,22 @@ def model(ev, frac=FRAC):
         weight[receiver] += frac * pool[0]
         m_eta[receiver] += frac * pool[1]
         m_phi[receiver] += frac * (pool[2] + pool[0] * wrap(seeds[f][0] - seeds[receiver][0]))
+        exact_w[receiver] += pool[0]
+        exact_eta[receiver] += pool[1]
+        exact_phi[receiver] += pool[2] + pool[0] * wrap(seeds[f][0] - seeds[receiver][0])
         sat[receiver] = sat[receiver] or pool[3]
 
     # Cluster properties
     def box(phi, eta, reach):
         return sum(ev.get(phi + dp, eta + de)
                    for dp in range(-reach, reach + 1) for de in range(-reach, reach + 1))
+
+    # The float centroid in sixteenths, for clusters whose weight sum reaches one count
+    bound = {}
+    for s, (p, e) in seeds.items():
+        if weight[s] >= frac and exact_w[s] > 0:
+            bound[s] = (float(16 * exact_eta[s] / exact_w[s]),
+                        float(16 * (p + exact_phi[s] / exact_w[s])))
 
     clusters = [(0, 0)] * MAX_SEEDS
     for s, (p, e) in seeds.items():
@@ -238,7 +257,8 @@ def model(ev, frac=FRAC):
     return {"clusters": clusters, "count": len(seeds), "total": total,
             "unclustered": unclustered, "far_drop": far_drop,
             "empty": [s for s in seeds if energy[s] == 0],
-            "weightless": [s for s in seeds if weight[s] == 0]}
+            "weightless": [s for s in seeds if weight[s] == 0],
+            "float": bound}
 
 
 # EVENT SHAPES
@@ -514,6 +534,27 @@ def ev_weight_only(ne, rng):
     return ev
 
 
+def ev_small_shares(ne, rng):
+    """A seed of ET 96 at the top eta edge beside seeds of ET 8191, 2474, 121 and 71, whose
+    cluster is made of many small second-rank shares up to two rows away."""
+    ev = Event(ne)
+    ev.name = "seed 96 of small shares beside seeds 8191 and 2474"
+    ev.integer_differs = True
+    towers = ((0, 35, 34), (0, 36, 26), (0, 37, 74), (0, 38, 57), (0, 39, 121), (1, 36, 75),
+              (1, 37, 100), (1, 38, 70), (1, 39, 13), (2, 35, 80), (2, 36, 2474), (2, 37, 60),
+              (2, 38, 27), (2, 39, 35), (3, 35, 11), (3, 36, 33), (3, 37, 71), (3, 39, 96),
+              (4, 35, 84), (4, 36, 48), (4, 38, 14), (4, 39, 47), (5, 35, 79), (5, 36, 109),
+              (5, 37, 70), (5, 38, 16), (5, 39, 71), (6, 38, 29), (6, 39, 67), (7, 35, 54),
+              (7, 36, 63), (7, 38, 9), (7, 39, 83), (71, 36, 29), (71, 37, 44), (71, 38, 51),
+              (71, 39, 85))
+    shift = ne - 40  # the small build keeps the pattern at its top edge
+    for phi, eta, et in towers:
+        ev.put(phi, eta + shift, et)
+    ev.put(4, 37 + shift, ET_MAX, sat=True)
+    ev.watch = (3, 39 + shift)
+    return ev
+
+
 def ev_random(ne, rng):
     ev = Event(ne)
     ev.name = "random"
@@ -653,6 +694,9 @@ def write_build(outdir, ne, events, rng):
             assert result["weightless"], ev.name
         if ev.needs_weight_only:
             assert set(result["empty"]) - set(result["weightless"]), ev.name
+        if ev.watch is not None:
+            watched = ev.own[ev.watch[0]][ev.watch[1]]
+            assert watched in result["float"], ev.name
         tag = rng.getrandbits(TAG_BITS) & ~(0xFFFF << SEQ_SHIFT)
         tag |= (number & 0xFFFF) << SEQ_SHIFT
 
@@ -679,7 +723,10 @@ def write_build(outdir, ne, events, rng):
             ev.name.replace(" ", "_")))
         for s in range(MAX_SEEDS):
             full_et, obj = result["clusters"][s]
-            expect.append("C {} {} {}".format(s, full_et, hexw(obj, 64)))
+            bound = s in result["float"]
+            eta_f, phi_f = result["float"].get(s, (0.0, 0.0))
+            expect.append("C {} {} {} {} {:.6f} {:.6f}".format(
+                s, full_et, hexw(obj, 64), int(bound), eta_f, phi_f))
         t0 += SLOT
 
     stim.sort(key=lambda item: item[0])
@@ -698,7 +745,7 @@ def build_events(ne, rng):
     late = (112, 428)
     shapes = [ev_single, ev_equal_share, ev_seam, ev_seam_context, ev_far, ev_many_records,
               ev_three_records, ev_orphan_pool, ev_saturated, ev_zero_energy, ev_close_seeds,
-              ev_low_shared, ev_weight_only, ev_label_columns, ev_label_block,
+              ev_low_shared, ev_weight_only, ev_small_shares, ev_label_columns, ev_label_block,
               ev_label_order, ev_empty]
     events = []
     for shape in shapes:

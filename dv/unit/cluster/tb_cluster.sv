@@ -66,6 +66,9 @@ module tb_cluster;
       $fatal(1, "events checked: large %0d of %0d, small %0d of %0d", u_large.checked,
              u_large.num_events, u_small.checked, u_small.num_events);
     end
+    if (u_large.float_checked == 0 || u_small.float_checked == 0) begin
+      $fatal(1, "no centroid compared with exact shares");
+    end
     $display("TEST PASSED");
     $finish;
   end
