@@ -40,6 +40,7 @@ module cct_cluster
   localparam int unsigned ClusterMargin = 24;  // clusters valid before T0+L-24
   localparam int unsigned ClustersDeadline = Cfg.latency - ClusterMargin;
   localparam int unsigned ShareOffset = 16;  // first readout row to share row 0, after the split
+  localparam int unsigned RowLatency = 1;  // final-label row to its readout row
   localparam int unsigned DelayEvents = 5;  // events held in the delay line
   localparam int unsigned HaloRows = (ReadoutRows - NumPhi) / 2;
 
@@ -52,7 +53,7 @@ module cct_cluster
   localparam int unsigned SplitReach = 2;  // 5x5 window
   localparam int unsigned NumPositions = (2 * SplitReach + 1) * (2 * SplitReach + 1);
   localparam int unsigned PositionWidth = $clog2(NumPositions);
-  localparam int unsigned WeightFrac = 4;
+  localparam int unsigned WeightFrac = CentroidWeightFrac;
   localparam int unsigned WeightWidth = EtWidth + WeightFrac;
 
   typedef struct packed {
@@ -128,9 +129,10 @@ module cct_cluster
 
   // SPLIT
   cct_split #(
-      .Cfg      (Cfg),
-      .in_row_t (readout_row_t),
-      .out_row_t(share_row_t)
+      .Cfg         (Cfg),
+      .ShareLatency(ShareOffset - RowLatency),
+      .in_row_t    (readout_row_t),
+      .out_row_t   (share_row_t)
   ) u_split (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -148,6 +148,8 @@ package cct_pkg;
   // OUTPUT OBJECTS
   localparam int unsigned ObjEtWidth = 16;
   localparam int unsigned CentroidFrac = 4;  // 1/16 tower
+  localparam int unsigned CentroidWeightFrac = 15;  // share weights in 1/32768 count
+  localparam int unsigned CentroidWeightWidth = EtWidth + CentroidWeightFrac;
   localparam int unsigned EtaCentroidWidth = 10;
   localparam int unsigned PhiCentroidWidth = 11;
   localparam int unsigned ShapeWidth = 8;

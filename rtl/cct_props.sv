@@ -16,10 +16,10 @@ module cct_props
         cct_own_label_t own;
         cct_tower_t     tower;
         struct packed {
-          logic               valid;
-          logic [4:0]         position;
-          et_t                part;
-          logic [EtWidth+3:0] weight;
+          logic                           valid;
+          logic [4:0]                     position;
+          et_t                            part;
+          logic [CentroidWeightWidth-1:0] weight;
         } [1:0] share;
       } [Cfg.num_eta-1:0] tower;
     }

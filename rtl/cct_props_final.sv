@@ -8,16 +8,16 @@ module cct_props_final
     parameter int unsigned Budget = 166,
     parameter int unsigned FinishLatency = 35,  // start to clusters valid, checked in every run
     parameter type entry_t = struct packed {
-      phi_t                phi;
-      eta_t                eta;
-      cct_label_t          label;
-      logic [EtWidth+4:0]  share_sum;
-      logic [EtWidth+8:0]  weight_sum;
-      logic [EtWidth+10:0] eta_moment;
-      logic [EtWidth+10:0] phi_moment;
-      logic                share_sat;
-      logic [EtWidth+3:0]  core_et;
-      logic [IsoWidth-1:0] iso;
+      phi_t                           phi;
+      eta_t                           eta;
+      cct_label_t                     label;
+      logic [EtWidth+4:0]             share_sum;
+      logic [CentroidWeightWidth+4:0] weight_sum;
+      logic [CentroidWeightWidth+6:0] eta_moment;
+      logic [CentroidWeightWidth+6:0] phi_moment;
+      logic                           share_sat;
+      logic [EtWidth+3:0]             core_et;
+      logic [IsoWidth-1:0]            iso;
     },
     parameter type pool_t = struct packed {
       logic [FullSumWidth-1:0]          et;
@@ -368,7 +368,7 @@ module cct_props_final
       lead_part  = ClusterPhiWidth'($signed(lead_phi_moment4_q));
       shift_part = ClusterPhiWidth'($signed(shift4_q));
       own_part   = ClusterPhiWidth'($signed(own_phi_moment4_q));
-      // Pools weigh 16 times their ET.
+      // Pools weigh 32768 times their ET.
       phi_moment5_q <= share_part + ((lead_part + shift_part + own_part) <<< WeightFrac);
       eta_num5_q <= (EtaNumWidth'(eta_moment4_q) << (CentroidFrac + 1)) + EtaNumWidth'(weight4_q);
       weight5_q <= weight4_q;

@@ -14,10 +14,10 @@ module cct_props_gather
         cct_own_label_t own;
         cct_tower_t     tower;
         struct packed {
-          logic               valid;
-          logic [4:0]         position;
-          et_t                part;
-          logic [EtWidth+3:0] weight;
+          logic                           valid;
+          logic [4:0]                     position;
+          et_t                            part;
+          logic [CentroidWeightWidth-1:0] weight;
         } [1:0] share;
       } [Cfg.num_eta-1:0] tower;
     },
@@ -26,18 +26,18 @@ module cct_props_gather
       logic last;
       phi_t phi;
       struct packed {
-        logic                valid;
-        logic                high;
-        label_id_t           id;
-        et_t                 et;
-        cct_label_t          label;
-        logic [EtWidth+4:0]  share_sum;
-        logic [EtWidth+8:0]  weight_sum;
-        logic [EtWidth+10:0] eta_moment;
-        logic [EtWidth+10:0] phi_moment;
-        logic                share_sat;
-        logic [EtWidth+3:0]  core_et;
-        logic [IsoWidth-1:0] iso;
+        logic                           valid;
+        logic                           high;
+        label_id_t                      id;
+        et_t                            et;
+        cct_label_t                     label;
+        logic [EtWidth+4:0]             share_sum;
+        logic [CentroidWeightWidth+4:0] weight_sum;
+        logic [CentroidWeightWidth+6:0] eta_moment;
+        logic [CentroidWeightWidth+6:0] phi_moment;
+        logic                           share_sat;
+        logic [EtWidth+3:0]             core_et;
+        logic [IsoWidth-1:0]            iso;
       } [Cfg.num_eta/2-1:0] slot;
     }
 ) (

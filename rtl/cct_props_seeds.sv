@@ -9,31 +9,31 @@ module cct_props_seeds
       logic last;
       phi_t phi;
       struct packed {
-        logic                valid;
-        logic                high;
-        label_id_t           id;
-        et_t                 et;
-        cct_label_t          label;
-        logic [EtWidth+4:0]  share_sum;
-        logic [EtWidth+8:0]  weight_sum;
-        logic [EtWidth+10:0] eta_moment;
-        logic [EtWidth+10:0] phi_moment;
-        logic                share_sat;
-        logic [EtWidth+3:0]  core_et;
-        logic [IsoWidth-1:0] iso;
+        logic                           valid;
+        logic                           high;
+        label_id_t                      id;
+        et_t                            et;
+        cct_label_t                     label;
+        logic [EtWidth+4:0]             share_sum;
+        logic [CentroidWeightWidth+4:0] weight_sum;
+        logic [CentroidWeightWidth+6:0] eta_moment;
+        logic [CentroidWeightWidth+6:0] phi_moment;
+        logic                           share_sat;
+        logic [EtWidth+3:0]             core_et;
+        logic [IsoWidth-1:0]            iso;
       } [Cfg.num_eta/2-1:0] slot;
     },
     parameter type entry_t = struct packed {
-      phi_t                phi;
-      eta_t                eta;
-      cct_label_t          label;
-      logic [EtWidth+4:0]  share_sum;
-      logic [EtWidth+8:0]  weight_sum;
-      logic [EtWidth+10:0] eta_moment;
-      logic [EtWidth+10:0] phi_moment;
-      logic                share_sat;
-      logic [EtWidth+3:0]  core_et;
-      logic [IsoWidth-1:0] iso;
+      phi_t                           phi;
+      eta_t                           eta;
+      cct_label_t                     label;
+      logic [EtWidth+4:0]             share_sum;
+      logic [CentroidWeightWidth+4:0] weight_sum;
+      logic [CentroidWeightWidth+6:0] eta_moment;
+      logic [CentroidWeightWidth+6:0] phi_moment;
+      logic                           share_sat;
+      logic [EtWidth+3:0]             core_et;
+      logic [IsoWidth-1:0]            iso;
     },
     parameter type lead_t = struct packed {
       logic      valid;

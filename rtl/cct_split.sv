@@ -3,6 +3,7 @@ module cct_split
   import cct_pkg::*;
 #(
     parameter cct_cfg_t Cfg = CfgLarge,
+    parameter int unsigned ShareLatency = 15,  // input row to its shares, checked here
     parameter type in_row_t = struct packed {
       logic first;
       logic last;
@@ -26,10 +27,10 @@ module cct_split
         cct_own_label_t own;
         cct_tower_t     tower;
         struct packed {
-          logic               valid;
-          logic [4:0]         position;
-          et_t                part;
-          logic [EtWidth+3:0] weight;
+          logic                           valid;
+          logic [4:0]                     position;
+          et_t                            part;
+          logic [CentroidWeightWidth-1:0] weight;
         } [1:0] share;
       } [Cfg.num_eta-1:0] tower;
     }
@@ -58,13 +59,23 @@ module cct_split
   localparam int unsigned WeightWidth = $bits(OutProbe.tower[0].share[0].weight);
   localparam int unsigned WeightFrac = WeightWidth - EtWidth;
 
-  // The second weight never exceeds half of the tower.
+  // The second weight never exceeds half of the tower. The divider takes two pairs of quotient
+  // bits per stage after a first stage that triples the seed sum.
   localparam int unsigned QuoWidth = WeightWidth - 1;
   localparam int unsigned DivSteps = 2;
-  localparam int unsigned DivLatency = (QuoWidth + DivSteps - 1) / DivSteps;
+  localparam int unsigned DivStepBits = 2;
+  localparam int unsigned DivPairs = (QuoWidth + DivStepBits - 1) / DivStepBits;
+  localparam int unsigned DivLatency = 1 + (DivPairs + DivSteps - 1) / DivSteps;
   localparam int unsigned ProductWidth = 2 * EtWidth;
   localparam int unsigned NumWidth = ProductWidth + WeightFrac;
   localparam int unsigned DenWidth = EtWidth + 1;
+
+  // Window rows, four stages to the divider, the divider and the share stage
+  localparam int unsigned PipeLatency = Reach + 4 + DivLatency + 1;
+
+  if (PipeLatency != ShareLatency) begin : g_schedule_error
+    $fatal(1, "shares %0d cycles after their input row, schedule %0d", PipeLatency, ShareLatency);
+  end
 
   // TYPES
   typedef struct packed {
@@ -293,6 +304,7 @@ module cct_split
         .DenWidth     (DenWidth),
         .QuoWidth     (QuoWidth),
         .StepsPerStage(DivSteps),
+        .StepBits     (DivStepBits),
         .payload_t    (carry_t)
     ) u_div (
         .clk_i    (clk_i),

@@ -4,6 +4,7 @@ module divider_top #(
     parameter int unsigned DenWidth = 1,
     parameter int unsigned QuoWidth = 1,
     parameter int unsigned StepsPerStage = 1,
+    parameter int unsigned StepBits = 1,
     parameter int unsigned PayloadWidth = 1
 ) (
     input  logic                    clk_i,
@@ -26,6 +27,7 @@ module divider_top #(
       .DenWidth     (DenWidth),
       .QuoWidth     (QuoWidth),
       .StepsPerStage(StepsPerStage),
+      .StepBits     (StepBits),
       .payload_t    (payload_t)
   ) u_div (
       .clk_i    (clk_i),

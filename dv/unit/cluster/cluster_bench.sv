@@ -245,6 +245,7 @@ module cluster_bench
   int unsigned flags_seen;
   int unsigned max_latency;
   int unsigned float_checked;
+  int unsigned float_exempt;  // clusters with a weight sum below one count
   real         float_worst;
 
   initial begin
@@ -252,6 +253,7 @@ module cluster_bench
     flags_seen = 0;
     max_latency = 0;
     float_checked = 0;
+    float_exempt = 0;
     float_worst = 0.0;
     done = 1'b0;
     wait (loaded && rst_n);
@@ -326,6 +328,8 @@ module cluster_bench
             if (eta_error > float_worst) float_worst = eta_error;
             if (phi_error > float_worst) float_worst = phi_error;
             float_checked++;
+          end else if (item.obj[label][63]) begin
+            float_exempt++;
           end
         end
         if (errors != 0) begin
@@ -346,8 +350,10 @@ module cluster_bench
         end
         if (!done) begin
           $display("%s: %0d events, longest latency %0d cycles", Name, num_events, max_latency);
-          $display("%s: %0d centroids within 1/16 tower of exact shares, largest %.4f tower", Name,
-                   float_checked, float_worst / 16.0);
+          $display(
+              "%s: %0d centroids within 1/16 tower of exact shares, largest %.4f tower, %0d %s",
+              Name, float_checked, float_worst / 16.0, float_exempt,
+              "clusters below one count of weight not compared");
         end
         done = 1'b1;
       end
