@@ -448,25 +448,34 @@ Centroids and far records
 
 Floored integer shares moved low-energy shared clusters by up to 0.131 tower in
 ``make test-convergence`` on the first release, which no target builds any more. The
-centroid moments therefore weight each shared tower by its share with fraction bits, and the
+centroid moments therefore weight each shared tower by its share with 15 fraction bits, and the
 divider's denominator is the matching fractional weight sum, zero case included. Cluster ET, the
 shape and the ET balance keep the integer shares. Dividing fractional moments by the integer ET
 would be wrong by most of a tower in shared clusters.
 
+At 15 fraction bits the floored weights move a centroid by less than 1/32 tower whenever its
+weight sum is at least one count, which leaves the other 1/32 of the target to the rounding to
+sixteenths. A cluster below one count of weight is made of fractions of a count, and its centroid
+has no such bound (interface specification, Cluster properties).
+
 The weights cost the back end the following:
 
-* The split's column dividers find the second weight ``w_b`` with four more quotient bits, 16 in
-  all because ``w_b`` is at most half of ``16 ET_t``. At two bits per stage that is eight stages
-  instead of six. The integer share is ``w_b`` shifted right by four, so it is exactly the share
-  of the Split section, and each share travels with its 17-bit weight.
+* The split's column dividers find the second weight ``w_b`` with a 27-bit quotient, because
+  ``w_b`` is at most half of ``32768 ET_t``. Each step takes two quotient bits and compares the
+  partial remainder with one, two and three times the seed sum side by side. A first stage forms
+  the triple, and seven stages of two steps follow, so the divider keeps its eight stages and
+  share row 0 stays 16 cycles after the first readout row. The split checks that depth against
+  the cluster unit's offset at elaboration.
+* The integer share is ``w_b`` shifted right by 15, so it is exactly the share of the Split
+  section, and each share travels with its 28-bit weight.
 * The gather sums the weights and the weighted eta and phi offsets of each seed's 5x5 window
-  beside the integer share sum. The per-label store entry grows by the 22-bit weight sum, and
-  the two moments are 24 bits wide instead of 20.
-* The pools keep integer sums. The finalize shifts every pool term left by four as it adds it
-  to the seed's sums.
-* The centroid dividers take ``2W`` (30 bits) as denominator and numerators of 40 bits (eta) and
-  42 bits (phi, offset by ``2304 W`` so that it is never negative). They keep one quotient bit
-  per stage, and the latency of the finalize does not change. The shape divider still divides by
+  beside the integer share sum. The per-label store entry carries the 33-bit weight sum and two
+  35-bit moments.
+* The pools keep integer sums. The finalize shifts every pool term left by 15 as it adds it to
+  the seed's sums.
+* The centroid dividers take ``2W`` (41 bits) as denominator and numerators of 51 bits (eta) and
+  53 bits (phi, offset by ``2304 W`` so that it is never negative). They keep one quotient bit
+  per stage, and the finalize keeps its latency of 35 cycles. The shape divider still divides by
   the integer ET.
 * A cluster can have ``E = 0`` and ``W > 0`` when it only receives fractions of a count. Its
   centroid comes from the weights and its shape is 0. With ``W = 0`` the centroid is the seed.
