@@ -356,6 +356,7 @@ module cct_props_final
     // PHI MOMENT AND ETA NUMERATOR
     logic    [ClusterPhiWidth-1:0] phi_moment5_q;
     logic    [    EtaNumWidth-1:0] eta_num5_q;
+    logic    [    PhiNumWidth-1:0] phi_offset5_q;
     logic    [    WeightWidth-1:0] weight5_q;
     object_t                       object5_q;
 
@@ -371,6 +372,9 @@ module cct_props_final
       // Pools weigh 32768 times their ET.
       phi_moment5_q <= share_part + ((lead_part + shift_part + own_part) <<< WeightFrac);
       eta_num5_q <= (EtaNumWidth'(eta_moment4_q) << (CentroidFrac + 1)) + EtaNumWidth'(weight4_q);
+      // The offset and the rounding half are formed here, beside the phi moment, to keep the
+      // operand stage to one add.
+      phi_offset5_q <= PhiNumWidth'(weight4_q) * PhiNumWidth'(PhiOffset + 1);
       weight5_q <= weight4_q;
       object5_q <= object4_q;
       object5_q.sat <= object4_q.sat || object4_q.et > FullSumWidth'(ObjEtMax);
@@ -403,8 +407,7 @@ module cct_props_final
       double_et = DenWidth'(object5_q.et) << 1;
       double_weight = DenWidth'(weight5_q) << 1;
       overflow = DenWidth'(core5_q) >= double_et;
-      phi_num = (PhiNumWidth'($signed(phi_moment5_q)) << (CentroidFrac + 1)) +
-          PhiNumWidth'(weight5_q) * PhiNumWidth'(PhiOffset + 1);
+      phi_num = (PhiNumWidth'($signed(phi_moment5_q)) << (CentroidFrac + 1)) + phi_offset5_q;
 
       payload6 = '0;
       payload6.parity = parity_pipe_q[NumStages];

@@ -172,7 +172,7 @@ module cluster_bench
             expected[event_index].phi_float[label]
         );
         if (status != 6 || index != label) $fatal(1, "%s: bad expected cluster", Name);
-        expected[event_index].bound[label] = bound[0];
+        expected[event_index].bound[label] = bound != 0;
       end
     end
     $fclose(file);
@@ -317,8 +317,9 @@ module cluster_bench
           if (item.bound[label]) begin
             real eta_error;
             real phi_error;
-            eta_error = centroid_error(clusters[label].obj.eta16, item.eta_float[label], 0);
-            phi_error = centroid_error(clusters[label].obj.phi16, item.phi_float[label], PhiRange);
+            eta_error = centroid_error(32'(clusters[label].obj.eta16), item.eta_float[label], 0);
+            phi_error =
+                centroid_error(32'(clusters[label].obj.phi16), item.phi_float[label], PhiRange);
             if (eta_error > CentroidTarget || phi_error > CentroidTarget) begin
               $display("%s: event %0d label %0d centroid (%0d, %0d) float (%.3f, %.3f)", Name,
                        checked, label, clusters[label].obj.eta16, clusters[label].obj.phi16,
