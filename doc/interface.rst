@@ -717,15 +717,18 @@ that it receives:
   receives, or if E is above 65535.
 * The reported ``et`` is ``min(65535, E)``.
 
-A cluster with ``W`` of at least 32768 (one count) has its centroid within 1/16 tower of the
-centroid with exact shares. Rounding to sixteenths costs at most 1/32 tower. A seed has at most 25
-shared towers, each weight is off by less than one unit, and each shared tower lies within 39
-towers of the centroid in eta and phi, so the weights move the centroid by less than
-``25 * 39 / W`` tower, under 1/32. The phi distance can reach 74 rows for a seed that receives the
-pool of a label whose own seed is another seed, but such a seed ranks first on all its shared
-towers and weighs at least half a count on each one whose weight is off, which bounds the move by
-0.005 tower. Clusters with ``W`` below 32768 rest on fractions of a count, and their centroids have
-no such bound.
+A cluster with ``W`` of at least 1600 has its centroid within 1/16 tower of the centroid with
+exact shares. Rounding to sixteenths costs at most 1/32 tower, and each weight is off by less
+than one unit. From ``W = 32768`` (one count) on, a seed has at most 25 shared towers, each within
+39 towers of the centroid in eta and phi, so the weights move the centroid by less than
+``25 * 39 / W`` tower. The phi distance can reach 74 rows for a seed that receives the pool of a
+label whose own seed is another seed, but such a seed ranks first on all its shared towers and
+weighs at least half a count on each one whose weight is off, which bounds the move by 0.005
+tower. Below one count a cluster holds no whole tower and no pool, because either weighs at least
+32768, so its weights and centroid lie in the 5x5 window of its seed. The distances of the
+window's towers to the centroid then sum to at most 50 in each axis, and the move is less than
+``50 / W`` tower, under 1/32 from ``W = 1600`` on. Clusters with ``W`` below 1600 have no such
+bound.
 
 Total ET is the sum of ET over all towers of the event. Unclustered ET is the ET of towers
 without a final label plus the ET of dropped far towers. Total ET equals the sum of the clusters'
