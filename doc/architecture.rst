@@ -454,9 +454,11 @@ shape and the ET balance keep the integer shares. Dividing fractional moments by
 would be wrong by most of a tower in shared clusters.
 
 At 15 fraction bits the floored weights move a centroid by less than 1/32 tower whenever its
-weight sum is at least one count, which leaves the other 1/32 of the target to the rounding to
-sixteenths. A cluster below one count of weight is made of fractions of a count, and its centroid
-has no such bound (interface specification, Cluster properties).
+weight sum is at least 1600 units, which leaves the other 1/32 of the target to the rounding to
+sixteenths. The bound is ``25 * 39 / W`` tower from one count of weight on, and ``50 / W`` below
+it, where the cluster holds only shares of its seed's 5x5 window. A cluster below 1600 units
+rests on a few thousandths of a count, and its centroid has no such bound (interface
+specification, Cluster properties).
 
 The weights cost the back end the following:
 

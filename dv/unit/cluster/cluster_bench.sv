@@ -92,7 +92,7 @@ module cluster_bench
     string name;
     longint unsigned full_et[MaxSeeds];
     logic [63:0] obj[MaxSeeds];
-    logic bound[MaxSeeds];  // weight sum of one count or more
+    logic bound[MaxSeeds];  // weight sum of 1600 or more
     real eta_float[MaxSeeds];  // centroid of exact shares, sixteenths
     real phi_float[MaxSeeds];
   } expect_t;
@@ -245,7 +245,7 @@ module cluster_bench
   int unsigned flags_seen;
   int unsigned max_latency;
   int unsigned float_checked;
-  int unsigned float_exempt;  // clusters with a weight sum below one count
+  int unsigned float_exempt;  // clusters with a weight sum below 1600
   real         float_worst;
 
   initial begin
@@ -354,7 +354,7 @@ module cluster_bench
           $display(
               "%s: %0d centroids within 1/16 tower of exact shares, largest %.4f tower, %0d %s",
               Name, float_checked, float_worst / 16.0, float_exempt,
-              "clusters below one count of weight not compared");
+              "clusters below 1600 units of weight not compared");
         end
         done = 1'b1;
       end

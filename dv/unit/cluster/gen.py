@@ -14,6 +14,7 @@ HALO = 4
 DEADLINE = 606
 FRAC = 32768  # centroid weight of one ET count
 FAR_LABELS = 8  # far labels accumulated per row
+BOUND_WEIGHT = 1600  # weight sum from which the centroid target holds
 TAG_BITS = 125
 SEQ_SHIFT = TAG_BITS - 16
 
@@ -36,6 +37,7 @@ class Event:
         self.integer_differs = False  # the case needs the fraction bits
         self.needs_weightless = False  # a seed with W = 0
         self.needs_weight_only = False  # a seed with E = 0 and W above 0
+        self.needs_partial_weight = False  # a seed with W from 1600 to below one count
         self.watch = None  # seed position whose cluster must be held to the float centroid
 
     def put(self, phi, eta, et, sat=False):
@@ -227,10 +229,10 @@ def model(ev, frac=FRAC):
         return sum(ev.get(phi + dp, eta + de)
                    for dp in range(-reach, reach + 1) for de in range(-reach, reach + 1))
 
-    # The float centroid in sixteenths, for clusters whose weight sum reaches one count
+    # The float centroid in sixteenths, for clusters that the centroid target binds
     bound = {}
     for s, (p, e) in seeds.items():
-        if weight[s] >= frac and exact_w[s] > 0:
+        if weight[s] >= BOUND_WEIGHT * frac // FRAC and exact_w[s] > 0:
             bound[s] = (float(16 * exact_eta[s] / exact_w[s]),
                         float(16 * (p + exact_phi[s] / exact_w[s])))
 
@@ -258,6 +260,7 @@ def model(ev, frac=FRAC):
             "unclustered": unclustered, "far_drop": far_drop,
             "empty": [s for s in seeds if energy[s] == 0],
             "weightless": [s for s in seeds if weight[s] == 0],
+            "partial": [s for s in seeds if BOUND_WEIGHT * frac // FRAC <= weight[s] < frac],
             "float": bound}
 
 
@@ -534,6 +537,25 @@ def ev_weight_only(ne, rng):
     return ev
 
 
+def ev_partial_weight(ne, rng):
+    """A seed of ET 41 with seeds of ET 8191 two towers above, below and to the right of it. Two
+    of them outrank it on every tower near it except three towers to its left, where it shares
+    with the seed above or below and weighs a fraction of a count."""
+    ev = Event(ne)
+    ev.name = "seed 41 with less than one count of weight"
+    ev.needs_partial_weight = True
+    phi, eta = 30, 8
+    for dphi, deta in ((-1, 0), (1, 0), (0, 1), (0, -1)):
+        ev.put(phi + dphi, eta + deta, 9)
+    ev.put(phi - 1, eta - 2, 9)
+    ev.put(phi + 1, eta - 2, 12)
+    ev.put(phi - 2, eta - 1, 10)
+    for dphi, deta in ((-2, 0), (2, 0), (0, 2)):
+        ev.put(phi + dphi, eta + deta, ET_MAX)
+    ev.put(phi, eta, 41)
+    return ev
+
+
 def ev_small_shares(ne, rng):
     """A seed of ET 96 at the top eta edge beside seeds of ET 8191, 2474, 121 and 71, whose
     cluster is made of many small second-rank shares up to two rows away."""
@@ -694,6 +716,9 @@ def write_build(outdir, ne, events, rng):
             assert result["weightless"], ev.name
         if ev.needs_weight_only:
             assert set(result["empty"]) - set(result["weightless"]), ev.name
+        if ev.needs_partial_weight:
+            assert result["partial"], ev.name
+            assert set(result["partial"]) <= set(result["float"]), ev.name
         if ev.watch is not None:
             watched = ev.own[ev.watch[0]][ev.watch[1]]
             assert watched in result["float"], ev.name
@@ -745,7 +770,7 @@ def build_events(ne, rng):
     late = (112, 428)
     shapes = [ev_single, ev_equal_share, ev_seam, ev_seam_context, ev_far, ev_many_records,
               ev_three_records, ev_orphan_pool, ev_saturated, ev_zero_energy, ev_close_seeds,
-              ev_low_shared, ev_weight_only, ev_small_shares, ev_label_columns, ev_label_block,
+              ev_low_shared, ev_weight_only, ev_partial_weight, ev_small_shares, ev_label_columns, ev_label_block,
               ev_label_order, ev_empty]
     events = []
     for shape in shapes:
