@@ -1,9 +1,10 @@
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import numpy as np
 from scipy import ndimage
 
-from .build import FAR_LABELS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, wrap_phi
+from .build import FAR_LABELS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, WEIGHT_SCALE, wrap_phi
 from .event import NO_LABEL, mask_runs, sweep
 
 STRUCTURE = np.ones((3, 3), dtype=bool)
@@ -17,10 +18,12 @@ class CheckReport:
     seed_checked: int = 0
     clusters: int = 0
     centroid_checked: int = 0
+    centroid_exempt: int = 0
     max_eta_error: float = 0.0
     max_phi_error: float = 0.0
     failures: list = field(default_factory=list)
     accuracy: list = field(default_factory=list)  # float split more than 1/16 tower away
+    exempt: list = field(default_factory=list)  # weight below one count, not held to the target
     jet_events: int = 0
     jets_compared: int = 0
     met_events: int = 0
@@ -41,10 +44,12 @@ class CheckReport:
         self.seed_checked += other.seed_checked
         self.clusters += other.clusters
         self.centroid_checked += other.centroid_checked
+        self.centroid_exempt += other.centroid_exempt
         self.max_eta_error = max(self.max_eta_error, other.max_eta_error)
         self.max_phi_error = max(self.max_phi_error, other.max_phi_error)
         self.failures.extend(other.failures)
         self.accuracy.extend(other.accuracy)
+        self.exempt.extend(other.exempt)
         self.jet_events += other.jet_events
         self.jets_compared += other.jets_compared
         self.met_events += other.met_events
@@ -281,19 +286,32 @@ def check_event(tag, result, report):
         if np.array_equal(by_components, result.final):
             report.fail(tag, "flagged unconverged with the labels of the seam-merged components")
 
-    # Rounding of the integer sums, then the float split against the 1/16 tower target
+    # Rounding of the integer sums, then the float split against the 1/16 tower target. A
+    # cluster whose weight sum is below one count is exempt from the target, because the floored
+    # weights can then move its centroid by more than the rounding leaves.
     floats = float_centroids(result)
     for cluster in result.clusters:
         report.clusters += 1
-        if cluster.weight == 0:
+        if cluster.weight:
+            eta_exact = Fraction(16 * cluster.meta, cluster.weight)
+            phi_exact = 16 * cluster.phi + Fraction(16 * cluster.mphi, cluster.weight)
+            phi_delta = (cluster.phi16 - phi_exact + 576) % 1152 - 576
+            if not (half_up(cluster.eta16 - eta_exact) and half_up(phi_delta)):
+                report.fail(tag, f"cluster {cluster.label} centroid ({cluster.eta16}, "
+                            f"{cluster.phi16}) is not the rounded ({float(eta_exact):.3f}, "
+                            f"{float(phi_exact):.3f})")
+        described = (f"{tag}: cluster {cluster.label} E {cluster.energy} W "
+                     f"{cluster.weight / WEIGHT_SCALE:.4f} centroid ({cluster.eta16}, "
+                     f"{cluster.phi16})")
+        if cluster.weight < WEIGHT_SCALE:
+            report.centroid_exempt += 1
+            if cluster.label in floats:
+                eta_f, phi_f = floats[cluster.label]
+                described += f" float ({eta_f:.2f}, {phi_f % 1152:.2f})"
+            report.exempt.append(described)
             continue
-        eta_exact = 16 * cluster.meta / cluster.weight
-        phi_exact = 16 * cluster.phi + 16 * cluster.mphi / cluster.weight
-        if abs(cluster.eta16 - eta_exact) > 0.5 or circular(cluster.phi16 - phi_exact) > 0.5:
-            report.fail(tag, f"cluster {cluster.label} centroid ({cluster.eta16}, "
-                        f"{cluster.phi16}) is not the rounded ({eta_exact:.3f}, {phi_exact:.3f})")
         if cluster.label not in floats:
-            report.fail(tag, f"cluster {cluster.label} has energy but no float energy")
+            report.fail(tag, f"cluster {cluster.label} has weight but no float energy")
             continue
         eta_f, phi_f = floats[cluster.label]
         report.centroid_checked += 1
@@ -302,10 +320,12 @@ def check_event(tag, result, report):
         report.max_eta_error = max(report.max_eta_error, eta_error)
         report.max_phi_error = max(report.max_phi_error, phi_error)
         if eta_error > 1.0 or phi_error > 1.0:
-            report.accuracy.append(f"{tag}: cluster {cluster.label} E {cluster.energy} centroid "
-                                   f"({cluster.eta16}, {cluster.phi16}) float ({eta_f:.2f}, "
-                                   f"{phi_f % 1152:.2f})")
+            report.accuracy.append(f"{described} float ({eta_f:.2f}, {phi_f % 1152:.2f})")
     return report
+
+
+def half_up(delta):
+    return -Fraction(1, 2) < delta <= Fraction(1, 2)
 
 
 def circular(delta):

@@ -72,11 +72,16 @@ def summarise(name, spec, build, model, scenario, frames):
     lines.append(f"seed check: {report.seed_checked} events against the raster-order search")
     for failure in report.failures[:20]:
         lines.append(f"  FAIL {failure}")
-    lines.append(f"centroids: {report.centroid_checked} clusters against the float split, "
-                 f"largest error eta {report.max_eta_error / 16:.4f} phi "
-                 f"{report.max_phi_error / 16:.4f} tower, {len(report.accuracy)} beyond 1/16")
+    lines.append(f"centroids: {report.centroid_checked} clusters checked against the float "
+                 f"split, largest error eta {report.max_eta_error / 16:.4f} phi "
+                 f"{report.max_phi_error / 16:.4f} tower, {len(report.accuracy)} beyond 1/16, "
+                 f"{report.centroid_exempt} exempt with a weight below one count")
     for item in report.accuracy[:10]:
-        lines.append(f"  {item}")
+        lines.append(f"  beyond {item}")
+    for item in report.exempt[:10]:
+        lines.append(f"  exempt {item}")
+    if len(report.exempt) > 10:
+        lines.append(f"  exempt and not listed: {len(report.exempt) - 10}")
     if evaluated:
         clusters = [len(s.summary.clusters) for s in evaluated]
         lines.append(f"clusters {sum(clusters)} (max {max(clusters)} per event), seeds "
@@ -289,7 +294,7 @@ def main(argv=None):
     problems += more
     if args.strict and evaluated and 1 - unconverged / evaluated < CONVERGENCE_TARGET:
         problems.append("convergence target not met")
-    if args.strict and inaccurate:
+    if (args.strict or spec.get("options", {}).get("strict_centroids")) and inaccurate:
         problems.append("centroid target not met")
     if args.strict and missed_met:
         problems.append("missing-ET target not met")
