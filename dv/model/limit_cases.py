@@ -1,6 +1,6 @@
 import numpy as np
 
-from .build import ET_MAX, NUM_PHI
+from .build import ET_MAX, NUM_PHI, WEIGHT_SCALE
 from .event import EventSettings, calibrate, failed_rings, process_event, subtract
 from .path_cases import blank, phased_case
 
@@ -57,10 +57,10 @@ HALF_PATTERNS = [
     ("both", [(0, 0, 5888), (1, 1, 2304)]),                             # +4.5 at full width
     ("phi", [(0, 0, 100), (1, 0, 42), (2, 0, 30), (3, 0, 20)]),         # +13.5, far tower
     ("phi", [(0, 0, 100), (-1, 0, 42), (-2, 0, 30), (-3, 0, 20)]),      # -13.5
-    ("eta", [(0, 0, 149), (0, 1, 20), (0, 2, 42), (1, 1, 17)]),         # shared towers
-    ("phi", [(0, 0, 125), (0, 1, 17), (0, 2, 58), (1, 1, 37)]),
-    ("phi", [(0, 0, 125), (0, 1, 17), (0, 2, 58), (-1, 1, 37)]),
-    ("eta_second", [(0, 0, 96), (0, 1, 21), (0, 2, 44), (1, 1, 24)]),   # lower seed of two
+    ("eta", [(0, 0, 93), (0, 1, 37), (0, 2, 163), (1, 1, 27)]),         # shared towers
+    ("phi", [(0, 0, 91), (0, 1, 34), (0, 2, 165), (1, 1, 30)]),
+    ("phi", [(0, 0, 91), (0, 1, 34), (0, 2, 165), (-1, 1, 30)]),
+    ("eta_second", [(0, 0, 183), (0, 1, 40), (0, 2, 73), (1, 1, 24)]),  # lower seed of two
 ]
 
 # Patterns at the seam, placed at these rows: -4.5 from row 0 to 1148, -13.5 over rows 71 to
@@ -301,7 +301,7 @@ def check_limits(ne, phases):
     if lead is None or result.final[first, COLUMN_ETA] != result.final[last, COLUMN_ETA] \
             or lead.energy != COLUMN_SEEDS[0] + 40 + pool:
         fail(number, "the column's pool does not reach its leading seed")
-    moved = lead.mphi + 16 * pool * NUM_PHI
+    moved = lead.mphi + WEIGHT_SCALE * pool * NUM_PHI
     if (16 * first + (32 * moved + lead.weight) // (2 * lead.weight)) % (16 * NUM_PHI) \
             == lead.phi16:
         fail(number, "the column's centroid does not show the sign of the pool's phi difference")

@@ -10,6 +10,7 @@ SPACING = 5  # two local maxima of one row are at least this far apart
 TOWER_LIMIT = 300
 WINDOW_FLOOR = 300  # above JET_THR 200
 BIG = 4000  # above any window sum of the row
+SEED_SUM = 256  # divides 32768 times any ET
 
 
 # FULL ROWS OF JET CANDIDATES
@@ -62,12 +63,14 @@ def candidate_row(num_eta, first):
 
 def shared_halves(tries=4000, seed=5):
     """Two seeds two rings apart with a shared tower between them and one beside it, drawn until
-    a cluster's eta or phi centroid falls exactly half way between two sixteenths."""
+    a cluster's eta or phi centroid falls exactly half way between two sixteenths. The seeds
+    sum to SEED_SUM, so every shared weight is exact."""
     rng = np.random.default_rng(seed)
     settings = settings_with(16, {})
     found = []
     for _ in range(tries):
-        first, second = (int(v) for v in rng.integers(41, 200, size=2))
+        first = int(rng.integers(56, 201))
+        second = SEED_SUM - first
         between, beside = (int(v) for v in rng.integers(9, 41, size=2))
         image = blank(16)
         image[10, 5:8] = (first, between, second)

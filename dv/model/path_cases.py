@@ -1,7 +1,7 @@
 import numpy as np
 
 from . import registers as reg
-from .build import ET_MAX, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS
+from .build import ET_MAX, MAX_SEEDS, NUM_PHI, NUM_SEGMENTS, WEIGHT_SCALE
 from .event import EventSettings, frame_beats, process_event
 from .events import showers_event
 from .link import MODE_CRC
@@ -315,7 +315,7 @@ def split_image(ne):
     image[41, 7] = 100
 
     # The same with seeds of 8191: the lower seed is second on one tower whose share floors to
-    # 0 while its weight is 1, so E = 0 and W = 1
+    # 0 while its weight is 3264, so E = 0 and W is a tenth of a count
     image[44, 10] = 20
     image[43, 10] = 20
     image[44, 12] = ET_MAX
@@ -405,8 +405,9 @@ def check_split(ne, images):
     settings = settings_with(ne, {"pu_cut": 0})
     first = evaluate(images[0], settings)
     if not any(c.energy == 0 and c.weight == 0 for c in first.clusters) \
-            or not any(c.energy == 0 and c.weight == 1 for c in first.clusters):
-        raise ValueError("split image: no cluster with E = 0 and W = 0 or 1")
+            or not any(c.energy == 0 and 0 < c.weight < WEIGHT_SCALE for c in first.clusters):
+        raise ValueError("split image: no cluster with E = 0 and W = 0, or none with E = 0 and "
+                         "W below one count")
     shapes = {(c.phi, c.eta): c.shape for c in first.clusters}
     if [shapes.get(spot) for spot in ((30, 2), (30, 8), (30, 13))] != [255, 254, 255]:
         raise ValueError("split image: shape edges missed")
