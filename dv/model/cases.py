@@ -7,6 +7,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
                      every_row, first_seeds, full_rows, last_seeds, occupancy_event,
                      overflow_ladders, random_calibration, random_ladder, row_capacity, scatter,
                      seed_bursts_random, seed_image, seed_rows_random, tower_words)
+from .centroid_cases import CENTROID_CASES, CENTROID_GENERATORS
 from .control_cases import CONTROL_CASES
 from .edge_cases import EDGE_CASES
 from .far_cases import FAR_CASES
@@ -1243,6 +1244,7 @@ CASES = {
     **MEETING_CASES,
     **PATH_CASES,
     **CONTROL_CASES,
+    **CENTROID_CASES,
     **PORT_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
@@ -1256,7 +1258,7 @@ CASES = {
     "queue_repeats": queue_repeats_case,
     **{kind: (lambda sc, count, kind=kind: seed_case(sc, count, kind)) for kind in SEED_LAYOUTS},
 }
-GENERATORS = {**GENERATORS, **JET_GENERATORS, **PATH_GENERATORS}
+GENERATORS = {**GENERATORS, **JET_GENERATORS, **PATH_GENERATORS, **CENTROID_GENERATORS}
 
 
 def build_case(spec):

@@ -6,7 +6,8 @@ import numpy as np
 from . import far_selftest, meeting_selftest
 from . import registers as reg
 from .block import AmbiguousStimulus, BlockModel
-from .build import BUILDS, ID_VALUE, MAX_SEEDS, NUM_PHI
+from .build import BUILDS, ET_MAX, ID_VALUE, MAX_SEEDS, NUM_PHI
+from .centroid_cases import small_seed_image
 from .check import CheckReport, check_event, check_seeds, raster_seeds
 from .event import (EventSettings, ScheduleError, calibrate, find_seeds, frame_beats,
                     process_event, queue_candidates, pass_order, run_queue, subtract,
@@ -372,15 +373,64 @@ def test_two_way_split():
     result = process_event(image(cells), 0, identity())
     a, b = by_label(result)[0], by_label(result)[1]
     assert (a.energy, b.energy) == (140, 82)
-    # b weighs floor(16 * 31 * 60 / 160) = 186 of each shared tower, so W_b = 1332 and
-    # M_eta = 16758, which gives 201 (the integer shares gave 202, float is 201.3)
-    assert (a.weight, b.weight) == (2220, 1332) and (a.meta, b.meta) == (23130, 16758)
+    # b weighs 32768 * 31 * 60 / 160 = 380928 (11.625 counts) of each shared tower, so
+    # W_b = 2727936 and M_eta = 34320384, which gives 201 (the integer shares gave 202, float
+    # is 201.3)
+    assert (a.weight, b.weight) == (4546560, 2727936)
+    assert (a.meta, b.meta) == (47370240, 34320384)
     assert (a.eta16, b.eta16) == (167, 201)
     assert [c.label for c in result.clusters] == [0, 1]
 
     cells = {(20, 10): 80, (20, 11): 30, (20, 12): 30, (20, 13): 80}
     result = process_event(image(cells), 0, identity())
     assert (by_label(result)[0].energy, by_label(result)[1].energy) == (110, 110)
+
+
+def test_floored_weights():
+    # Seeds of 100 and 41 two rings apart share all three towers. b weighs
+    # floor(32768 * ET * 41 / 141): 952828 of the 100, 123867 of the 13 and 390659 of its own
+    # 41, and its integer shares 29, 3 and 11 are those weights over 32768. W_b = 1467354 and
+    # M_eta = 15578725 give eta16 = floor(499986554 / 2934708) = 170 (float 169.87).
+    cells = {(20, 10): 100, (20, 11): 13, (20, 12): 41}
+    result = process_event(image(cells), 0, identity())
+    a, b = by_label(result)[0], by_label(result)[1]
+    assert (b.energy, b.weight, b.meta, b.eta16) == (43, 1467354, 15578725, 170)
+    assert (a.energy, a.weight, a.meta, a.eta16) == (111, 32768 * 154 - 1467354,
+                                                     32768 * 1635 - 15578725, 170)
+
+
+def test_small_seed_centroid():
+    # Six counts of shared towers, weighing 9.2 counts. Four fraction bits gave phi16 34.
+    result = process_event(small_seed_image(NE), 0, identity())
+    cluster = [c for c in result.clusters if (c.phi, c.eta) == (3, 39)][0]
+    assert (cluster.energy, cluster.weight, cluster.eta16, cluster.phi16) == (6, 302330, 621, 35)
+    report = check_event("small seed", result, CheckReport())
+    assert not report.failures and not report.accuracy and not report.centroid_exempt
+    assert report.centroid_checked == len(result.clusters)
+
+
+def test_centroid_exempt_class():
+    # The 41 between two large seeds ranks third everywhere but at (23, 12), where it takes
+    # floor(32768 * 9 * 41 / 8041) = 1503, a weight below one count. Its cluster is listed but
+    # not held to the target.
+    cells = {(20, 10): ET_MAX, (22, 10): 8000, (21, 12): 41, (21, 11): 9, (22, 11): 9,
+             (23, 12): 9}
+    result = process_event(image(cells), 0, identity())
+    small = by_label(result)[1]
+    assert (small.energy, small.weight, small.eta16, small.phi16) == (0, 1503, 192, 368)
+    report = check_event("exempt", result, CheckReport())
+    assert report.centroid_exempt == 1 and len(report.exempt) == 1
+    assert report.centroid_checked == 2 and not report.accuracy and not report.failures
+
+    # One sixteenth more than the rounded value fails the rounding, two also the target
+    result = process_event(small_seed_image(NE), 0, identity())
+    cluster = [c for c in result.clusters if (c.phi, c.eta) == (3, 39)][0]
+    cluster.phi16 += 1
+    report = check_event("off by one", result, CheckReport())
+    assert any("not the rounded" in f for f in report.failures) and not report.accuracy
+    cluster.phi16 += 1
+    report = check_event("off by two", result, CheckReport())
+    assert len(report.accuracy) == 1 and "E 6" in report.accuracy[0]
 
 
 def test_far_records():
