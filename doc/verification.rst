@@ -240,9 +240,14 @@ flag and initial labels (``check_seeds``).
 An event reported unconverged must differ from the merged components. On all events labels must only
 grow from pass to pass and in the queue and stay inside the mask, and the clusters' full-width E
 plus the unclustered ET must equal the total ET. Each centroid must be the correctly rounded value
-of its weighted sums. It is also compared with a float split that uses exact shares, against a
-target of 1/16 tower in eta and in phi. Clusters of a few counts can miss it, because the shares
-carry the four fraction bits that the specification sets.
+of its weighted sums with halves rounded up, compared in exact fractions.
+
+Each centroid is also compared with a float split that uses exact shares, against the target of
+1/16 tower in eta and in phi. A cluster whose weight sum W is at least one count must meet it.
+A cluster with W below one count is exempt, because its floored weights can then move the centroid
+by more than the 1/32 tower that the rounding leaves. Exempt clusters are counted and listed but
+never fail. The centroid line of ``summary.txt`` gives the number of clusters checked, the largest
+error among them in eta and in phi, the number beyond 1/16 tower and the number exempt.
 
 ``jet_check.py`` finds the jets again by brute force. It adds 81 shifted copies of the towers for
 the window sums and 17 for the cross sums, compares each centre with its 80 neighbours part by part
@@ -258,7 +263,8 @@ sines:
 
 Misses of the centroid and missing-ET targets, and a convergence below its target, are listed in
 ``summary.txt``. The long-run targets fail on them (Long runs), while the expansion itself fails on
-them only with ``--strict``.
+them only with ``--strict``, or on a centroid miss when its case sets the ``strict_centroids``
+option.
 
 When the model loads, it steps the sweep schedule row by row and fails if a pass reads a row in or
 before the cycle its predecessor writes it, needs its seam row before it is written, or loses a row
@@ -498,8 +504,15 @@ longer shows them. All images end unconverged, and their frames check the cycle-
 Split, properties and far records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``split_ties`` and ``small_split_ties`` put equal seeds round a seam tower, E = 0 with W of 0 or
-  1, shape and iso at their clamps, towers at the box edges and a sat bit from a far tower.
+* ``split_ties`` and ``small_split_ties`` put equal seeds round a seam tower, E = 0 with W of 0 and
+  with W below one count, shape and iso at their clamps, towers at the box edges and a sat bit from
+  a far tower.
+* ``small_seed_centroid`` and ``small_small_seed_centroid`` hold one event in which a seed takes six
+  counts, all from towers shared with larger seeds beside a saturated tower, at a weight of 9.2
+  counts. The small build has the same towers 24 rings lower.
+* ``centroid_mix`` and ``small_centroid_mix`` put small seeds beside large ones, seeds of equal ET
+  and dense blocks of shared towers into 200 events each.
+* These four set ``strict_centroids``.
 * ``ring_centroids`` and ``small_ring_centroids`` wrap clusters round the ring, weighted opposite
   the seed.
 * ``sort_keys`` and ``small_sort_keys`` put E and J either side of 2^16, 2^17, 2^18 and 2^22 with
@@ -712,7 +725,8 @@ figures.
 Each target also prints the missing-ET lines and the count of far-drop events from ``summary.txt``,
 and ``test-showers`` and ``test-convergence`` print the centroid line and the SciPy check. A target
 fails if a line is missing or older than the stimulus, if an event is beyond a missing-ET
-tolerance, if a centroid is beyond 1/16 tower, or if the SciPy check reports a failure.
+tolerance, if the centroid of a cluster that is not exempt is beyond 1/16 tower, or if the SciPy
+check reports a failure.
 ``test-convergence`` appends the convergence figure and the unconverged events to its
 ``measure.txt`` and fails while convergence is below the 99.9 % target. The frame headers are
 compared with the model, and the figure of the model therefore holds for the design.
@@ -783,7 +797,8 @@ seeds                         seed check of every event, ``seed_overflow``, ``se
 sweeps and queue              ``convergence``, ``deadline``, ``queue_repeats``, ``queue_overflow``,
                               ``serpentine``, sweep and queue unit benches, ``formal-queue_engine``
 split, far records, clusters  ``split_ties``, ``ring_centroids``, the ``far_`` cases,
-                              ``sort_keys``, ``tie_soup``, ``data_limits``, cluster unit bench
+                              ``sort_keys``, ``tie_soup``, ``data_limits``,
+                              ``small_seed_centroid``, ``centroid_mix``, cluster unit bench
 jets and sums                 ``jets_`` cases, ``jet_ties``, ``met_edges``, jet and sums unit
                               benches
 SciPy and invariants          expansion checks of every event and of the long runs, each pass of

@@ -57,7 +57,7 @@ def small_seed_case(sc, count):
 # RANDOM SHARED NEIGHBOURHOODS
 
 # Every group places its seeds first and then fills towers between NBR_THR and SEED_THR around
-# them, so the planned seeds stay the only local maxima of the group.
+# them, so the planned seeds stay the only seeds of the group.
 FILL = (9, 41)
 SMALL_SEED_ET = (41, 70)
 
