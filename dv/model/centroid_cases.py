@@ -56,8 +56,8 @@ def small_seed_case(sc, count):
 
 # RANDOM SHARED NEIGHBOURHOODS
 
-# Every group places its seeds first and then fills towers between NBR_THR and SEED_THR around
-# them, so the planned seeds stay the only seeds of the group.
+# Every group places its seeds and then fills towers between NBR_THR and SEED_THR around them, so
+# no filled tower becomes a seed.
 FILL = (9, 41)
 SMALL_SEED_ET = (41, 70)
 
@@ -84,8 +84,8 @@ def offset(rng, distance):
 
 def centroid_event(rng, ne):
     """Small seeds beside large ones, seeds of equal ET and dense blocks of shared towers, in
-    groups spread over the rows. A small seed whose own towers all lie within reach of its large
-    neighbour can weigh less than one count."""
+    groups spread over the rows. A small seed that ranks third on most of its towers can weigh
+    less than one count."""
     image = np.minimum(carpet(rng, ne, mean=1.0, forward=0.0), 6)
     sat = np.zeros(image.shape, dtype=bool)
     groups = int(rng.integers(6, 12))
