@@ -8,6 +8,8 @@ from .build import FAR_LABELS_PER_ROW, MAX_SEEDS, NUM_PHI, SWEEP_BREAKS, WEIGHT_
 from .event import NO_LABEL, mask_runs, sweep
 
 STRUCTURE = np.ones((3, 3), dtype=bool)
+EXEMPT_WEIGHT = 1600  # weight units, about 0.05 count
+WEIGHT_BANDS = (EXEMPT_WEIGHT, WEIGHT_SCALE)  # lower edges of the second and third band
 
 
 @dataclass
@@ -23,7 +25,9 @@ class CheckReport:
     max_phi_error: float = 0.0
     failures: list = field(default_factory=list)
     accuracy: list = field(default_factory=list)  # float split more than 1/16 tower away
-    exempt: list = field(default_factory=list)  # weight below one count, not held to the target
+    exempt: list = field(default_factory=list)  # below EXEMPT_WEIGHT, not held to the target
+    band_clusters: list = field(default_factory=lambda: [0, 0, 0])
+    band_errors: list = field(default_factory=lambda: [0.0, 0.0, 0.0])  # sixteenths
     jet_events: int = 0
     jets_compared: int = 0
     met_events: int = 0
@@ -50,6 +54,9 @@ class CheckReport:
         self.failures.extend(other.failures)
         self.accuracy.extend(other.accuracy)
         self.exempt.extend(other.exempt)
+        for band in range(3):
+            self.band_clusters[band] += other.band_clusters[band]
+            self.band_errors[band] = max(self.band_errors[band], other.band_errors[band])
         self.jet_events += other.jet_events
         self.jets_compared += other.jets_compared
         self.met_events += other.met_events
@@ -287,8 +294,8 @@ def check_event(tag, result, report):
             report.fail(tag, "flagged unconverged with the labels of the seam-merged components")
 
     # Rounding of the integer sums, then the float split against the 1/16 tower target. A
-    # cluster whose weight sum is below one count is exempt from the target, because the floored
-    # weights can then move its centroid by more than the rounding leaves.
+    # cluster whose weight sum is below EXEMPT_WEIGHT is exempt from the target, because its
+    # floored weights can then move the centroid by more than the rounding leaves.
     floats = float_centroids(result)
     for cluster in result.clusters:
         report.clusters += 1
@@ -300,27 +307,31 @@ def check_event(tag, result, report):
                 report.fail(tag, f"cluster {cluster.label} centroid ({cluster.eta16}, "
                             f"{cluster.phi16}) is not the rounded ({float(eta_exact):.3f}, "
                             f"{float(phi_exact):.3f})")
-        described = (f"{tag}: cluster {cluster.label} E {cluster.energy} W "
-                     f"{cluster.weight / WEIGHT_SCALE:.4f} centroid ({cluster.eta16}, "
-                     f"{cluster.phi16})")
-        if cluster.weight < WEIGHT_SCALE:
-            report.centroid_exempt += 1
-            if cluster.label in floats:
-                eta_f, phi_f = floats[cluster.label]
-                described += f" float ({eta_f:.2f}, {phi_f % 1152:.2f})"
-            report.exempt.append(described)
-            continue
+        band = sum(cluster.weight >= edge for edge in WEIGHT_BANDS)
+        report.band_clusters[band] += 1
+        described = (f"{tag}: cluster {cluster.label} E {cluster.energy} W {cluster.weight} "
+                     f"centroid ({cluster.eta16}, {cluster.phi16})")
         if cluster.label not in floats:
-            report.fail(tag, f"cluster {cluster.label} has weight but no float energy")
+            if cluster.weight >= EXEMPT_WEIGHT:
+                report.fail(tag, f"cluster {cluster.label} has weight but no float energy")
+            else:
+                report.centroid_exempt += 1
+                report.exempt.append(described)
             continue
         eta_f, phi_f = floats[cluster.label]
-        report.centroid_checked += 1
+        described += f" float ({eta_f:.2f}, {phi_f % 1152:.2f})"
         eta_error = abs(cluster.eta16 - eta_f)
         phi_error = circular(cluster.phi16 - phi_f)
+        report.band_errors[band] = max(report.band_errors[band], eta_error, phi_error)
+        if cluster.weight < EXEMPT_WEIGHT:
+            report.centroid_exempt += 1
+            report.exempt.append(described)
+            continue
+        report.centroid_checked += 1
         report.max_eta_error = max(report.max_eta_error, eta_error)
         report.max_phi_error = max(report.max_phi_error, phi_error)
         if eta_error > 1.0 or phi_error > 1.0:
-            report.accuracy.append(f"{described} float ({eta_f:.2f}, {phi_f % 1152:.2f})")
+            report.accuracy.append(described)
     return report
 
 

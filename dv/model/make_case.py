@@ -7,10 +7,10 @@ from pathlib import Path
 import numpy as np
 
 from .block import AmbiguousStimulus, BlockModel, evaluate_event
-from .build import MAX_SEEDS, NUM_PHI
+from .build import MAX_SEEDS, NUM_PHI, WEIGHT_SCALE
 from .event import QUEUE_BUFFERS, frame_beats
 from .cases import build_case
-from .check import CheckReport
+from .check import EXEMPT_WEIGHT, CheckReport
 from .jet_check import ANGLE_TOLERANCE, DEFINED_MAGNITUDE, MET_TOLERANCE, SEAM_ROWS
 from .stimulus import (PAIRED, Read, Slot, Write, read_expect, read_stim, write_expect,
                        write_spy, write_stim)
@@ -75,7 +75,12 @@ def summarise(name, spec, build, model, scenario, frames):
     lines.append(f"centroids: {report.centroid_checked} clusters checked against the float "
                  f"split, largest error eta {report.max_eta_error / 16:.4f} phi "
                  f"{report.max_phi_error / 16:.4f} tower, {len(report.accuracy)} beyond 1/16, "
-                 f"{report.centroid_exempt} exempt with a weight below one count")
+                 f"{report.centroid_exempt} exempt with a weight below {EXEMPT_WEIGHT}")
+    bands = (f"below {EXEMPT_WEIGHT}", f"{EXEMPT_WEIGHT} to {WEIGHT_SCALE - 1}",
+             f"{WEIGHT_SCALE} and above")
+    lines.append("  weight bands (clusters, largest error against the float split): "
+                 + ", ".join(f"{name} {count} ({error / 16:.4f} tower)" for name, count, error
+                             in zip(bands, report.band_clusters, report.band_errors)))
     for item in report.accuracy[:10]:
         lines.append(f"  beyond {item}")
     for item in report.exempt[:10]:

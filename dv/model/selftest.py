@@ -411,8 +411,8 @@ def test_small_seed_centroid():
 
 def test_centroid_exempt_class():
     # The 41 between two large seeds ranks third everywhere but at (23, 12), where it takes
-    # floor(32768 * 9 * 41 / 8041) = 1503, a weight below one count. Its cluster is listed but
-    # not held to the target.
+    # floor(32768 * 9 * 41 / 8041) = 1503, below the 1600 of the exempt class. Its cluster is
+    # listed but not held to the target.
     cells = {(20, 10): ET_MAX, (22, 10): 8000, (21, 12): 41, (21, 11): 9, (22, 11): 9,
              (23, 12): 9}
     result = process_event(image(cells), 0, identity())
@@ -421,6 +421,7 @@ def test_centroid_exempt_class():
     report = check_event("exempt", result, CheckReport())
     assert report.centroid_exempt == 1 and len(report.exempt) == 1
     assert report.centroid_checked == 2 and not report.accuracy and not report.failures
+    assert report.band_clusters == [1, 0, 2]
 
     # One sixteenth more than the rounded value fails the rounding, two also the target
     result = process_event(small_seed_image(NE), 0, identity())
