@@ -83,9 +83,9 @@ def offset(rng, distance):
 
 
 def centroid_event(rng, ne):
-    """Small seeds beside large ones, seeds of equal ET and dense blocks of shared towers, in
-    groups spread over the rows. A small seed that ranks third on most of its towers can weigh
-    less than one count."""
+    """Small seeds beside large ones or between two of them, seeds of equal ET and dense blocks
+    of shared towers, in groups spread over the rows. A small seed that ranks third on most of
+    its towers can weigh less than one count."""
     image = np.minimum(carpet(rng, ne, mean=1.0, forward=0.0), 6)
     sat = np.zeros(image.shape, dtype=bool)
     groups = int(rng.integers(6, 12))
@@ -93,7 +93,7 @@ def centroid_event(rng, ne):
     for row in rows:
         phi = int(row + rng.integers(0, 2))
         eta = int(rng.integers(0, ne))
-        kind = int(rng.choice(3, p=(0.5, 0.2, 0.3)))
+        kind = int(rng.choice(4, p=(0.4, 0.2, 0.2, 0.2)))
         seeds = [(phi, eta)]
         if kind == 0:
             # Large seed with small ones at distance 2 or 3
@@ -114,6 +114,15 @@ def centroid_event(rng, ne):
                 dphi, deta = offset(rng, int(rng.integers(2, 5)))
                 seeds.append(((phi + dphi) % NUM_PHI, eta + deta))
                 values.append(value)
+        elif kind == 3:
+            # Small seed two towers from two large ones, third on most of its towers
+            side = 1 if rng.random() < 0.5 else -1
+            if rng.random() < 0.5:
+                seeds += [((phi + 2) % NUM_PHI, eta), ((phi + 1) % NUM_PHI, eta + 2 * side)]
+            else:
+                seeds += [(phi, eta + 2), ((phi + 2 * side) % NUM_PHI, eta + 1)]
+            values = [int(v) for v in rng.integers(1000, ET_MAX + 1, size=2)]
+            values.append(int(rng.integers(*SMALL_SEED_ET)))
         else:
             # Dense block with a few seeds of any size
             values = [int(rng.integers(41, 2000))]
@@ -130,9 +139,11 @@ def centroid_event(rng, ne):
         for spot, value in kept.items():
             image[spot] = value
 
-        # Towers within reach of the first seed only, or of every seed
+        # Towers within reach of the first one or two seeds only, or of every seed
         if kind == 0 and rng.random() < 0.7:
             spots = box(ne, phi, eta, 2)
+        elif kind == 3:
+            spots = [s for spot in list(kept)[:2] for s in box(ne, *spot, 2)]
         else:
             spots = [s for spot in kept for s in box(ne, *spot, 2)]
         fill(rng, image, spots, kept, 0.9 if kind == 2 else float(rng.uniform(0.3, 0.9)))
