@@ -243,11 +243,13 @@ plus the unclustered ET must equal the total ET. Each centroid must be the corre
 of its weighted sums with halves rounded up, compared in exact fractions.
 
 Each centroid is also compared with a float split that uses exact shares, against the target of
-1/16 tower in eta and in phi. A cluster whose weight sum W is at least one count must meet it.
-A cluster with W below one count is exempt, because its floored weights can then move the centroid
-by more than the 1/32 tower that the rounding leaves. Exempt clusters are counted and listed but
-never fail. The centroid line of ``summary.txt`` gives the number of clusters checked, the largest
-error among them in eta and in phi, the number beyond 1/16 tower and the number exempt.
+1/16 tower in eta and in phi. A cluster whose weight sum W is at least 1600 weight units (about
+0.05 count) must meet it. A cluster with W below 1600 is exempt, because its floored weights can
+then move the centroid by more than the 1/32 tower that the rounding leaves. Exempt clusters are
+counted and listed but never fail. The centroid line of ``summary.txt`` gives the number of
+clusters checked, the largest error among them in eta and in phi, the number beyond 1/16 tower and
+the number exempt. The line below it gives the clusters and the largest error in each band of W:
+below 1600, 1600 to 32767 and 32768 (one count) and above.
 
 ``jet_check.py`` finds the jets again by brute force. It adds 81 shifted copies of the towers for
 the window sums and 17 for the cross sums, compares each centre with its 80 neighbours part by part
@@ -510,8 +512,9 @@ Split, properties and far records
 * ``small_seed_centroid`` and ``small_small_seed_centroid`` hold one event in which a seed takes six
   counts, all from towers shared with larger seeds beside a saturated tower, at a weight of 9.2
   counts. The small build has the same towers 24 rings lower.
-* ``centroid_mix`` and ``small_centroid_mix`` put small seeds beside large ones, seeds of equal ET
-  and dense blocks of shared towers into 200 events each.
+* ``centroid_mix`` and ``small_centroid_mix`` put small seeds beside large ones and between two of
+  them, seeds of equal ET and dense blocks of shared towers into 200 events each. A small seed
+  between two large ones ranks third on most of its towers and weighs a fraction of a count.
 * These four set ``strict_centroids``.
 * ``ring_centroids`` and ``small_ring_centroids`` wrap clusters round the ring, weighted opposite
   the seed.
