@@ -13,7 +13,10 @@ proposal, which gave rows 31, 35 and 41 to 43, and the notes of the jet key and 
 were then reviewed on their own, which gave rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults
 found by top-level cases written from the specification. Rows 47 to 49 come from a review of the RTL
 against the coding rules. Rows 50 to 52 come from a review of the seed tie rule by raster order
-across the phi seam, made from the requirements and the architecture notes alone. Row 53 comes from
+across the phi seam, made from the requirements and the architecture notes alone. Rows 53 to 58 are RTL
+faults and sign-off gaps found in a review of the RTL and its checks. Rows 59 to 64 come from a
+review of the staged register port and the 15-bit centroid weights, made from the requirements and
+the architecture notes alone. Row 53 comes from
 a review of the output FIFO against the stream rule of the interface specification.
 
 .. list-table::
@@ -547,3 +550,109 @@ a review of the output FIFO against the stream rule of the interface specificati
        check that ``TVALID`` is never low with ``TREADY`` high inside a frame and exact beat cycles.
        The FIFO's assertions, and ``make formal-sort_out``, which proves ``TVALID`` high whenever
        the FIFO holds a beat.
+   * - 54
+     - A lock attempt fails at cycle 107 (lane 1 drops ``lane_valid_i`` inside its frame), and the
+       next attempt locks with its headers at 156 and lane 9 at 160. The failed attempt's window
+       opened one cycle later in the slot phase than the locking one, so the slot-check timer
+       loaded the old timer's next value and ran one cycle behind. The first slot after the lock
+       failed every lane (mask 0x3FF, no clusters or jets), counted a lane error on each and read
+       ``LANE_SKEW[9]`` as 3 instead of 4.
+     - high
+     - The slot-check timer also takes the new timer when a window opens in the cycle after a slot
+       boundary, whatever that boundary loaded. A failed window one cycle earlier was already
+       right, and the takeover and the deskew have no such race. Two assertions check that a
+       normal slot's period starts at T0-1 and that no window opens while a takeover is due.
+     - ``lock_retry``, ``lock_retry_partial``, ``lock_retry_crc`` and the seven ``small_lock_retry``
+       cases (``make test-top``), with a disabled lane, after a resync, after a reset and one
+       cycle earlier. The ``lock_fail`` cases of ``make test-unit-ingest``.
+   * - 55
+     - A write response waits and the master raises ``bready``. ``awready`` and ``wready`` rose in
+       the same cycle, and ``arready`` likewise with ``rready``, a combinational path from input
+       to output that the AXI protocol forbids.
+     - medium
+     - The port has a register stage. The readies are taken from flops, an access acts in the
+       cycle after it is accepted and its response comes one cycle later (interface
+       specification, AXI4-Lite rules).
+     - ``axi_port`` and ``small_axi_port`` (``make test-top``) with the monitor's checks that no
+       ready is high while a response of its side is valid or rises with ``bready`` or ``rready``
+       alone. The bready check of ``make test-unit-front`` and the assertions of the register
+       block.
+   * - 56
+     - The register write ran from the AXI pins through the address decode into the calibration
+       and mask shadow tables, with each bit of write data on about 700 flops in the large build.
+       ``make synth`` gave the pins no input delay and still missed by 263 ps there.
+     - medium
+     - The write leaves the register stage, so ``tbl_wr_*`` and every register write start at a
+       flop. The unit timing now uses the port delays of the layout SDC at both corners.
+     - ``make sta-ports`` on ``cct_csr_spy`` and ``cct_calib`` in both builds (README,
+       Synthesis).
+   * - 57
+     - Recovery and removal of the synchronized reset were false-pathed in the whole-design timing,
+       and the synchronizer and its tree were in no layout, so nothing timed the release at any
+       flop.
+     - medium
+     - The unit timing checks recovery and removal from ``rst_ni`` with the 500 ps and 125 ps port
+       budget and an ideal tree at both corners. The layout report gives them their own rows, and
+       the whole-design timing checks them from the synchronizer's last stage with the same
+       budget.
+     - ``make sta-ports`` on seven units in both builds. The whole-design check of ``make synth``
+       has not run yet (README, Synthesis).
+   * - 58
+     - A seed of ET 96 beside seeds of 8191, 2474, 121 and 71 got E = 6 and ``phi16`` 34 against a
+       float centroid of 35.31 sixteenths, 0.082 tower off, because every floored second-rank
+       weight lost up to 1/16 count with four fraction bits.
+     - medium
+     - The weights carry 15 fraction bits. The split's divider takes two radix-4 steps per stage and
+       keeps its eight stages. Clusters with a weight sum below 1600 units (about 0.05 count) are
+       the only ones without a bound (interface specification, Cluster properties).
+     - ``small_seed_centroid``, ``small_small_seed_centroid``, ``centroid_mix`` and
+       ``small_centroid_mix`` (``make test-top``) with a strict float check, and the float check
+       of ``make test-unit-cluster``.
+   * - 59
+     - The gate copy of the synchronized reset and the synchronizer's last stage both sampled the
+       first stage. After a metastable release the readies could open one cycle before the
+       register block left reset, and a write taken then got no response.
+     - medium
+     - The copy is removed. A flop cleared by the ordinary reset opens the readies at the first edge
+       after the release, so they are high from the second cycle after the internal reset ends.
+     - ``axi_port`` and ``small_axi_port``, ``registers`` and ``small_registers`` from start-up seed 3
+       (``make test``), and the monitor's check of the readies in the first cycles after a reset.
+   * - 60
+     - The exempt class of the centroid target was every cluster below one count of weight, but such
+       a cluster holds no whole tower and no pool, so its centroid lies in its seed's 5x5 window and
+       the weights move it by less than 50/W tower.
+     - medium
+     - The class is narrowed to weight sums below 1600 units, with both bounds in the specification.
+     - The strict centroid cases of row 58, which print the count and largest error per weight
+       band.
+   * - 61
+     - A table read's response is held for 20 cycles while a write to the same word acts. If the
+       table's read flop followed the address, ``rdata`` would change before the response was
+       taken.
+     - low
+     - No change. The table word is loaded only in the read's act cycle and holds until the next
+       read, and the architecture notes now say so.
+     - The register block's assertion that a held read response does not change, which runs in
+       every top-level case. No case writes the word of a held table read.
+   * - 62
+     - The notes did not give the outcome where a write and a read, a commit and a T0, or a snapshot
+       and a counter update meet around the new act cycle.
+     - low
+     - The interface specification places every such rule at the act cycle, and the architecture
+       notes name it.
+     - ``axi_port`` and ``small_axi_port``, which place accesses one cycle before, at and after a T0,
+       a commit and a snapshot at T0+89 to T0+91.
+   * - 63
+     - Table writes issued at full rate after a commit could join it before the copy at the next
+       event.
+     - low
+     - No change. Shadow writes and commits are refused while ``COMMIT_PENDING`` is set, and the
+       architecture notes now say so.
+     - ``commit_errors``, ``pending_pairs`` and ``small_pending_pairs`` (``make test-top``).
+   * - 64
+     - An access accepted in the cycle before ``rst_n`` falls has not acted yet, and the notes did not
+       say what becomes of it.
+     - low
+     - It is dropped with no effect and no response, as a response not yet taken is withdrawn
+       (interface specification, Reset).
+     - ``axi_port`` and ``small_axi_port``, with a write accepted just before a reset.
