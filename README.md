@@ -75,26 +75,30 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 ## Measured results
 
-Every figure comes from the make target beside it, run with seed 1 on this RTL. Targets are the
-requirements' figures. No release is marked (known issues). The `make test-top`, coverage, formal,
-mutant and CI time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and
-scripts of this commit.
+Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
+figures. No release is marked (known issues). The `make test-top`, coverage, formal, mutant and CI
+time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and scripts of this
+commit. The long runs (`make test-latency`, `make test-showers`, `make test-convergence`) were
+measured on earlier RTL, before the slot-check timer of the ingest, the skid
+path of the output FIFO, the register stage of the AXI4-Lite port and the 15-bit centroid weights,
+and have not run on this RTL. Rows from earlier RTL say so.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
 | latency | at most 640 cycles, no variation | L = 630 in both builds on every bit-exact frame of the 169 CI cases, variation 0. Of the 6,180 frames 6,108 are bit-exact, 65 are checked for order only where their cases plan output stalls, and 7 are cut by a reset on purpose | `make test-top` |
-| latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
-| latency, long run, small build | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, one frame every 90 cycles, every frame bit-exact, with 417 CRC errors, 409 drops inside a frame, 390 lanes at skew 16 and 500 commits under traffic | `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
-| throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
-| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles, every event converged | `make test-showers` |
+| latency, long run | 20,000 events of empty, dense, error and register-write traffic | Earlier RTL. L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
+| latency, long run, small build | 20,000 events of empty, dense, error and register-write traffic | Earlier RTL. L = 630 on all 20,000 frames, variation 0, one frame every 90 cycles, every frame bit-exact, with 417 CRC errors, 409 drops inside a frame, 390 lanes at skew 16 and 500 commits under traffic | `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
+| throughput | one event per 90 cycles | Earlier RTL. One frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
+| shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | Earlier RTL. 20,000 of 20,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles, every event converged | `make test-showers` |
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,108 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
-| convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence` |
-| convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
-| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of each 10,000 high-occupancy set, 0 of 20,000 shower and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
-| centroids | within 1/16 tower of a float model | 0 beyond 1/16 tower of 289,561 and 289,146 clusters of the two high-occupancy sets (largest 0.034 in each) and of 52,942 shower clusters (largest 0.033) | `make test-convergence` (both sets), `make test-showers` |
-| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 and 9,980 converged events of the two high-occupancy sets and on all 20,000 shower events | `make test-convergence` (both sets), `make test-showers` |
-| missing ET | magnitude within 2 LSB, angle within one table step | worst 0.502 counts and 0.585 angle units (one step is 14.2) over both high-occupancy sets, the showers and the mixed set, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
+| convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | Earlier RTL. 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence` |
+| convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | Earlier RTL. 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
+| far-tower energy | every far tower reaches its component's leading seed | Earlier RTL. far drop in 0 of each 10,000 high-occupancy set, 0 of 20,000 shower and 0 of 20,000 mixed events, every frame bit-exact | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
+| centroids | within 1/16 tower of a float model | 15-bit weights: 0 beyond 1/16 tower of the 4,729 and 4,485 clusters of `centroid_mix` and `small_centroid_mix` (largest 0.0312), checked strictly, with 22 and 27 exempt clusters of weight below 1600 units (all of weight 0), and the review event of `small_seed_centroid` within target in both builds | `make test-top` |
+| centroids, long runs | within 1/16 tower of a float model | Earlier RTL with four fraction bits: 0 beyond 1/16 tower of 289,561 and 289,146 clusters of the two high-occupancy sets (largest 0.034 in each) and of 52,942 shower clusters (largest 0.033) | `make test-convergence` (both sets), `make test-showers` |
+| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | Earlier RTL. 0 failures on the 9,987 and 9,980 converged events of the two high-occupancy sets and on all 20,000 shower events | `make test-convergence` (both sets), `make test-showers` |
+| missing ET | magnitude within 2 LSB, angle within one table step | Earlier RTL. worst 0.502 counts and 0.585 angle units (one step is 14.2) over both high-occupancy sets, the showers and the mixed set, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
 | coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (740 of 749), 98.7 % of branches (1,001 of 1,014), all 11 cover points, five exclusions with reasons | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
 | mutants | every row caught or proved equivalent, at most two waived | 91 rows, 87 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
@@ -174,8 +178,8 @@ register stage, which changed none of their sources.
 
 | unit | build | setup, slow / fast | hold, slow / fast | recovery, slow / fast | removal, slow / fast | worst setup path, slow corner |
 | --- | --- | --- | --- | --- | --- | --- |
-| `cct_csr_spy` | large | +120.4 / +1,111.4 ps | +67.2 / +30.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `frame_report_valid_i` to `u_regs.count_q[63]` |
-| `cct_csr_spy` | small | +115.0 / +1,111.0 ps | +67.2 / +30.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `frame_report_valid_i` to `u_regs.count_q[511]` |
+| `cct_csr_spy` | large | +137.3 / +1,118.9 ps | +67.2 / +30.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `frame_report_valid_i` to `u_regs.count_q[63]` |
+| `cct_csr_spy` | small | +138.3 / +1,120.1 ps | +67.2 / +30.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `frame_report_valid_i` to `u_regs.count_q[511]` |
 | `cct_calib` | large | +630.9 / +1,589.2 ps | +77.4 / +36.1 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `s1_row_q[378]` to `s2_product_q[695]` |
 | `cct_calib` | small | +644.0 / +1,601.6 ps | +76.8 / +35.8 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `s1_row_q[9]` to `s2_product_q[27]` |
 | `cct_queue_readout` | large | +1,212.2 / +1,362.6 ps | +82.8 / +38.9 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `start_i` to `read_copy_o[0]` |
@@ -194,10 +198,10 @@ The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` 
 
 | path | build | setup, slow / fast | hold, slow / fast | worst setup path, slow corner |
 | --- | --- | --- | --- | --- |
-| AXI4-Lite inputs of `cct_csr_spy` | large | +1,580.6 / +1,802.5 ps | +123.3 / +122.9 ps | `s_axil_araddr_i[12]` to `u_regs.rd_sel_q[0]` |
-| AXI4-Lite inputs of `cct_csr_spy` | small | +1,572.3 / +1,798.9 ps | +123.3 / +122.9 ps | `s_axil_araddr_i[10]` to `u_regs.rd_sel_q[7]` |
-| `tbl_wr_*` outputs of `cct_csr_spy` | large | +1,500.2 / +1,758.7 ps | +221.0 / +172.2 ps | `u_regs.wstrb_q[0]` to `tbl_wr_en_o` |
-| `tbl_wr_*` outputs of `cct_csr_spy` | small | +1,500.2 / +1,756.7 ps | +221.0 / +172.2 ps | `u_regs.wr_sel_q[9]` to `tbl_wr_en_o` |
+| AXI4-Lite inputs of `cct_csr_spy` | large | +1,571.9 / +1,800.5 ps | +123.3 / +122.9 ps | `s_axil_awaddr_i[11]` to `u_regs.wr_sel_q[6]` |
+| AXI4-Lite inputs of `cct_csr_spy` | small | +1,558.4 / +1,792.8 ps | +123.3 / +122.9 ps | `s_axil_awaddr_i[11]` to `u_regs.wr_sel_q[4]` |
+| `tbl_wr_*` outputs of `cct_csr_spy` | large | +1,448.4 / +1,737.7 ps | +221.0 / +172.2 ps | `u_regs.wr_sel_q[8]` to `tbl_wr_en_o` |
+| `tbl_wr_*` outputs of `cct_csr_spy` | small | +1,524.6 / +1,773.8 ps | +221.0 / +172.2 ps | `u_regs.wr_sel_q[8]` to `tbl_wr_en_o` |
 | `tbl_wr_*` inputs of `cct_calib` | large | +1,457.5 / +1,740.0 ps | +221.5 / +170.9 ps | `tbl_wr_addr_i[7]` to `cal_shadow_q[10245]` |
 | `tbl_wr_*` inputs of `cct_calib` | small | +1,460.1 / +1,740.3 ps | +185.7 / +153.6 ps | `tbl_wr_addr_i[8]` to `cal_shadow_q[1166]` |
 
@@ -206,15 +210,14 @@ The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` 
   path from a flop in one unit through an output and the next unit's input to a flop closes when
   the setup slack of the output and that of the input add up to at least 1,500 ps (the period
   less the two 500 ps budgets). The table writes from `cct_csr_spy` into `cct_calib` add up to
-  +2,957.7 ps in the large build and +2,960.3 ps in the small one at the slow corner, so they close
-  with about 1.46 ns to spare.
-- The writes now start at the register stage. The outputs of `cct_csr_spy` that still depend on an
-  input in the same cycle are `s_axil_wready_o` and `s_axil_awready_o`, which take `rst_gate_ni`
-  (+1,334.3 ps from that input), and `s_axil_rdata_o`, which takes a table word from
-  `tbl_rd_data_i`.
+  +2,905.9 ps in the large build and +2,984.7 ps in the small one at the slow corner, so they close
+  with over 1.4 ns to spare.
+- The writes start at the register stage, and the readies at flops. The only output of
+  `cct_csr_spy` that still depends on an input in the same cycle is `s_axil_rdata_o`, which takes
+  a table word from `tbl_rd_data_i` (+1,450.5 ps through the unit at the slow corner).
 - The worst path of `cct_csr_spy` is the frame counters, whose increment takes the whole
   cycle after the 500 ps budget of `frame_report_valid_i`. Across the boundary it closes only if
-  the output that drives it has at least 1,380 ps of setup slack in its own unit, which no target
+  the output that drives it has at least 1,363 ps of setup slack in its own unit, which no target
   checks.
 - `cct_ingest` and `cct_queue_readout` have paths straight from an input to an output
   (`commit_pending_i` to `t0_tag_o`, `start_i` to `read_copy_o`). Such a path spends the budgets
@@ -236,7 +239,7 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | unit | configuration | cells | core area | utilization | setup slack, slow / fast | hold slack, slow / fast | DRC | run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_queue_readout` | small build | 2,685 | 854 um<sup>2</sup> | 46 % | +1,153 / +1,339 ps | +14 / +43 ps | 0 | 13 min, 1.8 GB |
-| `cct_sort_out_fifo` | product size, 20 % utilization | 2,750 | 5,847 um<sup>2</sup> | 22 % | +1,224 / +1,372 ps | +17 / +12 ps | 0 | 50 min, 3.4 GB |
+| `cct_sort_out_fifo` | product size, 20 % utilization | 2,891 | 5,980 um<sup>2</sup> | 22 % | +1,182 / +1,350 ps | +42 / +28 ps | 0 | 71 min, 3.1 GB |
 | `cct_seed` | small build | 11,912 | 3,770 um<sup>2</sup> | 43 % | +1,352 / +1,685 ps | +38 / +45 ps | 0 | 85 min, 4.7 GB |
 | `cct_sweep` | small build, pass 2 | 21,355 | 7,484 um<sup>2</sup> | 43 % | +1,228 / +1,633 ps | +46 / +18 ps | 0 | 196 min, 10.6 GB |
 | `cct_split` | 4 eta, 1 lane | 25,589 | 9,905 um<sup>2</sup> | 43 % | +895 / +1,497 ps | +51 / +20 ps | 0 | 114 min, 9.3 GB |
@@ -248,13 +251,13 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_queue_engine` | small build | 34,978 | 11,271 um<sup>2</sup> | 41 % | +620 / +1,330 ps | +56 / +26 ps | 0 | 37 min, 10.7 GB |
 | `cct_props_far` | 8 eta, 2 lanes, 8 labels | 35,372 | 11,397 um<sup>2</sup> | 43 % | +743 / +1,622 ps | +53 / +25 ps | 0 | 40 min, 11.2 GB |
 | `cct_calib` | 4 eta, 1 lane | 38,164 | 11,403 um<sup>2</sup> | 44 % | +574 / +1,495 ps | +75 / +29 ps | 0 | 37 min, 11.5 GB |
+| `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 40,043 | 11,810 um<sup>2</sup> | 44 % | +827 / +1,466 ps | +68 / +31 ps | 0 | 170 min, 11.9 GB |
 | `cct_jet` | 4 eta, 1 lane | 40,090 | 14,216 um<sup>2</sup> | 42 % | +863 / +1,593 ps | +79 / +35 ps | 0 | 46 min, 12.7 GB |
 | `cct_props_seeds` | small build | fails in clock tree synthesis, hold repair stops at its buffer limit with -165 ps left | | | | | | |
 | `cct_queue_frame` | 4 eta, 1 lane, 2 copies, 1 engine | not run, floorplan only | | | | | | |
 | `cct_csr_spy` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_props_final` | small build, 1 lane, 16 labels | not run, floorplan only | | | | | | |
 | `cct_sort_out` | small build, 8 clusters | fails in clock tree synthesis, hold repair stops at its buffer limit with -144 ps left | | | | | | |
-| `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | stopped by the kernel for memory in detailed routing at 12.3 GB, beside other runs | | | | | | |
 
 - `cct_sweep` is pass 2 (`Forward 0 BreakRow 30 NextBreak 66`). The config gives a 5 um macro
   halo, because the RAM tiles have their pins on one long side and 2 um leaves no placement rows
@@ -283,14 +286,16 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   summary now gives them per corner in columns of their own, from the asynchronous path group, and
   fails when either section is missing. The rows above were measured before those columns, when
   the setup and hold columns took the worst path of every path group, the asynchronous one
-  included. Each routed row's recovery and removal slack is therefore at least its setup and hold
-  figure, but neither was reported on its own.
+  included. Each such row's recovery and removal slack is therefore at least its setup and hold
+  figure, but neither was reported on its own. The report was run again on the routed
+  `cct_sort_out_fifo` (on the RTL with the skid fix) and `cct_sort_out_bitonic`, whose rows were
+  measured on this RTL: recovery +2,003 / +2,019 ps and removal +46 / +67 ps (fifo), recovery
+  +1,963 / +2,008 ps and removal +124 / +94 ps (bitonic), slow / fast.
 - Hold repair also delays the reset to meet removal, because the port's 125 ps is counted from
   the ideal clock edge while the flops see the clock tree's latency. The new report, run on the
   global route of a `make pnr-unit UNIT=cct_sort_out_bitonic` run with estimated parasitics, shows
   a chain of hold buffers between `rst_ni` and the reset pins. In the whole design the
-  synchronizer sees the same clock latency, so that delay would not be needed there. The routed
-  database of that run was not ready in time, so no row has recovery and removal columns yet.
+  synchronizer sees the same clock latency, so that delay would not be needed there.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
 `PNR_UNIT_GB` (13 GB) a unit and from the core count, and the lanes share the cores. A lane takes
@@ -325,23 +330,31 @@ register port staged, and no gate-level check has run on that RTL.
 
 - No release is marked, because the layouts and the gate-level checks are not complete, the large
   build has not met the period in a whole-design synthesis and convergence misses its target.
-- Six units have no passing layout. `cct_props_seeds` and `cct_sort_out` stop in clock tree
+- Five units have no passing layout. `cct_props_seeds` and `cct_sort_out` stop in clock tree
   synthesis, where hold repair on the write data of their 32x46 register-file tiles (worst
   -346 ps in `cct_props_seeds` before repair) reaches the flow's buffer limit. The cause in the RTL
-  is not yet found. `cct_sort_out_bitonic` was stopped by the kernel for memory in detailed
-  routing at 12.3 GB, beside `.ci/run` and another layout.
-  `cct_queue_frame`, `cct_csr_spy` and `cct_props_final` have not been run, because a unit takes
-  about 40 minutes and up to 12.7 GB on four cores and only two fit the memory at a time. The layouts ran
-  on the RTL before the gate copy of the synchronized reset and the staged register port, which
-  change none of the laid-out units.
+  is not yet found. `cct_queue_frame`, `cct_csr_spy` and `cct_props_final` have not been run,
+  because a unit takes about 40 minutes to three hours and up to 12.7 GB, and only one such run
+  fits the memory beside other work.
+- Four laid-out units changed after their layout: `cct_split`, `cct_props_gather` and
+  `cct_props_far` carry wider centroid weights, and `cct_ingest` takes the new slot-check timer.
+  Their rows are from the earlier RTL. `cct_split` meets 2.5 ns in `make synth-unit` on the new
+  RTL, and the others have not been timed on it.
 - `make gate` has not been run on this RTL as one target. The whole-netlist checks
   (`make gate-small`, `make gate-top`) need the machine's memory to themselves and did not run
   beside this RTL's whole-design synthesis, and `make gate-top-units` has not finished on this RTL
   (Gate level).
-- The large build missed 2.5 ns by 263 ps in `make synth-large`, on register writes whose path
-  passed a gate with the unbuffered synchronized reset on its other input (Synthesis). The gate
-  now takes a copy of the synchronizer's last stage, but neither build has been synthesized since,
-  so the miss is not known to be closed. The small build met the period.
+- Neither build has been synthesized whole since the register port was staged and the centroid
+  weights widened, so the whole-design figures in Synthesis are from older RTL and the
+  whole-design recovery and removal check has not run. The large build missed 2.5 ns by 263 ps
+  there, on register writes that now start at the register stage. `make sta-ports` meets the
+  layout SDC at both corners on `cct_csr_spy` and `cct_calib` of both builds, and
+  `make synth-unit` meets 2.5 ns on `cct_split` and `cct_props_final`, but `cct_props_gather`, whose
+  weight sums grew, has not been synthesized since.
+- The unit timing leaves three things unchecked: the removal margin (69 ps at the slow corner)
+  against clock skew, which the ideal clocks leave out, the frame counter path of `cct_csr_spy`
+  across its boundary, and the paths straight from an input to an output in `cct_ingest` and
+  `cct_queue_readout` (Synthesis).
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
@@ -357,8 +370,9 @@ register port staged, and no gate-level check has run on that RTL.
   across the seam gives other seeds than the same pattern rotated in phi, because no local tie
   rule can tell such a plateau from one that closes round phi (architecture notes, Seed tie rule).
   The component-level remedy described there is not built.
-- Clusters with E from 0 to 5 can miss the 1/16-tower centroid target (the tie sets show this),
-  because the shares carry four fraction bits.
+- Clusters with a weight sum below 1600 units (about 0.05 count) can miss the 1/16-tower centroid
+  target, because their centroid rests on fractions of a count and no fixed-point weight bounds it
+  (interface specification, Cluster properties). The centroid checks count them apart.
 - Many case builders were laid out for the former register port, which took an access on each
   side in every cycle. The expansion moves an access that the response before it still blocks to
   the first free cycle and lists the moves in `summary.txt` (verification notes, Top-level
