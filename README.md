@@ -69,6 +69,7 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make test-convergence` | the high-occupancy set of 10,000 events (the second set with `HOLDOUT=1`), with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner, RAMs as flops |
+| `make sta-ports UNIT=<module> SIZE=large\|small` | Yosys and OpenSTA on one unit at a build's size with the port delays of the layout SDC, setup, hold, recovery and removal at the slow and fast corners |
 | `make pnr` | the stock OpenROAD flow on each unit in `PNR_UNITS` to a routed layout at 2.5 ns, timed at the slow and fast corners |
 | `make pnr-unit UNIT=<module>` | the same on one unit |
 | `make gate` | gate-level reset checks in Icarus and the case `small_registers` in Verilator, on unit netlists and on the whole small-build netlist of `make synth-small` |
