@@ -174,8 +174,8 @@ and the net behind it is ideal on the reset tree model. The target fails on a ne
 missing report section or an unparsed line. `PORTS` adds rows for the paths from or to the named
 ports. `cct_queue_engine` takes `SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"`, as
 in `make synth-unit`. Each unit below ran alone in 1 to 10 minutes, with OpenSTA under 2 GB.
-The large builds of `cct_queue_readout`, `cct_seed`, `cct_sums` and `cct_ingest` ran before the
-register stage, which changed none of their sources.
+The large builds of `cct_queue_readout`, `cct_seed` and `cct_sums` ran before the register stage,
+which changed none of their sources.
 
 | unit | build | setup, slow / fast | hold, slow / fast | recovery, slow / fast | removal, slow / fast | worst setup path, slow corner |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -189,8 +189,8 @@ register stage, which changed none of their sources.
 | `cct_seed` | small | +1,447.4 / +1,735.0 ps | +79.5 / +37.4 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `in_row_i[353]` to `s1_seed[9]` |
 | `cct_sums` | large | +286.5 / +1,444.4 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `g_tree[2].phi_q[3]` to `part_sin_high_q[30]` |
 | `cct_sums` | small | +319.5 / +1,459.4 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `g_tree[1].phi_q[5]` to `part_cos_low_q[31]` |
-| `cct_ingest` | large | +582.4 / +1,062.5 ps | +75.1 / +34.9 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[100]` |
-| `cct_ingest` | small | +514.3 / +1,030.4 ps | +75.1 / +35.0 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[103]` |
+| `cct_ingest` | large | +565.5 / +1,057.2 ps | +74.9 / +34.9 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[102]` |
+| `cct_ingest` | small | +620.9 / +1,078.6 ps | +75.1 / +35.0 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[101]` |
 | `cct_queue_engine` | large | +621.2 / +1,341.3 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.wr_ptr_q[7]` |
 | `cct_queue_engine` | small | +618.1 / +1,335.4 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.g_bank[4].words_q[73]` |
 
