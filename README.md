@@ -86,12 +86,12 @@ and have not run on this RTL. Rows from earlier RTL say so.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640 cycles, no variation | L = 630 in both builds on every bit-exact frame of the 169 CI cases, variation 0. Of the 6,180 frames 6,108 are bit-exact, 65 are checked for order only where their cases plan output stalls, and 7 are cut by a reset on purpose | `make test-top` |
+| latency | at most 640 cycles, no variation | L = 630 in both builds on every bit-exact frame of the 200 CI cases, variation 0. Of the 7,037 frames 6,900 are bit-exact, 130 are checked for order only where their cases plan output stalls, and 7 are cut by a reset on purpose | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | Earlier RTL. L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with CRC errors, drops inside a frame, lanes at skew 16 and commits under traffic | `make test-latency` |
 | latency, long run, small build | 20,000 events of empty, dense, error and register-write traffic | Earlier RTL. L = 630 on all 20,000 frames, variation 0, one frame every 90 cycles, every frame bit-exact, with 417 CRC errors, 409 drops inside a frame, 390 lanes at skew 16 and 500 commits under traffic | `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | throughput | one event per 90 cycles | Earlier RTL. One frame every 90 cycles over 20,000 consecutive frames, none lost or duplicated | `make test-latency` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | Earlier RTL. 20,000 of 20,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,108 exact frames of the CI cases, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,900 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | Earlier RTL. 99.87 % (9,987 of 10,000), not met, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence` |
 | convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | Earlier RTL. 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
@@ -100,10 +100,10 @@ and have not run on this RTL. Rows from earlier RTL say so.
 | centroids, long runs | within 1/16 tower of a float model | Earlier RTL with four fraction bits: 0 beyond 1/16 tower of 289,561 and 289,146 clusters of the two high-occupancy sets (largest 0.034 in each) and of 52,942 shower clusters (largest 0.033) | `make test-convergence` (both sets), `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | Earlier RTL. 0 failures on the 9,987 and 9,980 converged events of the two high-occupancy sets and on all 20,000 shower events | `make test-convergence` (both sets), `make test-showers` |
 | missing ET | magnitude within 2 LSB, angle within one table step | Earlier RTL. worst 0.502 counts and 0.585 angle units (one step is 14.2) over both high-occupancy sets, the showers and the mixed set, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence` (both sets), `make test-showers`, `make test-latency` |
-| coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (740 of 749), 98.7 % of branches (1,001 of 1,014), all 11 cover points, five exclusions with reasons | `make coverage` |
+| coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (745 of 754), 98.7 % of branches (999 of 1,012), all 11 cover points, five exclusions with reasons | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
-| mutants | every row caught or proved equivalent, at most two waived | 91 rows, 87 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
-| CI time | half an hour | 842 s of wall time and 2,860 s of processor time on eight cores, beside one layout on four of them, every target passing. Wall and processor time per target: lint 17 and 34 s, elab 83 and 109 s, test 307 and 1,102 s, formal 80 and 215 s, coverage 5 and 3 s, mutants 350 and 1,397 s. On two cores that is about 24 minutes of processor time | `.ci/run` |
+| mutants | every row caught or proved equivalent, at most two waived | 92 rows, 88 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
+| CI time | half an hour | 1,806 s of wall time and 7,735 s of processor time on eight cores, beside one layout on four of them and unit timing runs, every target passing. Wall and processor time per target: lint 47 and 90 s, elab 223 and 290 s, test 697 and 3,318 s, formal 157 and 545 s, coverage 12 and 12 s, mutants 670 and 3,480 s. Not met (known issues) | `.ci/run` |
 
 ## Synthesis
 
@@ -359,9 +359,12 @@ register port staged, and no gate-level check has run on that RTL.
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
-- CI has not been run on two cores. Half the processor time of the last `.ci/run` is 1,430 s,
-  under the half-hour aim, but a two-core machine that is also slower per core can pass it. The
-  mutant copies (1,397 s) and the tests (1,102 s) take most of it.
+- CI misses its half-hour aim. The last `.ci/run` took 1,806 s of wall time on eight cores and
+  7,735 s of processor time, about 64 minutes on two cores, against 842 s and 2,860 s for the run
+  before it on a machine with the same kind of load beside it (one layout on four cores). The tests
+  (3,318 s) and the mutant copies (3,480 s) take most of it. Thirteen cases came back into CI and
+  31 were added, which does not explain a threefold rise, and the cause has not been looked into.
+  CI has not been run on two cores.
 - `queue_copies_large` has taken up to 467 s of its 600 s limit on two loaded cores (78 s in the
   last CI run), so a heavily loaded machine can time it out.
 - Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
