@@ -18,6 +18,7 @@ from .path_cases import PATH_CASES, PATH_GENERATORS
 from .port_cases import PORT_CASES
 from .stall_cases import STALL_CASES
 from .axi_port_cases import AXI_PORT_CASES
+from .port_meet_cases import PORT_MEET_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1297,6 +1298,7 @@ CASES = {
     **LOCK_RETRY_CASES,
     **STALL_CASES,
     **AXI_PORT_CASES,
+    **PORT_MEET_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
