@@ -51,6 +51,93 @@ def stream_stalls_case(sc, count):
     sc.finish(t0s[-1])
 
 
+def stall_beats_case(sc, count):
+    """A one-cycle stall at each beat of a frame, one frame a slot, then TREADY toggling over a
+    frame from low and from high."""
+    latency = sc.build.latency
+    positions = sc.options.get("positions", list(range(FRAME_BEATS)))
+    needed = len(positions) + 3
+    if count < needed:
+        raise ValueError(f"the stall beat case needs at least {needed} slots")
+    t0s = clean_slots(sc, count, 2400)
+    for number, beat in enumerate(positions):
+        sc.records.append(Backpressure(t0s[number] + latency + beat, 1))
+    for number, first in enumerate((0, 1)):
+        release = t0s[len(positions) + number] + latency
+        for offset in range(first, 2 * FRAME_BEATS, 2):
+            sc.records.append(Backpressure(release + offset, 1))
+    sc.finish(t0s[-1])
+
+
+# Stall from T0+L of the first of four frames (cycles), then a stall after the third release
+# (start from that release, cycles), and what the fourth release finds. Each chain starts on an
+# empty FIFO. A first stall of 140 ends exactly 40 ready cycles before the third release, so the
+# first frame's last beat leaves in the cycle before it and the second frame's first beat in
+# it, and the second stall leaves exactly 40 ready cycles before the fourth release.
+THRESHOLD_CHAINS = [
+    (140, (10, 50)),  # 40 beats free at the fourth release, kept
+    (140, (10, 51)),  # 39 free, dropped
+    (140, (10, 49)),  # 41 free, kept
+    (139, (10, 50)),  # 41 free at the third release and at the fourth
+    (141, (10, 50)),  # 39 free at the third release, dropped
+]
+
+# A stall of 60 cycles holds the first frame until the second is released, then single stalls
+# round the boundary between them (offsets from the first frame's T0+L)
+BOUNDARY_STALLS = [[99], [100], [98, 100]]
+
+
+def stall_chains_case(sc, count):
+    """Frames queued back to back: single stalls at the boundary between two frames, TREADY
+    toggling or ragged across it, and releases one cycle either side of the drop rule's threshold after a
+    boundary that falls in a release cycle."""
+    latency = sc.build.latency
+    needed = 4 * len(THRESHOLD_CHAINS) + 2 * len(BOUNDARY_STALLS) + 9
+    if count < needed:
+        raise ValueError(f"the stall chain case needs at least {needed} slots")
+    t0s = clean_slots(sc, count, 2700)
+    slot = 1
+
+    # BOUNDARY STALLS
+    for offsets in BOUNDARY_STALLS:
+        release = t0s[slot] + latency
+        sc.records.append(Backpressure(release, 60))
+        for offset in offsets:
+            sc.records.append(Backpressure(release + offset, 1))
+        slot += 2
+
+    # TOGGLING ACROSS TWO FRAMES
+    # The second release finds exactly 40 beats free, and the third finds the first frame gone
+    # with its successor's first beat leaving in the release cycle
+    release = t0s[slot] + latency
+    sc.records.append(Backpressure(release, 100))
+    for offset in range(101, 101 + 4 * FRAME_BEATS, 2):
+        sc.records.append(Backpressure(release + offset, 1))
+    slot += 4
+
+    # RAGGED STALLS
+    # Two frames queued, then stalls of one to three cycles between runs of one or two ready
+    # cycles over both frames
+    release = t0s[slot] + latency
+    sc.records.append(Backpressure(release, 60))
+    cycle = release + 61
+    while cycle < release + 200:
+        length = int(sc.rng.integers(1, 4))
+        sc.records.append(Backpressure(cycle, length))
+        cycle += length + int(sc.rng.integers(1, 3))
+    slot += 3
+
+    # DROP THRESHOLD
+    for first, (offset, length) in THRESHOLD_CHAINS:
+        release = t0s[slot] + latency
+        sc.records.append(Backpressure(release, first))
+        sc.records.append(Backpressure(release + 2 * SLOT_CYCLES + offset, length))
+        slot += 4
+    sc.finish(t0s[-1])
+
+
 STALL_CASES = {
     "stream_stalls": stream_stalls_case,
+    "stall_beats": stall_beats_case,
+    "stall_chains": stall_chains_case,
 }
