@@ -1,12 +1,13 @@
 from . import registers as reg
 from .build import FRAME_WORDS, SLOT_CYCLES, WINDOW_CYCLES
-from .link import MODE_CRC, MODE_GAP, MODE_SILENT
+from .link import MODE_BCID, MODE_CRC, MODE_GAP, MODE_SILENT
 from .stimulus import LaneMod, Reset
 
 FAILED_H = 67  # first header after reset and the quiet cycles
 LOCK_H = 156  # one cycle earlier in the slot phase than FAILED_H
 GAP_WORD = 40
 LATE_SKEW = 4
+WRONG_SKEW = 2  # the lane with another crossing ID in a failed attempt
 AGAIN_FAILED_H = 440  # the same after an earlier lock
 AGAIN_LOCK_H = 529
 
@@ -22,20 +23,29 @@ def read_lanes(sc, at):
         sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k + 4)
 
 
-def failed_attempt(sc, h, bcid, senders, gap_lane):
-    """Frames at h on the sending lanes, with a gap on gap_lane. The attempt fails at the gap,
-    or at the end of the window when a lane stays silent."""
+def failed_attempt(sc, h, bcid, senders, gap_lane, failure="gap"):
+    """Frames at h on the sending lanes, with a fault on gap_lane: a gap, a bad CRC or another
+    crossing ID two cycles late. The attempt fails at that fault, or at the end of the window
+    when a lane stays silent."""
     nl = sc.build.num_lanes
+    faults = {
+        "gap": (LaneMod(gap_lane, 0, MODE_GAP, GAP_WORD), h + GAP_WORD),
+        "crc": (LaneMod(gap_lane, 0, MODE_CRC, 0x4000), h + FRAME_WORDS - 1),
+        "crossing": (LaneMod(gap_lane, WRONG_SKEW, MODE_BCID, 0x1), h + WRONG_SKEW),
+    }
+    if failure not in faults:
+        raise ValueError(f"unknown failure {failure}")
+    fault, fails = faults[failure]
     mods = []
     for k in range(nl):
         if k not in senders:
             mods.append(LaneMod(k, 0, MODE_SILENT, 0))
         elif k == gap_lane:
-            mods.append(LaneMod(k, 0, MODE_GAP, GAP_WORD))
+            mods.append(fault)
     sc.frame(h, bcid, mods=mods)
     if len(senders) < nl:
-        return h + WINDOW_CYCLES - 1
-    return h + GAP_WORD
+        return min(fails, h + WINDOW_CYCLES - 1)
+    return fails
 
 
 def locked_run(sc, lock_h, first_h, count, bcid, skews, steps, first_crc=()):
@@ -66,8 +76,8 @@ def lock_retry_case(sc, count):
     Options: senders (lanes that send in the failed attempt, default all), gap_lane (1),
     late_lane (the last lane), disabled (lanes cleared in LANE_ENABLE before the attempts, sent
     two cycles late), first_crc (lanes with a bad CRC in the first slot), earlier (the failed
-    window one cycle earlier in the phase instead) and before ("resync" or "reset" of an earlier
-    lock ahead of the attempts)."""
+    window one cycle earlier in the phase instead), before ("resync" or "reset" of an earlier
+    lock ahead of the attempts) and failure ("gap", "crc" or "crossing" on gap_lane)."""
     nl = sc.build.num_lanes
     options = sc.options
     if count < 4:
@@ -97,6 +107,8 @@ def lock_retry_case(sc, count):
         skews[k] = 2
     last_resync = None
     before = options.get("before")
+    if options.get("earlier", False):
+        lock_h += 2
 
     if before in ("resync", "reset"):
         # An earlier lock with lane 1 three cycles late, so that its skew must change at the new
@@ -104,7 +116,7 @@ def lock_retry_case(sc, count):
         old_t0s = locked_run(sc, FAILED_H, FAILED_H + SLOT_CYCLES, 3, 3000, {1: 3}, 1)
         sc.attempts.append((FAILED_H, True))
         sc.locks.append(FAILED_H)
-        failed_h, lock_h = AGAIN_FAILED_H, AGAIN_LOCK_H
+        failed_h, lock_h = AGAIN_FAILED_H, lock_h - LOCK_H + AGAIN_LOCK_H
         if before == "resync":
             for t0 in old_t0s:
                 sc.intended[t0] = failing
@@ -123,12 +135,11 @@ def lock_retry_case(sc, count):
         read_lanes(sc, old_t0s[-1] + SLOT_CYCLES + 1)
     elif before is not None:
         raise ValueError(f"unknown option before {before}")
-    if options.get("earlier", False):
-        lock_h += 2
     if (failed_h - lock_h) % SLOT_CYCLES != (SLOT_CYCLES - 1 if options.get("earlier") else 1):
         raise ValueError("the failed window must open one cycle off the phase of the lock")
 
-    failed = failed_attempt(sc, failed_h, bcid, senders, gap_lane)
+    failed = failed_attempt(sc, failed_h, bcid, senders, gap_lane,
+                            options.get("failure", "gap"))
     sc.attempts.append((failed_h, False))
     read_lanes(sc, failed + 5)
 
