@@ -633,7 +633,8 @@ a review of the output FIFO against the stream rule of the interface specificati
      - No change. The table word is loaded only in the read's act cycle and holds until the next
        read, and the architecture notes now say so.
      - The register block's assertion that a held read response does not change, which runs in
-       every top-level case. No case writes the word of a held table read.
+       every top-level case. ``port_meets`` and ``small_port_meets`` (``make test-top``) hold a
+       table read for 150 cycles while its word is written, committed and copied.
    * - 62
      - The notes did not give the outcome where a write and a read, a commit and a T0, or a snapshot
        and a counter update meet around the new act cycle.

@@ -86,7 +86,9 @@ test.
 
 The line's cycle is the act cycle of the access. Its later channel is accepted in the cycle before,
 and the response is due in the cycle after. A positive ``lead`` presents ``AWVALID`` that many
-cycles before ``WVALID`` and a negative one ``WVALID`` first. ``stall`` holds ``BREADY`` or
+cycles before ``WVALID`` and a negative one ``WVALID`` first. ``lead`` and ``early`` are at most 64
+cycles, the testbench's lookahead, so a split write whose channels come further apart cannot be
+driven. ``stall`` holds ``BREADY`` or
 ``RREADY`` low that many cycles after the response rises. An access on one side can therefore act
 at the earliest three cycles plus the stall after the one before. ``early`` presents the access,
 or the earlier channel of a split write, that many cycles before it is accepted, while the previous
@@ -372,11 +374,21 @@ cycle, because such a move can take an access off the edge it was placed on, whi
 builders with a plan check notice.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
-small build and the others on the large build. These 15 are outside CI: ``showers_20k``,
+small build and the others on the large build. These 23 are outside CI: ``showers_20k``,
 ``latency_20k``, ``small_latency_20k``, ``occupancy_10k``, ``occupancy_holdout_10k``,
 ``seed_soak``, ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
-``small_density_soak``, ``lane_soak``, ``small_lane_soak``, ``small_axi_soak`` and
-``small_fifo_soak``. The other cases are in CI.
+``small_density_soak``, ``lane_soak``, ``small_lane_soak``, ``small_axi_soak``,
+``small_fifo_soak``, ``small_stall_beats``, ``small_lock_retry_crossing``,
+``small_lock_retry_same_phase``, ``small_lock_retry_shift_later``,
+``small_lock_retry_shift_earlier``, ``small_lock_retry_old_boundary``,
+``small_lock_retry_old_next`` and ``lock_retry_reset_crossing``. The other cases are in CI.
+
+The last eight pass and stay out of CI for its time. The port, reset, stall and lock retry cases
+written with them that are in CI take 26 s of processor time together (``dv/tb/run_top.sh`` on
+the instrumented builds with two workers), against an allowance of about 30 s.
+``small_stall_beats`` repeats at the top level the single stalls of the ``sort_out`` unit bench,
+and the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
+``small_lock_retry_resync_crc`` by one or two cycles of window phase or by the kind of fault.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
@@ -609,6 +621,16 @@ Lanes, lock and resync
   must return to 0. ``small_lock_retry_earlier`` opens the failed window one cycle earlier in the
   phase instead. ``lock_retry_crc`` and ``small_lock_retry_crc`` fail lanes of the first slot by
   CRC, which the mask and counters must show for those lanes only.
+* The ``failure`` option fails the attempt by a bad CRC (at the trailer) or by a crossing ID that
+  differs on a lane two cycles late, and ``shift`` and ``failed_h`` place the two windows.
+  ``small_lock_retry_same_phase`` opens both windows at one phase, ``small_lock_retry_shift_later``
+  and ``small_lock_retry_shift_earlier`` two cycles apart, ``small_lock_retry_crossing`` one cycle
+  later with the crossing fault and ``small_lock_retry_resync_crc`` one cycle later after a resync
+  with the CRC fault and a bad CRC in the first slot. ``lock_retry_reset_crossing`` fails by
+  crossing ID after a reset with bad CRCs on two lanes of the first slot. In a resync search
+  ``small_lock_retry_old_t0``, ``small_lock_retry_old_boundary`` and
+  ``small_lock_retry_old_next`` open the failed window at an old slot's T0, at its T0 - 1 and at
+  T0 + 1, so that one of the two windows opens at an old slot boundary or the cycle after it.
 * ``late_lock`` and ``small_late_lock`` lock 4 cycles late with the skew-0 lane disabled, then
   resync.
 * ``lanes_off`` and ``small_lanes_off`` drive ``LANE_ENABLE`` 0, one enabled lane and slots with no
@@ -693,6 +715,22 @@ Registers, commits and reset
 * ``reset_cut_write`` and ``small_reset_cut_write`` reset after one write channel, with accesses
   right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
+* ``port_meets`` and ``small_port_meets`` write and read in one act cycle one table entry, an entry
+  and its neighbour, a mask word, ``SPY_MATCH``, ``LANE_ENABLE`` at a T0 and a setting whose
+  write and read were both presented while the responses before them waited. A commit follows a
+  table write at the earliest cycle and comes in the cycle before a T0, with the next shadow
+  writes at the earliest cycle and after the latest end of the copy. Snapshots act in the cycle
+  of a release that meets a lane-error count and in the cycle after, with a counter read acting
+  beside the first. A table read is held for 150 cycles across a write to its word, a commit and
+  the copy, a split write takes W 64 cycles before AW across a T0, and a setting read and a commit
+  response are held for 240 cycles across the commit's T0 and copy.
+* ``small_reset_edges`` resets for one, two and five cycles with a response due in the cycle
+  ``rst_n`` falls, a read response held into it and a write accepted whole or by one channel
+  before it, and pulses ``rst_n`` again after one cycle high, in the cycle after the internal
+  reset and in the cycle the readies would open. After each reset a write is raised in the last
+  cycle of the internal reset (whole, W first or AW first) and a read in the cycle after it, and
+  reads show what the reset restored. One reset in traffic cuts a frame, and the last one ends
+  with a header in the last cycle of the internal reset.
 * ``small_reset_drop`` resets after a drop, after which the next frame has no header bit 43.
 * ``reset_mid_frame`` and ``small_reset_mid_frame`` reset while a frame is 20 beats out with the
   next one queued, inside a lane frame and a spy capture, with a write and a read response held.
@@ -726,6 +764,13 @@ Output FIFO and spy
   frame, where one more cycle of drain would drop it.
 * ``flag_drops`` and ``small_flag_drops`` drop flagged frames three in a row with snapshots, and
   ``small_fifo_soak`` holds ``TREADY`` low in random bursts of 1 to 250 cycles.
+* ``small_stall_beats`` stalls one cycle at each of the 40 beats, one frame a slot, and toggles
+  ``TREADY`` over a frame from low and from high.
+* ``small_stall_chains`` queues two frames and stalls one cycle round the boundary between them,
+  toggles ``TREADY`` and stalls for one to three cycles at random across such a boundary, and
+  runs chains of four frames in which the first frame's last beat leaves in the cycle before a
+  release. The fourth release then finds 39, 40 and 41 beats free, and a third release 39 and 41.
+  Snapshots in the cycle of a drop and in the cycle after it read ``CNT_DROPPED``.
 * ``spy`` and ``small_spy`` capture the next event and a crossing ID with lane faults, read out
   under random ``TREADY``, refuse commands and reset in a readout.
 * ``spy_corners`` and ``small_spy_corners`` arm before the lock, read at capture edges, strobe
@@ -823,13 +868,14 @@ counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, `
                               ``jets_counter``, ``flag_drops``
 ``STATUS``                    ``status``, ``ctrl_bits``, ``verdict_access``
 AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port``,
-                              ``held_responses``, ``read_before_write``
+                              ``held_responses``, ``read_before_write``, ``port_meets``
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
-                              ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``
+                              ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,
+                              ``small_reset_edges``
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
                               ``release_held``, ``small_fifo_edges``, ``flag_drops``,
-                              ``stream_stalls``
+                              ``stream_stalls``, ``small_stall_chains``
 spy commands and readout      ``spy``, ``spy_disarm_bits``, ``small_spy_readout``,
                               ``small_spy_disarm``, ``small_cycle_edges``, ``small_spy_queue``
 calibration and pile-up       ``calibration_limits``, ``pileup_edges``, ``small_settings_limits``,

@@ -4,12 +4,10 @@ from .link import MODE_BCID, MODE_CRC, MODE_GAP, MODE_SILENT
 from .stimulus import LaneMod, Reset
 
 FAILED_H = 67  # first header after reset and the quiet cycles
-LOCK_H = 156  # one cycle earlier in the slot phase than FAILED_H
 GAP_WORD = 40
 LATE_SKEW = 4
 WRONG_SKEW = 2  # the lane with another crossing ID in a failed attempt
 AGAIN_FAILED_H = 440  # the same after an earlier lock
-AGAIN_LOCK_H = 529
 
 
 def read_lanes(sc, at):
@@ -76,8 +74,10 @@ def lock_retry_case(sc, count):
     Options: senders (lanes that send in the failed attempt, default all), gap_lane (1),
     late_lane (the last lane), disabled (lanes cleared in LANE_ENABLE before the attempts, sent
     two cycles late), first_crc (lanes with a bad CRC in the first slot), earlier (the failed
-    window one cycle earlier in the phase instead), before ("resync" or "reset" of an earlier
-    lock ahead of the attempts) and failure ("gap", "crc" or "crossing" on gap_lane)."""
+    window one cycle earlier in the phase instead), shift (cycles from the failed window's phase
+    to the lock's, -1 by default and 1 with earlier), failed_h (its header cycle), before
+    ("resync" or "reset" of an earlier lock ahead of the attempts) and failure ("gap", "crc" or
+    "crossing" on gap_lane)."""
     nl = sc.build.num_lanes
     options = sc.options
     if count < 4:
@@ -98,7 +98,7 @@ def lock_retry_case(sc, count):
     sc.commit()
     if disabled:
         sc.write(reg.ADDR_LANE_ENABLE, enable)
-    failed_h, lock_h = FAILED_H, LOCK_H
+    failed_h = FAILED_H
     sc.attempts = []
     sc.locks = []
     skews = {k: 0 for k in range(nl)}
@@ -107,8 +107,11 @@ def lock_retry_case(sc, count):
         skews[k] = 2
     last_resync = None
     before = options.get("before")
-    if options.get("earlier", False):
-        lock_h += 2
+    shift = options.get("shift", 1 if options.get("earlier", False) else -1)
+
+    def place_lock():
+        return options.get("failed_h", failed_h), \
+            options.get("failed_h", failed_h) + SLOT_CYCLES + shift
 
     if before in ("resync", "reset"):
         # An earlier lock with lane 1 three cycles late, so that its skew must change at the new
@@ -116,7 +119,8 @@ def lock_retry_case(sc, count):
         old_t0s = locked_run(sc, FAILED_H, FAILED_H + SLOT_CYCLES, 3, 3000, {1: 3}, 1)
         sc.attempts.append((FAILED_H, True))
         sc.locks.append(FAILED_H)
-        failed_h, lock_h = AGAIN_FAILED_H, lock_h - LOCK_H + AGAIN_LOCK_H
+        failed_h = AGAIN_FAILED_H
+        failed_h, lock_h = place_lock()
         if before == "resync":
             for t0 in old_t0s:
                 sc.intended[t0] = failing
@@ -135,8 +139,8 @@ def lock_retry_case(sc, count):
         read_lanes(sc, old_t0s[-1] + SLOT_CYCLES + 1)
     elif before is not None:
         raise ValueError(f"unknown option before {before}")
-    if (failed_h - lock_h) % SLOT_CYCLES != (SLOT_CYCLES - 1 if options.get("earlier") else 1):
-        raise ValueError("the failed window must open one cycle off the phase of the lock")
+    else:
+        failed_h, lock_h = place_lock()
 
     failed = failed_attempt(sc, failed_h, bcid, senders, gap_lane,
                             options.get("failure", "gap"))

@@ -214,6 +214,16 @@ def reset_edges_case(sc, count):
     sc.records.append(Reset(low, 2))
     after_reset(low, 2, 0x0222, lead=-1)
 
+    # RST_N FALLING AGAIN
+    # After one cycle high, in the last cycle of the first internal reset, in the cycle after it
+    # where the readies are still low, and in the cycle they would first be high. The readies
+    # open only after the second internal reset.
+    for length, gap, value in ((1, 2, 0x0666), (1, 3, 0x0777), (2, 5, 0x0888)):
+        low = max(sc.write_free, sc.read_free) + 6
+        sc.records.append(Reset(low, length))
+        sc.records.append(Reset(low + gap, 1))
+        after_reset(low + gap, 1, value)
+
     first_h = sc.setup(sc.options)
     bcid = 600
     hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 8)]

@@ -1,3 +1,4 @@
+from . import registers as reg
 from .build import FRAME_BEATS, SLOT_CYCLES
 from .slots import clean_slots
 from .stimulus import Backpressure
@@ -128,10 +129,18 @@ def stall_chains_case(sc, count):
     slot += 3
 
     # DROP THRESHOLD
-    for first, (offset, length) in THRESHOLD_CHAINS:
+    # A snapshot in the cycle of the second chain's drop leaves it out of CNT_DROPPED, and one in
+    # the cycle after the last chain's drop takes it
+    snapshots = {1: 3 * SLOT_CYCLES, 4: 2 * SLOT_CYCLES + 1}
+    for number, (first, (offset, length)) in enumerate(THRESHOLD_CHAINS):
         release = t0s[slot] + latency
         sc.records.append(Backpressure(release, first))
         sc.records.append(Backpressure(release + 2 * SLOT_CYCLES + offset, length))
+        if number in snapshots:
+            cycle = sc.snapshot(at=release + snapshots[number])
+            sc.read(reg.COUNTER_ADDR["dropped"], at=cycle)
+            sc.read(reg.COUNTER_ADDR["dropped"], at=cycle + 3)
+            sc.read(reg.COUNTER_ADDR["events"], at=cycle + 6)
         slot += 4
     sc.finish(t0s[-1])
 
