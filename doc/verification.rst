@@ -384,7 +384,7 @@ small build and the others on the large build. These 23 are outside CI: ``shower
 ``small_lock_retry_old_next`` and ``lock_retry_reset_crossing``. The other cases are in CI.
 
 The last eight pass and stay out of CI for its time. The port, reset, stall and lock retry cases
-written with them that are in CI take 26 s of processor time together (``dv/tb/run_top.sh`` on
+written with them that are in CI take 28 s of processor time together (``dv/tb/run_top.sh`` on
 the instrumented builds with two workers), against an allowance of about 30 s.
 ``small_stall_beats`` repeats at the top level the single stalls of the ``sort_out`` unit bench,
 and the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
@@ -770,7 +770,10 @@ Output FIFO and spy
   toggles ``TREADY`` and stalls for one to three cycles at random across such a boundary, and
   runs chains of four frames in which the first frame's last beat leaves in the cycle before a
   release. The fourth release then finds 39, 40 and 41 beats free, and a third release 39 and 41.
-  Snapshots in the cycle of a drop and in the cycle after it read ``CNT_DROPPED``.
+  With 40 free the second stall starts in the third release cycle, one beat after it, or ends
+  one or two cycles before the fourth release, so that the second frame's last beat, or a stall,
+  falls in the cycle before it or also in it. Snapshots in the cycle of a drop and in the cycle
+  after it read ``CNT_DROPPED``.
 * ``spy`` and ``small_spy`` capture the next event and a crossing ID with lane faults, read out
   under random ``TREADY``, refuse commands and reset in a readout.
 * ``spy_corners`` and ``small_spy_corners`` arm before the lock, read at capture edges, strobe

@@ -81,6 +81,11 @@ THRESHOLD_CHAINS = [
     (140, (10, 49)),  # 41 free, kept
     (139, (10, 50)),  # 41 free at the third release and at the fourth
     (141, (10, 50)),  # 39 free at the third release, dropped
+    (140, (0, 50)),  # 40 free at the fourth release, the second stall from the third release
+    (140, (1, 50)),  # the same after one beat of the second frame
+    (140, (39, 50)),  # the same with the last beat in the cycle before the fourth release
+    (140, (40, 50)),  # the same with TREADY low in the cycle before the fourth release
+    (140, (40, 51)),  # and also in the fourth release cycle
 ]
 
 # A stall of 60 cycles holds the first frame until the second is released, then single stalls
