@@ -770,9 +770,9 @@ Output FIFO and spy
   toggles ``TREADY`` and stalls for one to three cycles at random across such a boundary, and
   runs chains of four frames in which the first frame's last beat leaves in the cycle before a
   release. The fourth release then finds 39, 40 and 41 beats free, and a third release 39 and 41.
-  With 40 free the second stall starts in the third release cycle, one beat after it, or ends
-  one or two cycles before the fourth release, so that the second frame's last beat, or a stall,
-  falls in the cycle before it or also in it. Snapshots in the cycle of a drop and in the cycle
+  With 40 free the second stall also starts in the third release cycle or one beat after it, and
+  the cycle before the fourth release carries the second frame's last beat, a stall, or a stall
+  that goes on through the release. Snapshots in the cycle of a drop and in the cycle
   after it read ``CNT_DROPPED``.
 * ``spy`` and ``small_spy`` capture the next event and a crossing ID with lane faults, read out
   under random ``TREADY``, refuse commands and reset in a readout.
