@@ -104,6 +104,9 @@ cycle after it, and it must then wait for the readies. Two write responses are s
   line's cycle. Without a lead the write is accepted whole in the cycle before the line's cycle,
   and ``rst_n`` falls in the line's cycle, so the write never acts.
 
+A read whose response is ``c`` is cut in the same way as a write without a lead. It is accepted
+in the cycle before the line's cycle, ``rst_n`` falls in the line's cycle, and its data is ``x``.
+
 ``rst_n`` falls at time 0, before the first edge, for the asynchronous reset to act, and a response
 still waiting for its ``READY`` in reset is withdrawn. ``expect.txt`` starts with ``L latency`` and
 gives each frame as ``F t0 exact [cut]`` and its 40 beats, ``cut`` being the beats sent before a
@@ -121,8 +124,9 @@ A failed check prints one message and ``TEST FAILED`` and ends the run with ``$f
 check             fails when
 ================  ==================================================================================
 AXI acceptance    a ready is low in the cycle its channel is due or high earlier while a response
-                  waits, a write is not accepted in the cycle before its act cycle, or a write that
-                  a reset cuts sees the wrong ready levels or is still open at its cycle
+                  waits, a write is not accepted in the cycle before its act cycle, a write that a
+                  reset cuts sees the wrong ready levels or is still open at its cycle, or a read
+                  that a reset cuts is still open at its cycle
 AXI response      a response does not rise in the cycle after the act cycle, drops or changes
                   before its ``READY``, differs in ``BRESP``, ``RRESP`` or the compared ``RDATA``
                   bits, or comes without an access
@@ -725,8 +729,8 @@ Registers, commits and reset
   the copy, a split write takes W 64 cycles before AW across a T0, and a setting read and a commit
   response are held for 240 cycles across the commit's T0 and copy.
 * ``small_reset_edges`` resets for one, two and five cycles with a response due in the cycle
-  ``rst_n`` falls, a read response held into it and a write accepted whole or by one channel
-  before it, and pulses ``rst_n`` again after one cycle high, in the cycle after the internal
+  ``rst_n`` falls, a read response held into it, a write accepted whole or by one channel before
+  it and a write and a read accepted together in the cycle before it, and pulses ``rst_n`` again after one cycle high, in the cycle after the internal
   reset and in the cycle the readies would open. After each reset a write is raised in the last
   cycle of the internal reset (whole, W first or AW first) and a read in the cycle after it, and
   reads show what the reset restored. One reset in traffic cuts a frame, and the last one ends

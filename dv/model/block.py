@@ -230,7 +230,7 @@ class BlockModel:
                 self.held_in_reset.update(tail)
             accepted = accept
             taken = r.cycle + 1 + r.stall
-            if kind is Write and r.resp == CUT:
+            if r.resp == CUT:
                 self.plan_cut(r, lead, first, opened)
                 taken = None
                 continue
@@ -241,7 +241,7 @@ class BlockModel:
 
     def plan_cut(self, r, lead, first, opened):
         if r.stall or r.early:
-            raise ValueError(f"write cut at {r.cycle} has a stall or is held")
+            raise ValueError(f"access cut at {r.cycle} has a stall or is held")
         if lead:
             # Only the earlier channel is presented, and a reset must come before the other
             if self.in_reset[opened] or not any(self.in_reset[opened + 1:r.cycle + 1]):
@@ -249,7 +249,7 @@ class BlockModel:
                                  " after it")
         elif self.in_reset[opened] or not self.in_reset[r.cycle]:
             # Accepted whole, and rst_n is low in its act cycle
-            raise ValueError(f"write cut at {r.cycle} needs acceptance before a reset that"
+            raise ValueError(f"access cut at {r.cycle} needs acceptance before a reset that"
                              " starts in its act cycle")
         self.presented.update(range(first, opened + 1))
 

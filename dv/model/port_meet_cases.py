@@ -1,7 +1,7 @@
 from . import registers as reg
 from .build import RESET_SYNC_CYCLES, SLOT_CYCLES
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_MATCH, ADDR_SPY_STATUS, READ_IN, READ_OUT
-from .stimulus import CUT, PAIRED, LaneMod, Read, Reset, Write
+from .stimulus import CUT, PAIRED, UNCHECKED, LaneMod, Read, Reset, Write
 
 MODE_CRC = 1
 SEED_HIGH = 8000  # no seed in the showers, so the frame shows which set an event used
@@ -220,6 +220,10 @@ def reset_edges_case(sc, count):
     # open only after the second internal reset.
     for length, gap, value in ((1, 2, 0x0666), (1, 3, 0x0777), (2, 5, 0x0888)):
         low = max(sc.write_free, sc.read_free) + 6
+        if gap == 2:
+            # A write and a read accepted together in the cycle before rst_n falls never act
+            sc.records.append(Write(low, addr["nbr_thr"], 0x0013, 0xF, CUT))
+            sc.records.append(Read(low, addr["seed_thr"], UNCHECKED, CUT))
         sc.records.append(Reset(low, length))
         sc.records.append(Reset(low + gap, 1))
         after_reset(low + gap, 1, value)

@@ -6,7 +6,7 @@ from .build import BUILDS, FRAME_BEATS, NUM_PHI
 
 UNCHECKED = "x"
 PAIRED = "p"  # SLVERR exactly when the STATUS read of the same cycle shows COMMIT_PENDING
-CUT = "c"  # the channel due at the write's cycle never comes, and a reset ends the write first
+CUT = "c"  # a reset ends the access before it acts
 
 
 @dataclass
@@ -58,7 +58,7 @@ class Read:
     cycle: int
     addr: int
     data: object = None  # int or UNCHECKED
-    resp: int = None
+    resp: object = None  # int or CUT
     stall: int = 0  # cycles RREADY stays low after RVALID
     early: int = 0
 
@@ -238,7 +238,8 @@ def _stim_line(fields, records, slot, build):
     elif kind == "R":
         data = _data_value(fields[3])
         timing = [int(v) for v in fields[5:7]]
-        records.append(Read(int(fields[1]), int(fields[2], 16), data, int(fields[4]), *timing))
+        resp = CUT if fields[4] == CUT else int(fields[4])
+        records.append(Read(int(fields[1]), int(fields[2], 16), data, resp, *timing))
     elif kind == "B":
         records.append(Backpressure(int(fields[1]), int(fields[2])))
     elif kind == "Y":

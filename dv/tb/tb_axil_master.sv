@@ -63,6 +63,7 @@ module tb_axil_master
   longint paired_accepted = 0;
   longint cut_writes = 0;
   longint dropped_writes = 0;
+  longint dropped_reads = 0;
   bit status_pending[longint];  // COMMIT_PENDING returned by the STATUS read of each cycle
 
   // LOADING
@@ -97,12 +98,16 @@ module tb_axil_master
                      line: line});
   endfunction
 
+  // A cut read is accepted in the cycle before its act cycle, and rst_n is low in its act cycle
   function automatic void add_read(input longint at, input logic [15:0] addr,
                                    input logic [31:0] data, input logic [31:0] check_mask,
-                                   input logic [1:0] resp, input longint stall, input longint early,
-                                   input int line);
+                                   input logic [1:0] resp, input bit cut, input longint stall,
+                                   input longint early, input int line);
     longint done;
     if (stall < 0 || early < 0) fail($sformatf("stim line %0d: negative stall or wait", line));
+    if (cut && (stall != 0 || early != 0)) begin
+      fail($sformatf("stim line %0d: a cut read has a stall or a wait", line));
+    end
     if (reads.size() > 0) begin
       done = reads[$].at + 1 + reads[$].stall;
       if (at - 1 <= done || at - 1 - early < reads[$].at) begin
@@ -112,7 +117,7 @@ module tb_axil_master
     reads.push_back('{at: at, aw_at: at - 1, w_at: at - 1, aw_from: at - 1 - early,
                     w_from: at - 1 - early, stall: stall, early: early, is_write: 1'b0,
                     addr: addr, data: data, strb: 4'h0, check_mask: check_mask, resp: resp,
-                    paired: 1'b0, cut: 1'b0, line: line});
+                    paired: 1'b0, cut: cut, line: line});
   endfunction
 
   // REPORTING
@@ -285,13 +290,19 @@ module tb_axil_master
         if (write_waiting[i].cut) dropped_writes++;
         else withdrawn++;
       end
-      withdrawn += longint'(read_waiting.size());
+      foreach (read_waiting[i]) begin
+        if (read_waiting[i].cut) dropped_reads++;
+        else withdrawn++;
+      end
       write_waiting.delete();
       read_waiting.delete();
     end else begin
       if (write_waiting.size() > 0 && write_waiting[0].cut && cycle >= write_waiting[0].at) begin
         fail({describe(write_waiting[0]), $sformatf(" was not cut by a reset at cycle %0d", cycle)
              });
+      end
+      if (read_waiting.size() > 0 && read_waiting[0].cut && cycle >= read_waiting[0].at) begin
+        fail({describe(read_waiting[0]), $sformatf(" was not cut by a reset at cycle %0d", cycle)});
       end
       if (check_enable) begin
         check_read_response();
@@ -379,6 +390,8 @@ module tb_axil_master
       $display("AXI4-Lite: %0d writes cut by reset after one channel", cut_writes);
     if (dropped_writes > 0)
       $display("AXI4-Lite: %0d writes dropped by a reset before their act cycle", dropped_writes);
+    if (dropped_reads > 0)
+      $display("AXI4-Lite: %0d reads dropped by a reset before their act cycle", dropped_reads);
     if (paired_refused + paired_accepted > 0) begin
       $display("AXI4-Lite: %0d writes paired with a STATUS read, %0d refused and %0d accepted",
                paired_refused + paired_accepted, paired_refused, paired_accepted);

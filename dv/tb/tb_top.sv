@@ -378,7 +378,8 @@ module tb_top;
         end
         "R": begin
           if (!(tokens.size() inside {5, 6, 7})) bad_line();
-          value = dec_field(4);
+          cut   = tokens[4] == "c";
+          value = cut ? 0 : dec_field(4);
           if (value < 0 || value > 3) bad_line();
           address = 16'(hex_field(2, 16));
           mask = 32'hFFFFFFFF;
@@ -394,7 +395,8 @@ module tb_top;
           stall = (tokens.size() >= 6) ? dec_field(5) : 0;
           early = (tokens.size() == 7) ? dec_field(6) : 0;
           if (stall < 0 || early < 0 || early > MaxLead) bad_line();
-          u_axil.add_read(record_key, address, data, mask, 2'(value), stall, early, stim_line);
+          u_axil.add_read(record_key, address, data, mask, 2'(value), cut, stall, early,
+                          stim_line);
           accept(read_line());
         end
         "B": begin
