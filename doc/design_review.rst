@@ -656,4 +656,6 @@ a review of the output FIFO against the stream rule of the interface specificati
      - low
      - It is dropped with no effect and no response, as a response not yet taken is withdrawn
        (interface specification, Reset).
-     - ``axi_port`` and ``small_axi_port``, with a write accepted just before a reset.
+     - ``axi_port`` and ``small_axi_port``, with a write accepted just before a reset, and
+       ``small_reset_edges`` (``make test-top``), with a write and a read accepted together just
+       before one.

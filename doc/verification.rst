@@ -226,7 +226,7 @@ fails the expansion. An example is a spy command or reset that may meet the end 
   new verdict), and ``COMMIT_PENDING`` while it may be clearing.
 * The first spy word may come one to four cycles after its command.
 * A deposit after the first lock, an access presented or acting during reset (other than one
-  raised in its last cycle and held until the readies open, or a ``c`` write) and a frame left in
+  raised in its last cycle and held until the readies open, or a ``c`` access) and a frame left in
   the output FIFO at ``E`` are refused as well.
 
 Independent checks
