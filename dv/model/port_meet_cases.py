@@ -1,7 +1,7 @@
 from . import registers as reg
 from .build import RESET_SYNC_CYCLES, SLOT_CYCLES
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_MATCH, ADDR_SPY_STATUS, READ_IN, READ_OUT
-from .stimulus import CUT, PAIRED, UNCHECKED, LaneMod, Read, Reset, Write
+from .stimulus import CUT, PAIRED, UNCHECKED, Backpressure, LaneMod, Read, Reset, Write
 
 MODE_CRC = 1
 SEED_HIGH = 8000  # no seed in the showers, so the frame shows which set an event used
@@ -237,10 +237,12 @@ def reset_edges_case(sc, count):
         bcid = sc.next_bcid(bcid)
 
     # RESET IN TRAFFIC
-    # rst_n falls while frame 0 is on the stream, one write channel has been taken and a read
-    # response waits. A commit in the first cycle after the readies open acts at once.
+    # rst_n falls while frame 0 is held on the stream by TREADY low, one write channel has been
+    # taken and a read response waits. A commit in the first cycle after the readies open acts
+    # at once.
     release = hcycles[1] + 1 + sc.build.latency
     low = release + 20
+    sc.records.append(Backpressure(low - 3, 6))
     sc.records.append(Write(low + 1, addr["ht_thr"], 0x0333, 0xF, CUT, lead=2))
     sc.read(reg.ADDR_STATUS, at=low - 3, stall=6)
     sc.records.append(Reset(low, 5))

@@ -150,7 +150,29 @@ def stall_chains_case(sc, count):
     sc.finish(t0s[-1])
 
 
+def stall_tails_case(sc, count):
+    """Releases that find one to five beats of the frame before still in the FIFO, with TREADY
+    then high, toggling from the release cycle, or low in the release cycle only."""
+    latency = sc.build.latency
+    plans = [(left, pattern) for left in range(1, 6) for pattern in ("high", "toggle", "low")]
+    needed = 2 * len(plans) + 3
+    if count < needed:
+        raise ValueError(f"the stall tail case needs at least {needed} slots")
+    t0s = clean_slots(sc, count, 2900)
+    for number, (left, pattern) in enumerate(plans):
+        release = t0s[1 + 2 * number] + latency
+        sc.records.append(Backpressure(release, SLOT_CYCLES - FRAME_BEATS + left))
+        following = release + SLOT_CYCLES
+        if pattern == "toggle":
+            for offset in range(0, 2 * FRAME_BEATS, 2):
+                sc.records.append(Backpressure(following + offset, 1))
+        elif pattern == "low":
+            sc.records.append(Backpressure(following, 1))
+    sc.finish(t0s[-1])
+
+
 STALL_CASES = {
+    "stall_tails": stall_tails_case,
     "stream_stalls": stream_stalls_case,
     "stall_beats": stall_beats_case,
     "stall_chains": stall_chains_case,
