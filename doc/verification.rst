@@ -378,21 +378,22 @@ cycle, because such a move can take an access off the edge it was placed on, whi
 builders with a plan check notice.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
-small build and the others on the large build. These 24 are outside CI: ``showers_20k``,
+small build and the others on the large build. These 26 are outside CI: ``showers_20k``,
 ``latency_20k``, ``small_latency_20k``, ``occupancy_10k``, ``occupancy_holdout_10k``,
 ``seed_soak``, ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
 ``small_density_soak``, ``lane_soak``, ``small_lane_soak``, ``small_axi_soak``,
 ``small_fifo_soak``, ``small_stall_beats``, ``small_stall_tails``,
 ``small_lock_retry_crossing``, ``small_lock_retry_same_phase``, ``small_lock_retry_shift_later``,
 ``small_lock_retry_shift_earlier``, ``small_lock_retry_old_boundary``,
-``small_lock_retry_old_next`` and ``lock_retry_reset_crossing``. The other cases are in CI.
+``small_lock_retry_old_next``, ``lock_retry_reset_crossing``, ``reset_edges`` and
+``stall_chains``. The other cases are in CI.
 
-The last nine pass and stay out of CI for its time. The port, reset, stall and lock retry cases
+The last 11 pass and stay out of CI for its time. The port, reset, stall and lock retry cases
 written with them that are in CI take 28 s of processor time together (``dv/tb/run_top.sh`` on
 the instrumented builds with two workers), against an allowance of about 30 s.
 ``small_stall_beats`` repeats at the top level the single stalls of the ``sort_out`` unit bench,
-``small_stall_tails`` varies the releases behind a frame that ``small_stall_chains`` makes, and
-the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
+``small_stall_tails`` varies the releases behind a frame that ``small_stall_chains`` makes,
+``reset_edges`` and ``stall_chains`` are the large-build twins of cases in CI, and the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
 ``small_lock_retry_resync_crc`` by one or two cycles of window phase or by the kind of fault.
 
 Physics traffic
@@ -729,14 +730,14 @@ Registers, commits and reset
   beside the first. A table read is held for 150 cycles across a write to its word, a commit and
   the copy, a split write takes W 64 cycles before AW across a T0, and a setting read and a commit
   response are held for 240 cycles across the commit's T0 and copy.
-* ``small_reset_edges`` resets for one, two and five cycles with a response due in the cycle
-  ``rst_n`` falls, a read response held into it, a write accepted whole or by one channel before
-  it, and a write and a read accepted together in the cycle before it. It pulses ``rst_n`` again
-  after one cycle high, in the cycle after the internal reset and in the cycle the readies would
-  open. After each reset a write is raised in the last cycle of the internal reset (whole, W
-  first or AW first) and a read in the cycle after it, and reads show what the reset restored.
-  One reset in traffic cuts a frame that ``TREADY`` holds, and the last one ends with a header in
-  the last cycle of the internal reset.
+* ``reset_edges`` and ``small_reset_edges`` reset for one, two and five cycles with a response due
+  in the cycle ``rst_n`` falls, a read response held into it, a write accepted whole or by one
+  channel before it, and a write and a read accepted together in the cycle before it. They pulse
+  ``rst_n`` again after one cycle high, in the cycle after the internal reset and in the cycle the
+  readies would open. After each reset a write is raised in the last cycle of the internal reset
+  (whole, W first or AW first) and a read in the cycle after it, and reads show what the reset
+  restored. One reset in traffic cuts a frame that ``TREADY`` holds, and the last one ends with a
+  header in the last cycle of the internal reset.
 * ``small_reset_drop`` resets after a drop, after which the next frame has no header bit 43.
 * ``reset_mid_frame`` and ``small_reset_mid_frame`` reset while a frame is 20 beats out with the
   next one queued, inside a lane frame and a spy capture, with a write and a read response held.
@@ -772,14 +773,14 @@ Output FIFO and spy
   ``small_fifo_soak`` holds ``TREADY`` low in random bursts of 1 to 250 cycles.
 * ``small_stall_beats`` stalls one cycle at each of the 40 beats, one frame a slot, and toggles
   ``TREADY`` over a frame from low and from high.
-* ``small_stall_chains`` queues two frames and stalls one cycle round the boundary between them,
-  toggles ``TREADY`` and stalls for one to three cycles at random across such a boundary, and
-  runs chains of four frames in which the first frame's last beat leaves in the cycle before a
-  release. The fourth release then finds 39, 40 and 41 beats free, and a third release 39 and 41.
-  With 40 free the second stall also starts in the third release cycle or one beat after it, and
-  the cycle before the fourth release carries the second frame's last beat, a stall, or a stall
-  that goes on through the release. Snapshots in the cycle of a drop and in the cycle after it
-  read ``CNT_DROPPED``.
+* ``stall_chains`` and ``small_stall_chains`` queue two frames and stall one cycle round the
+  boundary between them, toggle ``TREADY`` and stall for one to three cycles at random across such a
+  boundary, and run chains of four frames in which the first frame's last beat leaves in the cycle
+  before a release. The fourth release then finds 39, 40 and 41 beats free, and a third release 39
+  and 41. With 40 free the second stall also starts in the third release cycle or one beat after it,
+  and the cycle before the fourth release carries the second frame's last beat, a stall, or a stall
+  that goes on through the release. Snapshots in the cycle of a drop and in the cycle after it read
+  ``CNT_DROPPED``.
 * ``small_stall_tails`` releases frames that find one to five beats of the frame before still in
   the FIFO, with ``TREADY`` then high, toggling from the release cycle or low in it only.
 * ``spy`` and ``small_spy`` capture the next event and a crossing ID with lane faults, read out
@@ -883,10 +884,10 @@ AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,
-                              ``small_reset_edges``
+                              ``reset_edges``
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
                               ``release_held``, ``small_fifo_edges``, ``flag_drops``,
-                              ``stream_stalls``, ``small_stall_chains``
+                              ``stream_stalls``, ``stall_chains``
 spy commands and readout      ``spy``, ``spy_disarm_bits``, ``small_spy_readout``,
                               ``small_spy_disarm``, ``small_cycle_edges``, ``small_spy_queue``
 calibration and pile-up       ``calibration_limits``, ``pileup_edges``, ``small_settings_limits``,
