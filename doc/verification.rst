@@ -389,8 +389,9 @@ small build and the others on the large build. These 26 are outside CI: ``shower
 ``stall_chains``. The other cases are in CI.
 
 The last 11 pass and stay out of CI for its time. The port, reset, stall and lock retry cases
-written with them that are in CI take 28 s of processor time together (``dv/tb/run_top.sh`` on
-the instrumented builds with two workers), against an allowance of about 30 s.
+written with them that are in CI took 28 s and 22 s of processor time together in two runs of
+``dv/tb/run_top.sh`` on the instrumented builds with two workers, against an allowance of about
+30 s.
 ``small_stall_beats`` repeats at the top level the single stalls of the ``sort_out`` unit bench,
 ``small_stall_tails`` varies the releases behind a frame that ``small_stall_chains`` makes,
 ``reset_edges`` and ``stall_chains`` are the large-build twins of cases in CI, and the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
