@@ -723,14 +723,14 @@ Registers, commits and reset
   right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
 * ``port_meets`` and ``small_port_meets`` write and read in one act cycle one table entry, an entry
-  and its neighbour, a mask word, ``SPY_MATCH``, ``LANE_ENABLE`` at a T0 and a setting whose
-  write and read were both presented while the responses before them waited. A commit follows a
-  table write at the earliest cycle and comes in the cycle before a T0, with the next shadow
-  writes at the earliest cycle and after the latest end of the copy. Snapshots act in the cycle
-  of a release that meets a lane-error count and in the cycle after, with a counter read acting
-  beside the first. A table read is held for 150 cycles across a write to its word, a commit and
-  the copy, a split write takes W 64 cycles before AW across a T0, and a setting read and a commit
-  response are held for 240 cycles across the commit's T0 and copy.
+  and its neighbour, a mask word, ``SPY_MATCH``, ``LANE_ENABLE`` at a T0 and a setting whose write
+  and read were both presented while the responses before them waited. A commit follows a table
+  write at the earliest cycle and comes in the cycle before a T0, with the next shadow writes at the
+  earliest cycle and after the latest end of the copy. Snapshots act in the cycle of a release that
+  meets a lane-error count, with a counter read beside it, three cycles later, and in the cycle
+  after another release. A table read is held for 150 cycles across a write to its word, a commit
+  and the copy, a split write takes W 64 cycles before AW across a T0, and a setting read and a
+  commit response are held for 240 cycles across the commit's T0 and copy.
 * ``reset_edges`` and ``small_reset_edges`` reset for one, two and five cycles with a response due
   in the cycle ``rst_n`` falls, a read response held into it, a write accepted whole or by one
   channel before it, and a write and a read accepted together in the cycle before it. They pulse

@@ -129,7 +129,8 @@ def port_meets_case(sc, count):
     # SNAPSHOTS IN THE CYCLE A COUNTER STEPS
     # The release of frame 0 meets T0+90 of slot 6, whose lane 2 fails. A snapshot in that
     # cycle leaves both counts out, and a counter read acting with it returns the snapshot
-    # before. One cycle later the next snapshot takes them.
+    # before. The snapshot at the next write cycle takes them, and one in the cycle after the
+    # release of frame 8 takes that release.
     release = t0s[0] + latency
     if release != t0s[6] + SLOT_CYCLES:
         raise ValueError("the release of frame 0 must meet T0+90 of slot 6")
@@ -160,6 +161,11 @@ def port_meets_case(sc, count):
     sc.read(addr["pu_cut"], at=held + 9 + LONG_HOLD + SLOT_CYCLES)
     sc.commit(at=c + 6 + LONG_HOLD)
     sc.records[-1].stall = SLOT_CYCLES
+
+    release = t0s[8] + latency
+    sc.snapshot(at=release + 1)
+    sc.read(reg.COUNTER_ADDR["events"], at=release + 1)
+    sc.read(reg.COUNTER_ADDR["events"], at=release + 4)
 
     sc.finish(t0s[-1])
     sc.settle_accesses()
