@@ -1,6 +1,6 @@
 from . import registers as reg
 from .build import RESET_SYNC_CYCLES, SLOT_CYCLES
-from .spy import ADDR_SPY_CTRL, ADDR_SPY_MATCH, ADDR_SPY_STATUS, READ_IN, READ_OUT
+from .spy import ADDR_SPY_CTRL, ADDR_SPY_MATCH, ADDR_SPY_STATUS, READ_OUT
 from .stimulus import CUT, PAIRED, UNCHECKED, Backpressure, LaneMod, Read, Reset, Write
 
 MODE_CRC = 1
