@@ -915,8 +915,9 @@ Output frame
 
 Each slot produces one frame of 40 beats of 128 bits. Its first beat is valid L cycles
 after the slot's T0 when ``out_tready_i`` has been high, and the beats follow in consecutive
-cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39. Between two frames the
-stream may be idle for one cycle while ``out_tready_i`` is high.
+cycles while ``out_tready_i`` stays high. ``out_tlast_o`` marks beat 39. ``out_tvalid_o`` is high
+in every cycle in which the output FIFO (Backpressure) holds a beat, so a frame held behind
+another offers its first beat in the cycle after the last beat of the other is transferred.
 
 .. list-table::
    :header-rows: 1
