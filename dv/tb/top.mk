@@ -65,7 +65,14 @@ FAR_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	  END {exit !found}' $(TB_CASES)/$(1)/summary.txt \
 	|| { echo "$(1): no far-drop count from this expansion in $(TB_CASES)/$(1)"; false; }
 
-.PHONY: tb-build test-model test-top test-startup test-latency test-showers test-convergence
+# Every case outside CI except the long runs of their own targets, run for each release
+TOP_LONG_CASES := latency_20k small_latency_20k showers_20k occupancy_10k occupancy_holdout_10k
+TOP_RELEASE_CASES := $(filter-out $(TOP_LONG_CASES),$(shell python3 -c 'import glob, json; \
+	print(" ".join(p.split("/")[-1][:-5] for p in sorted(glob.glob("dv/tests/cases/*.json")) \
+	if json.load(open(p)).get("ci") is False))'))
+
+.PHONY: tb-build test-model test-top test-startup test-latency test-showers test-convergence \
+	test-release
 
 $(TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
 	rm -f $@
@@ -105,6 +112,10 @@ test-convergence: tb-build
 	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call FAR_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call CONVERGENCE_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; exit $$status
+
+test-release: tb-build
+	@test -n "$(TOP_RELEASE_CASES)" || { echo "test-release: no case outside CI found" >&2; exit 1; }
+	$(TB_RUN) test-release $(TOP_RELEASE_CASES)
 
 # COVERAGE BUILDS
 # Line, branch and cover-point counters, in folders of their own so that the long runs above keep
