@@ -386,7 +386,9 @@ small build and the others on the large build. These 26 are outside CI: ``shower
 ``small_lock_retry_crossing``, ``small_lock_retry_same_phase``, ``small_lock_retry_shift_later``,
 ``small_lock_retry_shift_earlier``, ``small_lock_retry_old_boundary``,
 ``small_lock_retry_old_next``, ``lock_retry_reset_crossing``, ``reset_edges`` and
-``stall_chains``. The other cases are in CI.
+``stall_chains``. The other cases are in CI. The first five have targets of their own (Long
+runs), and ``make test-release`` runs the other 21 on the builds of ``make tb-build`` for every
+release.
 
 The last 11 pass and stay out of CI for its time. The port, reset, stall and lock retry cases
 written with them that are in CI took 28 s and 22 s of processor time together in two runs of
@@ -1234,6 +1236,8 @@ target                runs, and passes when
 ``test-showers``      ``showers_20k`` (Long runs)
 ``test-convergence``  ``occupancy_10k``, ``occupancy_holdout_10k`` with ``HOLDOUT=1``, or
                       ``TOP_CONVERGENCE_CASE`` (Long runs)
+``test-release``      every case with ``"ci": false`` except the five long runs, on the builds of
+                      ``tb-build``
 ``coverage``          the merge and report of Coverage
 ``formal-<proof>``    one proof, and ``formal`` all of them
 ``mutants``           the mutant runner, ``mutants-relocate`` the table's relocation and

@@ -66,6 +66,7 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make mutants` | each row of `dv/mutants/mutants.tsv` against the unit testbench named in its row, or an eqy proof where the row names one |
 | `make test-latency` | 20,000 events of mixed traffic (empty, high-occupancy, showers, lane errors, commits) |
 | `make test-showers` | the 20,000-event shower run of use case 1 |
+| `make test-release` | every top-level case outside CI except the long runs (soaks, lock retry phases, stall and reset edges), run for each release |
 | `make test-convergence` | the high-occupancy set of 10,000 events (the second set with `HOLDOUT=1`), with the list of unconverged events |
 | `make synth` | Yosys and OpenSTA on both whole builds at 2.5 ns, ASAP7 slow corner, with RAM macros |
 | `make synth-unit UNIT=<module>` | Yosys and OpenSTA on one unit at 2.5 ns, ASAP7 slow corner, RAMs as flops |
