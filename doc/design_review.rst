@@ -659,3 +659,16 @@ a review of the output FIFO against the stream rule of the interface specificati
      - ``axi_port`` and ``small_axi_port``, with a write accepted just before a reset, and
        ``small_reset_edges`` (``make test-top``), with a write and a read accepted together just
        before one.
+   * - 65
+     - The Output frame paragraph let the stream idle for one cycle between two frames while
+       ``TREADY`` is high, and the Backpressure paragraph counts as held every beat not yet
+       transferred at a release. A stream that took that idle cycle between two queued frames
+       would hold one beat more at the next release than one that did not, so the specification
+       left open whether a release that finds 39 or 40 free beats keeps its frame.
+     - low
+     - The interface specification now says that ``TVALID`` is high in every cycle in which the
+       output FIFO holds a beat, so a queued frame follows the one before it with no idle cycle.
+       This is what the FIFO and the model already did.
+     - ``make formal-sort_out``, which proves ``TVALID`` high whenever the FIFO holds a beat, and
+       ``small_stall_chains`` (``make test-top``), whose releases find 39, 40 and 41 free beats
+       behind queued frames.
