@@ -53,42 +53,57 @@ class Scenario:
         self.attempts = None  # (header cycle, success) of every lock attempt
         self.resync_frames = None  # T0 of every released resync frame
         self.mix = None
-        self.moved = []  # (kind, asked, placed, fixed) of accesses moved by the port spacing
+        self.moved = []  # (kind, address, asked, placed, reason) of each move by the spacing
         self.after_reset = 0  # accesses moved to the first open cycle after a reset
+        self.free = {}  # id of an access free to move -> reason, None when no cycle was asked
 
     # ACCESSES
 
-    def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0, early=0):
+    def write(self, addr, data, strb=0xF, at=None, lead=0, stall=0, early=0, free=None):
         cycle = self.write_free + abs(lead) if at is None else at
-        cycle = self.place(Write, cycle, abs(lead), stall, at is not None)
-        self.records.append(Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall,
-                                  early=early))
-        self.write_free = max(self.write_free, cycle + 3 + stall)
-        return cycle
+        record = Write(cycle, addr, data & 0xFFFFFFFF, strb, lead=lead, stall=stall, early=early)
+        self.place(record, at, free)
+        self.write_free = max(self.write_free, record.cycle + 3 + stall)
+        return record.cycle
 
-    def read(self, addr, at=None, stall=0, early=0):
+    def read(self, addr, at=None, stall=0, early=0, free=None):
         cycle = self.read_free if at is None else at
-        cycle = self.place(Read, cycle, 0, stall, at is not None)
-        self.records.append(Read(cycle, addr, stall=stall, early=early))
-        self.read_free = max(self.read_free, cycle + 3 + stall)
-        return cycle
+        record = Read(cycle, addr, stall=stall, early=early)
+        self.place(record, at, free)
+        self.read_free = max(self.read_free, record.cycle + 3 + stall)
+        return record.cycle
 
-    def place(self, kind, cycle, lead, stall, fixed):
-        """Act cycle of an access asked for at cycle. An access that the response of the one
-        before still blocks is moved to the first free cycle, and the move is listed."""
-        before = [r for r in self.records if type(r) is kind and r.cycle <= cycle]
+    def place(self, record, at, free):
+        """Adds an access at its act cycle, or at the first free cycle when the response of the
+        one before still blocks it. A builder that asks for a cycle and lets the access move
+        names the reason in free."""
+        if free is not None and not (isinstance(free, str) and free.strip()):
+            raise ValueError("an access free to move needs the reason as text")
+        if at is None or free is not None:
+            self.free[id(record)] = free
+        kind = type(record)
+        lead = abs(record.lead) if kind is Write else 0
+        before = [r for r in self.records if type(r) is kind and r.cycle <= record.cycle]
         if before:
             last = max(before, key=lambda r: r.cycle)
-            earliest = last.cycle + 3 + last.stall + lead
-            if cycle < earliest:
-                self.moved.append((kind.__name__, cycle, earliest, fixed))
-                cycle = earliest
-        return cycle
+            self.push(record, last.cycle + 3 + last.stall + lead)
+        self.records.append(record)
+
+    def push(self, record, earliest):
+        if record.cycle < earliest:
+            self.moved.append((type(record).__name__, record.addr, record.cycle, earliest,
+                               self.free.get(id(record), "")))
+            record.cycle = earliest
+
+    def pinned_moves(self):
+        """Moves of accesses that were asked for at a cycle and not marked free to move."""
+        return [m for m in self.moved if m[4] == ""]
 
     def settle_accesses(self):
         """Moves accesses that a later-placed access before them now blocks, in cycle order. An
         access whose first channel would be accepted while the readies are low in or just after
-        a reset is taken in the first cycle they are high instead."""
+        a reset is taken in the first cycle they are high instead, as the specification allows.
+        The expansion fails if the spacing moves an access asked for at a given cycle."""
         end = max((r.cycle for r in self.records if isinstance(r, End)), default=None)
         windows = [(r.cycle, r.cycle + r.length + RESET_SYNC_CYCLES) for r in self.records
                    if isinstance(r, Reset)]
@@ -105,14 +120,17 @@ class Scenario:
             for r in sorted((r for r in self.records if type(r) is kind), key=lambda r: r.cycle):
                 lead = abs(r.lead) if kind is Write else 0
                 if last is not None and last.resp != CUT:
-                    earliest = last.cycle + 3 + last.stall + lead
-                    if r.cycle < earliest:
-                        self.moved.append((kind.__name__, r.cycle, earliest, True))
-                        r.cycle = earliest
-                        if end is not None and r.cycle + 2 + r.stall > end:
-                            raise ValueError(f"{kind.__name__} moved to {r.cycle} runs past the"
-                                             " end of the case")
+                    self.push(r, last.cycle + 3 + last.stall + lead)
+                    if end is not None and r.cycle + 2 + r.stall > end:
+                        raise ValueError(f"{kind.__name__} moved to {r.cycle} runs past the"
+                                         " end of the case")
                 last = r
+        pinned = self.pinned_moves()
+        if pinned:
+            listed = ", ".join(f"{kind} {addr:04x} asked at {asked}, taken at {placed}"
+                               for kind, addr, asked, placed, _ in pinned[:6])
+            raise ValueError(f"the port spacing moves {len(pinned)} accesses placed at a given"
+                             f" cycle: {listed}")
 
     def write_then_read(self, addr, data, strb=0xF):
         cycle = max(self.write_free, self.read_free)
@@ -622,24 +640,26 @@ def reset_case(sc, count):
     # First reset: output idle and 41 quiet cycles before the next header
     k = per_run
     t0k = hcycles[k] + 1
-    sc.records.append(Reset(t0k + 42, 4))
-    ready = t0k + 42 + 4 + 2
+    reset = Reset(t0k + 42, 4)
+    sc.records.append(reset)
+    ready = reset.first_act
     sc.write(reg.SETTING_ADDR["seed_thr"], 50, at=ready)
     sc.read(reg.ADDR_ID, at=ready)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 2)
-    sc.commit(at=ready + 2)
-    sc.read(reg.ADDR_STATUS, at=ready + 4)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 3)
+    sc.commit(at=ready + 3)
+    sc.read(reg.ADDR_STATUS, at=ready + 6)
     sc.snapshot(at=ready + 10)
     sc.read_counters(at=ready + 12)
 
     # Second reset ends 12 cycles before a header, so lock waits one more slot
     m = 2 * per_run
     t0m = hcycles[m] + 1
-    sc.records.append(Reset(t0m + 50, 25))
-    ready = t0m + 50 + 25 + 2
+    reset = Reset(t0m + 50, 25)
+    sc.records.append(reset)
+    ready = reset.first_act
     sc.write(reg.SETTING_ADDR["nbr_thr"], 10, at=ready)
     sc.read(reg.ADDR_BUILD, at=ready)
-    sc.commit(at=ready + 2)
+    sc.commit(at=ready + 3)
 
     for h in hcycles:
         sc.intended[h + 1] = 0
@@ -1009,14 +1029,16 @@ def resync_corners_case(sc, count):
     h = hcycles[m + 2]
     first_free = h - 32
     length = 4
-    sc.records.append(Reset(first_free - 2 - length, length))
+    reset = Reset(first_free - RESET_SYNC_CYCLES - length, length)
+    sc.records.append(reset)
     extra[m + 1] = [LaneMod(0, 0, 2, first_free - hcycles[m + 1])]
     extra[m + 2] = [LaneMod(0, 0, 6, first_free - h)]
     locks.append(hcycles[m + 3])
-    sc.write(reg.SETTING_ADDR["seed_thr"], 45, at=first_free)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=first_free)
-    sc.read(reg.SETTING_ADDR["seed_thr"], at=first_free + 2)
-    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=first_free + 3, lead=1)
+    ready = reset.first_act
+    sc.write(reg.SETTING_ADDR["seed_thr"], 45, at=ready)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready)
+    sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 3)
+    sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=ready + 4, lead=1)
     sc.read(reg.ADDR_STATUS, at=first_free + 10)
 
     for i, h in enumerate(hcycles):
@@ -1096,14 +1118,16 @@ def spy_case(sc, count):
     spy.command(READ_IN, t0[1] + 20)
     spy.status(t0[1] + 12)
     spy.status(t0[2] + 2)
-    sc.read(ADDR_SPY_EVENT, at=t0[2] + 4)
+    sc.read(ADDR_SPY_EVENT, at=t0[2] + 5)
     spy.status(t0[2] + 91)
+    # READ_IN in the cycle before IN_CAPTURED sets is refused, and the next write is taken at
+    # T0+93 at the earliest
     spy.command(READ_IN, t0[2] + 90)
-    start = t0[2] + 92
+    start = t0[2] + 93
     done = spy.read_out("in", start)
     spy.status(start + 1)
     spy.command(ARM, start + 10)
-    spy.command(READ_OUT, start + 12)
+    spy.command(READ_OUT, start + 13)
     sent = t0[2] + latency + FRAME_BEATS - 1
     done = spy.read_out("out", max(done, sent + 1))
     done = spy.read_out("in", done)
@@ -1112,18 +1136,18 @@ def spy_case(sc, count):
     # Round 2: crossing-ID match, a second read, ARM and DISARM during an output readout
     j = slot_after(done + 3 * SLOT_CYCLES)
     sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[j + 1], at=done)
-    spy.command(ARM, done + 2)
-    sc.read(ADDR_SPY_MATCH, at=done + 2)
+    spy.command(ARM, done + 3)
+    sc.read(ADDR_SPY_MATCH, at=done + 3)
     sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[j + 2], at=t0[j - 1] + 5)
     mods[j] = [LaneMod(0, 0, 3, 0x010), LaneMod(nl - 1, 0, 4, 1)]
     sent = t0[j] + latency + FRAME_BEATS - 1
     spy.command(READ_OUT, sent)
     spy.status(sent + 1)
-    start = sent + 2
+    start = sent + 3
     done = spy.read_out("out", start)
-    spy.command(READ_OUT, start + 4)
+    spy.command(READ_OUT, start + 3)
     spy.command(ARM, start + 6)
-    spy.command(DISARM, start + 8)
+    spy.command(DISARM, start + 9)
     spy.status(start + 10)
     done = spy.read_out("in", done)
 
@@ -1134,7 +1158,7 @@ def spy_case(sc, count):
     sc.records.append(Backpressure(t0[k - 2] + latency, 200))
     spy.status(t0[k] + latency + 5)
     spy.command(READ_OUT, t0[k] + latency + 7)
-    done = spy.read_out("in", t0[k] + latency + 9)
+    done = spy.read_out("in", t0[k] + latency + 10)
 
     # Refused and empty commands, an ARM on a T0, and a DISARM that stops a capture
     m = slot_after(done + 10)
@@ -1159,12 +1183,13 @@ def spy_case(sc, count):
     start = t0[q] + 92
     spy.read_out("in", start)
     reset_at = start + 48
-    sc.records.append(Reset(reset_at, 4))
-    first_free = reset_at + 4 + 2
-    spy.command(READ_IN, first_free)
-    spy.status(first_free)
-    sc.read(ADDR_SPY_EVENT, at=first_free + 2)
-    sc.read(ADDR_SPY_MATCH, at=first_free + 4)
+    reset = Reset(reset_at, 4)
+    sc.records.append(reset)
+    first_free = reset_at + 4 + RESET_SYNC_CYCLES
+    spy.command(READ_IN, reset.first_act)
+    spy.status(reset.first_act)
+    sc.read(ADDR_SPY_EVENT, at=reset.first_act + 3)
+    sc.read(ADDR_SPY_MATCH, at=reset.first_act + 6)
 
     # Lock again after the reset, then capture and read one more event
     after = next(h for h in hcycles if h >= first_free)
@@ -1234,7 +1259,7 @@ def mixed_case(sc, count):
         # A shadow write and a commit every 40 slots, snapshots and reads now and then
         if i % 40 == 20 and i + 2 < count:
             nbr = 12 if nbr == 8 else 8
-            sc.setting("nbr_thr", nbr, at=t0 + 35)
+            sc.setting("nbr_thr", nbr, at=t0 + 34)
             ring = int(rng.integers(0, ne))
             segment = int(rng.integers(0, 3))
             gain = int(rng.integers(0xE0, 0x120))
@@ -1243,11 +1268,11 @@ def mixed_case(sc, count):
             commits += 1
         if i % 40 == 5 and i > 40:
             sc.read(reg.ADDR_STATUS, at=t0 + 10)
-            sc.read(reg.SETTING_ADDR["nbr_thr"], at=t0 + 12)
+            sc.read(reg.SETTING_ADDR["nbr_thr"], at=t0 + 13)
         if i % 500 == 250:
             sc.snapshot(at=t0 + 20)
             sc.read(reg.COUNTER_ADDR["events"], at=t0 + 22)
-            sc.read(reg.COUNTER_ADDR["clusters"], at=t0 + 24)
+            sc.read(reg.COUNTER_ADDR["clusters"], at=t0 + 25)
     sc.mix = {"kinds": kinds, "errors": errors, "commits": commits}
     sc.finish(t0s[-1])
 

@@ -280,7 +280,7 @@ def fifo_edges_case(sc, count):
     snap = release[9] + 5
     sc.snapshot(at=snap)
     sc.read(reg.COUNTER_ADDR["dropped"], at=snap + 2)
-    sc.read(reg.COUNTER_ADDR["events"], at=snap + 4)
+    sc.read(reg.COUNTER_ADDR["events"], at=snap + 5)
     sc.finish(t0s[-1])
 
 
@@ -404,10 +404,10 @@ def lane_period_case(sc, count):
 # DISARM DURING A READOUT AND READS HELD BY BACKPRESSURE
 
 def spy_readout_case(sc, count):
-    """READ_IN in the last cycle of the input capture refused and taken one cycle later, DISARM
-    and ARM during that readout held by spy TREADY, READ_OUT during it refused, and the readout
-    carried on to its end with ARMED clear. READ_OUT of a later spy event in the cycle of its
-    last beat refused and taken one cycle later."""
+    """READ_IN in the last cycle of the input capture refused and taken as soon as the port
+    allows, DISARM and ARM during that readout held by spy TREADY, READ_OUT during it refused,
+    and the readout carried on to its end with ARMED clear. READ_OUT of a later spy event in the
+    cycle of its last beat refused and taken as soon as the port allows."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
     t0s = clean_slots(sc, count, 1600)
@@ -418,15 +418,17 @@ def spy_readout_case(sc, count):
     sc.read(ADDR_SPY_STATUS, at=t0s[1] - 22)
     sc.write(ADDR_SPY_CTRL, 0xFFFF_FFF0 | ARM, at=t0s[1] - 20)
     sc.read(ADDR_SPY_STATUS, at=t0s[1] - 18)
+    # The write after a refused READ acts three cycles later at the earliest. The cycle right
+    # after a capture ends is left to small_spy_corners, which reads both buffers there.
     sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES)
-    start = t0s[1] + SLOT_CYCLES + 1
+    start = t0s[1] + SLOT_CYCLES + 3
     sc.write(ADDR_SPY_CTRL, READ_IN, at=start)
     # Spy TREADY low for 40 cycles from the fifth word on
     sc.records.append(SpyBackpressure(start + FIRST_WORD_LATEST + 5, 40))
     sc.write(ADDR_SPY_CTRL, ARM, at=start + 20)
-    sc.write(ADDR_SPY_CTRL, DISARM, at=start + 22)
-    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start + 24)
-    sc.read(ADDR_SPY_STATUS, at=start + 25)
+    sc.write(ADDR_SPY_CTRL, DISARM, at=start + 23)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start + 26)
+    sc.read(ADDR_SPY_STATUS, at=start + 27)
     end = start + FIRST_WORD_LATEST + words + 40
     sc.read(ADDR_SPY_STATUS, at=end + 2)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=end + 4)
@@ -438,8 +440,8 @@ def spy_readout_case(sc, count):
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[slot] - 20)
     last_beat = t0s[slot] + latency + FRAME_BEATS - 1
     sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat)
-    sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat + 1)
-    sc.read(ADDR_SPY_STATUS, at=last_beat + 2)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat + 3)
+    sc.read(ADDR_SPY_STATUS, at=last_beat + 4)
     if last_beat + OUT_WORDS + 20 > t0s[-1] + latency:
         raise ValueError("the spy readout case needs more slots")
     sc.finish(t0s[-1])
@@ -541,10 +543,13 @@ def resync_drops_case(sc, count):
     # Frames 5 and 6 wait, frame 7 is dropped and the first resync frame carries bit 43
     sc.records.append(Backpressure(t0s[5] + latency, 200))
     old, takeover = resync(t0s[7], 50, 8)
+    # A snapshot in the cycle of the drop leaves it out, and the next one takes it. The second
+    # snapshot cannot follow in the next cycle on one write side, and the second drop below
+    # snaps in that cycle instead.
     drop = t0s[7] + latency
-    for at in (drop, drop + 1):
+    for at in (drop, drop + 6):
         sc.snapshot(at=at)
-        sc.read(reg.COUNTER_ADDR["dropped"], at=at + 2)
+        sc.read(reg.COUNTER_ADDR["dropped"], at=at + 1)
         sc.read(reg.COUNTER_ADDR["resync"], at=at + 4)
 
     # The last two normal frames before the second resync wait, the first resync frame is
@@ -557,7 +562,7 @@ def resync_drops_case(sc, count):
     drop = old[0] + latency
     sc.snapshot(at=drop + 1)
     sc.read(reg.COUNTER_ADDR["dropped"], at=drop + 3)
-    sc.read(reg.COUNTER_ADDR["resync"], at=drop + 5)
+    sc.read(reg.COUNTER_ADDR["resync"], at=drop + 6)
 
     upstream.send()
     sc.locks = locks
@@ -596,8 +601,8 @@ def spy_step_case(sc, count):
     for slot, (step, orbit) in phases.items():
         before = t0s[slot - 1]
         sc.setting("bcid_step", step, at=before + 20)
-        sc.setting("orbit_len", orbit, at=before + 22)
-        sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[slot], at=before + 24)
+        sc.setting("orbit_len", orbit, at=before + 23)
+        sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[slot], at=before + 26)
         sc.commit(at=before + 30)
         sc.write(ADDR_SPY_CTRL, ARM, at=before + 40)
         sc.read(ADDR_SPY_EVENT, at=t0s[slot] + 2)
@@ -815,10 +820,11 @@ def inner_header_case(sc, count):
             sc.read(reg.ADDR_LANE_SKEW + 4 * k, at=t0s[i] + SLOT_CYCLES + 2 + 3 * k)
     sc.write(ADDR_SPY_CTRL, ARM, at=t0s[1] - 30)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=t0s[1] + SLOT_CYCLES + 20)
+    # The counters are read once the LANE_SKEW reads of slot 4 are through
     snap = t0s[4] + SLOT_CYCLES + 5
     sc.snapshot(at=snap)
     for k in range(nl):
-        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 2 + 3 * k)
+        sc.read(reg.ADDR_CNT_LANE_ERR + 8 * k, at=snap + 9 + 3 * k)
     if count < 6 or snap + 20 > t0s[-1] + latency:
         raise ValueError("the inner header case needs more slots")
     sc.finish(t0s[-1])
@@ -1128,7 +1134,7 @@ def spy_hold_case(sc, count):
     for offset in (500, 1500, 2900):
         sc.read(ADDR_SPY_STATUS, at=start + offset)
     sc.write(ADDR_SPY_CTRL, ARM, at=start + 1000)
-    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start + 1002)
+    sc.write(ADDR_SPY_CTRL, READ_OUT, at=start + 1003)
     end = start + FIRST_WORD_LATEST + words + hold
     sc.read(ADDR_SPY_STATUS, at=end + 2)
     slot = next(i for i, t in enumerate(t0s) if t - 20 > end + 4)
@@ -1164,8 +1170,8 @@ def spy_disarm_wait_case(sc, count):
     sc.read(ADDR_SPY_STATUS, at=release[4] + 10)
     sc.read(ADDR_SPY_STATUS, at=left + 5)
     sc.write(ADDR_SPY_CTRL, READ_OUT, at=left + 7)
-    sc.write(ADDR_SPY_CTRL, READ_IN, at=left + 9)
-    if left + 9 + FIRST_WORD_LATEST + words > t0s[-1] + latency:
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=left + 10)
+    if left + 10 + FIRST_WORD_LATEST + words > t0s[-1] + latency:
         raise ValueError("the spy disarm wait case needs more slots")
     sc.finish(t0s[-1])
 
@@ -1190,19 +1196,19 @@ def resync_tables_case(sc, count):
 
     # First commit: gains of the ring, applying at the first resync slot
     for segment in range(4):
-        sc.write(reg.cal_addr(ring, segment), 0x0000_0200, at=last_old + 30 + 2 * segment)
+        sc.write(reg.cal_addr(ring, segment), 0x0000_0200, at=last_old + 28 + 3 * segment)
     sc.commit(at=last_old + 40)
     sc.read(reg.ADDR_STATUS, at=resync_t0[0] + 31)
     for segment in range(4):
-        sc.write(reg.cal_addr(ring, segment), 0x0000_0080, at=resync_t0[0] + 31 + 2 * segment)
+        sc.write(reg.cal_addr(ring, segment), 0x0000_0080, at=resync_t0[0] + 31 + 3 * segment)
     # Second commit: a mask row and segment 0 back to 0x200, applying at the second resync
     # slot, then a later write to both
-    sc.write(reg.mask_addr(40, False), 1 << 2, at=resync_t0[0] + 45)
+    sc.write(reg.mask_addr(40, False), 1 << 2, at=resync_t0[0] + 44)
     sc.write(reg.cal_addr(ring, 0), 0x0000_0200, at=resync_t0[0] + 47)
     sc.commit(at=resync_t0[0] + 50)
     sc.read(reg.ADDR_STATUS, at=resync_t0[1] + 31)
     sc.write(reg.mask_addr(40, False), 0, at=resync_t0[1] + 31)
-    sc.write(reg.cal_addr(ring, 0), 0x0000_0300, at=resync_t0[1] + 33)
+    sc.write(reg.cal_addr(ring, 0), 0x0000_0300, at=resync_t0[1] + 34)
     sc.read(reg.cal_addr(ring, 0), at=resync_t0[1] + 35)
 
     h_new = resync_t0[0] - 1 + 55

@@ -217,7 +217,7 @@ def calibration_limits_case(sc, count):
     for t0 in t0s:
         sc.intended[t0] = 0
     sc.read(reg.cal_addr(2, 5), at=t0s[0] + 10)
-    sc.read(reg.cal_addr(6, 15), at=t0s[0] + 12)
+    sc.read(reg.cal_addr(6, 15), at=t0s[0] + 13)
     sc.finish(t0s[-1])
 
 
@@ -229,11 +229,11 @@ def crossing_orbit_case(sc, count):
     and sums past 12 bits before the orbit is taken off."""
     first_free = sc.write_free
     sc.setting("bcid_step", 25, at=first_free)
-    sc.setting("orbit_len", 100, at=first_free + 2)
-    commit = sc.commit(at=first_free + 4)
+    sc.setting("orbit_len", 100, at=first_free + 3)
+    commit = sc.commit(at=first_free + 6)
     sc.setting("seed_thr", 45, at=commit + 5)
     sc.read(reg.SETTING_ADDR["seed_thr"], at=commit + 6)
-    sc.commit(at=commit + 7)
+    sc.commit(at=commit + 8)
     reset_end = 10 + 2  # Reset(0, 10) and the two synchronizer cycles
     first_h = reset_end + QUIET_AFTER_RESET
     sc.step, sc.orbit = 25, 100
@@ -259,8 +259,8 @@ def crossing_orbit_case(sc, count):
         if number + 1 < len(phases):
             following = phases[number + 1]
             sc.setting("bcid_step", following[0], at=t0 + 20)
-            sc.setting("orbit_len", following[1], at=t0 + 22)
-            sc.commit(at=t0 + 24)
+            sc.setting("orbit_len", following[1], at=t0 + 23)
+            sc.commit(at=t0 + 26)
     sc.finish(t0s[-1])
 
 
@@ -310,7 +310,7 @@ def spy_corners_case(sc, count):
     command(DISARM, t0[a] + 150)
     status(t0[a] + 152)
     command(READ_OUT, t0[a] + 154)
-    done = readout("in", t0[a] + 156)
+    done = readout("in", t0[a] + 157)
     last = max(done, t0[a] + latency + FRAME_BEATS + 5)
     status(last)
     command(READ_OUT, last + 2)
@@ -334,20 +334,20 @@ def spy_corners_case(sc, count):
     at = t0[c] - 60
     sc.write(ADDR_SPY_MATCH, 0xFFFFFFFF, at=at)
     sc.read(ADDR_SPY_MATCH, at=at + 1)
-    sc.write(ADDR_SPY_MATCH, 0, strb=0x4, at=at + 2)
-    sc.read(ADDR_SPY_MATCH, at=at + 3)
-    sc.write(ADDR_SPY_STATUS, 0xFF, at=at + 4)
-    sc.write(ADDR_SPY_EVENT, 0xFFFFFFFF, at=at + 6)
-    sc.read(ADDR_SPY_EVENT, at=at + 7)
-    sc.read(ADDR_SPY_CTRL, at=at + 9)
-    sc.write(0x0310, 1, at=at + 8)
-    sc.read(0x0302, at=at + 11)
-    sc.read(0x0310, at=at + 13)
-    status(at + 15)
+    sc.write(ADDR_SPY_MATCH, 0, strb=0x4, at=at + 3)
+    sc.read(ADDR_SPY_MATCH, at=at + 4)
+    sc.write(ADDR_SPY_STATUS, 0xFF, at=at + 6)
+    sc.write(ADDR_SPY_EVENT, 0xFFFFFFFF, at=at + 9)
+    sc.read(ADDR_SPY_EVENT, at=at + 10)
+    sc.write(0x0310, 1, at=at + 12)
+    sc.read(ADDR_SPY_CTRL, at=at + 13)
+    sc.read(0x0302, at=at + 16)
+    sc.read(0x0310, at=at + 19)
+    status(at + 22)
 
     # A crossing ID that comes three slots on, then one that never comes
-    sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[c + 4], at=at + 20)
-    command(ARM, at + 22)
+    sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[c + 4], at=at + 24)
+    command(ARM, at + 27)
     sc.read(ADDR_SPY_EVENT, at=t0[c + 3] + 2)
     done = readout("in", t0[c + 3] + 91)
     # The spy event's frame is held for five cycles inside, and is captured as it leaves
@@ -359,12 +359,12 @@ def spy_corners_case(sc, count):
     if never in bcids:
         raise ValueError("the unmatched crossing ID comes up in the case")
     sc.write(ADDR_SPY_MATCH, (1 << 16) | never, at=done)
-    command(ARM, done + 2)
+    command(ARM, done + 3)
     status(done + 2 * SLOT_CYCLES)
     command(DISARM, done + 2 * SLOT_CYCLES + 2)
     status(done + 2 * SLOT_CYCLES + 4)
     command(READ_IN, done + 2 * SLOT_CYCLES + 6)
-    command(READ_OUT, done + 2 * SLOT_CYCLES + 8)
+    command(READ_OUT, done + 2 * SLOT_CYCLES + 9)
     if done + 2 * SLOT_CYCLES + 20 > t0[-1]:
         raise ValueError("spy corners case needs more slots")
 
@@ -783,8 +783,8 @@ def cycle_edges_case(sc, count):
     sc.write(ADDR_SPY_CTRL, DISARM, at=last_beat)
     sc.read(ADDR_SPY_STATUS, at=last_beat + 2)
     sc.write(ADDR_SPY_CTRL, READ_OUT, at=last_beat + 4)
-    sc.write(ADDR_SPY_CTRL, READ_IN, at=last_beat + 6)
-    if last_beat + 6 + in_words + 10 > t0s[-1] + latency:
+    sc.write(ADDR_SPY_CTRL, READ_IN, at=last_beat + 7)
+    if last_beat + 7 + in_words + 10 > t0s[-1] + latency:
         raise ValueError("the cycle edges case needs more slots")
     sc.finish(t0s[-1])
 
@@ -850,7 +850,7 @@ def resync_quiet_case(sc, count):
     last_old = hcycles[-1]
     resync_bcid = sc.next_bcid(bcids[last_old])
     sc.write(ADDR_SPY_MATCH, (1 << 16) | resync_bcid, at=last_old - 100)
-    sc.write(ADDR_SPY_CTRL, ARM, at=last_old - 98)
+    sc.write(ADDR_SPY_CTRL, ARM, at=last_old - 97)
     # The new phase starts in the window of the resync slot, where no lane is checked. With the
     # options it starts earlier, inside the period of the last old slot, whose lanes then fail
     # on the second header, and the command may come in the cycle of its first header.
@@ -861,12 +861,12 @@ def resync_quiet_case(sc, count):
     resync_t0 = last_old + 1 + SLOT_CYCLES
     takeover = takeover_t0(h_new, resync_t0)
     sc.read(ADDR_SPY_STATUS, at=resync_t0 + 10)
-    sc.read(ADDR_SPY_EVENT, at=resync_t0 + 12)
+    sc.read(ADDR_SPY_EVENT, at=resync_t0 + 13)
 
     # The spy then takes a slot of the new timer by its crossing ID
     target = takeover + 2 * SLOT_CYCLES
     sc.write(ADDR_SPY_MATCH, (1 << 16) | bcids[target - 1], at=takeover + 10)
-    sc.write(ADDR_SPY_CTRL, ARM, at=takeover + 12)
+    sc.write(ADDR_SPY_CTRL, ARM, at=takeover + 13)
     sc.read(ADDR_SPY_EVENT, at=target + 2)
     sc.read(ADDR_SPY_STATUS, at=target + SLOT_CYCLES + 1)
     sc.write(ADDR_SPY_CTRL, READ_IN, at=target + SLOT_CYCLES + 3)
@@ -1032,13 +1032,13 @@ def commit_dead_slot_case(sc, count):
     for slot, ring, gain in ((3, 1, 0x0180), (silent, 2, 0x0140)):
         before = t0s[slot - 1]
         for segment in range(3):
-            sc.write(reg.cal_addr(ring, segment), gain, at=before + 30 + 2 * segment)
-        sc.setting("seed_thr", 30 + slot, at=before + 38)
+            sc.write(reg.cal_addr(ring, segment), gain, at=before + 28 + 3 * segment)
+        sc.setting("seed_thr", 30 + slot, at=before + 37)
         sc.commit(at=before + 40)
         apply = t0s[slot]
         sc.read(reg.ADDR_STATUS, at=apply + 31)
         sc.setting("nbr_thr", 6 + slot, at=apply + 31)
-        sc.commit(at=apply + 33)
+        sc.commit(at=apply + 34)
         sc.read(reg.SETTING_ADDR["nbr_thr"], at=apply + 35)
     sc.finish(t0s[-1])
 
@@ -1063,7 +1063,7 @@ def resync_step_case(sc, count):
     if takeover != h_new + 1 + 2 * SLOT_CYCLES or not resync_t0[-1] < verdict:
         raise ValueError("the takeover is not two periods after the lock event")
     sc.setting("bcid_step", 13, at=verdict + 5)
-    sc.commit(at=verdict + 7)
+    sc.commit(at=verdict + 8)
     sc.step = 13
     upstream.bcid = 3500
     upstream.run(h_new, max(8, count - 4))

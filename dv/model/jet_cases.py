@@ -40,7 +40,7 @@ def jet_counter_case(sc, count):
     sc.records.append(Backpressure(release[2] - 60, 200))
     sc.snapshot(at=release[8] + 40)
     sc.read(jets, at=release[8] + 42)
-    sc.read(jets + 4, at=release[8] + 44)
+    sc.read(jets + 4, at=release[8] + 45)
     sc.finish(t0s[-1])
 
 

@@ -57,12 +57,12 @@ def summarise(name, spec, build, model, scenario, frames):
     lines.append(f"slots {len(model.slots)}, released {len(released)}, frames listed "
                  f"{len(frames)}, dropped {sum(s.dropped for s in released)}, resync frames "
                  f"{sum(s.resync for s in released)}")
-    fixed = [m for m in scenario.moved if m[3]]
+    free = [m for m in scenario.moved if m[4]]
     lines.append(f"accesses moved by the port spacing {len(scenario.moved)}, of them placed at a"
-                 f" given cycle {len(fixed)}, and moved to the first open cycle after a reset"
-                 f" {scenario.after_reset}")
-    for kind, asked, placed, _ in fixed[:20]:
-        lines.append(f"  {kind} asked at {asked}, placed at {placed}")
+                 f" given cycle and free to move {len(free)}, and moved to the first open cycle"
+                 f" after a reset {scenario.after_reset}")
+    for kind, addr, asked, placed, reason in free[:20]:
+        lines.append(f"  {kind} {addr:04x} asked at {asked}, taken at {placed}: {reason}")
     lines.append(f"lock attempts {len(model.attempts)}, successful "
                  f"{sum(a.success for a in model.attempts)}")
     lines.append(f"events evaluated {len(evaluated)}, with every lane good {len(physics)}")

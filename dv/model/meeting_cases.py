@@ -240,8 +240,8 @@ def crossing_wrap_case(sc, count):
         if number + 1 < len(phases):
             following = phases[number + 1]
             sc.setting("bcid_step", following[0], at=t0s[-1] + 20)
-            sc.setting("orbit_len", following[1], at=t0s[-1] + 22)
-            sc.commit(at=t0s[-1] + 24)
+            sc.setting("orbit_len", following[1], at=t0s[-1] + 23)
+            sc.commit(at=t0s[-1] + 26)
     sc.finish(t0s[-1])
 
 
@@ -336,7 +336,7 @@ def reset_transfer_case(sc, count):
     hcycles = [t0 - 1 for t0 in t0s]
     relock = next(h for h in hcycles if h - ready >= QUIET_CYCLES)
     sc.read(reg.SETTING_ADDR["seed_thr"], at=ready + 2)
-    sc.read(reg.ADDR_STATUS, at=ready + 4)
+    sc.read(reg.ADDR_STATUS, at=ready + 5)
 
     # A second reset while the next frame is held in the FIFO, by default before its first beat
     second = relock + 1 + 2 * SLOT_CYCLES + latency
@@ -411,35 +411,36 @@ def reset_cut_write_case(sc, count):
         sc.records.append(Write(at, addr, data, 0xF, CUT, lead=lead))
 
     def reset(at):
-        sc.records.append(Reset(at, length))
-        free = at + length + RESET_SYNC_CYCLES
-        sc.write_free = max(sc.write_free, free)
-        sc.read_free = max(sc.read_free, free)
-        return free
+        """Act cycle of an access whose first channel is taken as the readies open."""
+        record = Reset(at, length)
+        sc.records.append(record)
+        sc.write_free = max(sc.write_free, record.first_act)
+        sc.read_free = max(sc.read_free, record.first_act)
+        return record.first_act
 
     # Before the first lock
     start = sc.write_free + 20
     cut(seed, 4000, 3, start)
-    free = reset(start)
-    sc.write(nbr, 11, at=free + 2, lead=-2)
-    sc.read(seed, at=free)
-    sc.read(nbr, at=free + 4)
-    sc.read(seed, at=free + 6)
+    ready = reset(start)
+    sc.write(nbr, 11, at=ready + 2, lead=-2)
+    sc.read(seed, at=ready)
+    sc.read(nbr, at=ready + 3)
+    sc.read(seed, at=ready + 6)
 
-    start = free + 20
+    start = ready + 18
     cut(reg.ADDR_LANE_ENABLE, 0x1, -4, start)
-    free = reset(start)
-    sc.write(jet, 150, at=free + 3, lead=3)
-    sc.read(reg.ADDR_LANE_ENABLE, at=free)
-    sc.read(jet, at=free + 5)
+    ready = reset(start)
+    sc.write(jet, 150, at=ready + 3, lead=3)
+    sc.read(reg.ADDR_LANE_ENABLE, at=ready)
+    sc.read(jet, at=ready + 4)
 
-    start = free + 20
+    start = ready + 18
     cut(mask, 0xFFFFFFFF, 1, start)
-    free = reset(start)
-    sc.write(ADDR_SPY_MATCH, 0x10123, at=free)
-    sc.read(mask, at=free)
-    sc.read(ADDR_SPY_MATCH, at=free + 2)
-    sc.read(mask, at=free + 4)
+    ready = reset(start)
+    sc.write(ADDR_SPY_MATCH, 0x10123, at=ready)
+    sc.read(mask, at=ready)
+    sc.read(ADDR_SPY_MATCH, at=ready + 3)
+    sc.read(mask, at=ready + 6)
 
     first_h = sc.setup(sc.options)
     bcid = sc.options.get("lock_bcid", 1400)
@@ -454,12 +455,13 @@ def reset_cut_write_case(sc, count):
         raise ValueError("the cut write case needs at least 16 slots")
     middle = hcycles[10] + 60
     cut(reg.ADDR_CTRL, reg.CTRL_COMMIT, 2, middle)
-    free = reset(middle)
-    sc.write(seed, 45, at=free + 1, lead=-1)
-    sc.read(seed, at=free)
-    sc.read(reg.ADDR_STATUS, at=free + 1)
-    sc.read(seed, at=free + 3)
-    sc.commit(at=free + 10)
+    ready = reset(middle)
+    sc.write(seed, 45, at=ready + 1, lead=-1)
+    sc.read(seed, at=ready)
+    sc.read(reg.ADDR_STATUS, at=ready + 3)
+    sc.read(seed, at=ready + 6)
+    sc.commit(at=ready + 8)
+    free = middle + length + RESET_SYNC_CYCLES
     relock = next(h for h in hcycles if h - free >= QUIET_CYCLES)
     sc.locks = [first_h, relock]
     sc.finish(hcycles[-1] + 1)

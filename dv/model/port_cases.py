@@ -304,17 +304,17 @@ def spy_commit_case(sc, count):
     # Round 2: a commit pending at the ARM, and another accepted after the spy event's T0
     spy = next(i for i, t in enumerate(t0s) if t - 40 > done)
     base = t0s[spy]
-    sc.write(ADDR_SPY_MATCH, 0, at=base - 50)
-    sc.setting("seed_thr", 40, at=base - 48)
-    sc.write(reg.cal_addr(1, 2), 0x0000_0100, at=base - 46)
+    sc.write(ADDR_SPY_MATCH, 0, at=base - 53)
+    sc.setting("seed_thr", 40, at=base - 50)
+    sc.write(reg.cal_addr(1, 2), 0x0000_0100, at=base - 47)
     sc.commit(at=base - 44)
+    sc.read(reg.ADDR_STATUS, at=base - 43)
     sc.write(ADDR_SPY_CTRL, ARM, at=base - 40)
-    sc.read(reg.ADDR_STATUS, at=base - 40)
     sc.read(ADDR_SPY_STATUS, at=base - 39)
     sc.setting("jet_thr", 90, at=base + 32)
-    sc.setting("seed_thr", 60, at=base + 34)
-    sc.commit(at=base + 36)
-    sc.read(ADDR_SPY_EVENT, at=base + 37)
+    sc.setting("seed_thr", 60, at=base + 35)
+    sc.commit(at=base + 38)
+    sc.read(ADDR_SPY_EVENT, at=base + 39)
     sc.read(reg.ADDR_STATUS, at=t0s[spy + 1] + 31)
     done = read_out(spy)
     if done > t0s[-1] + latency:
@@ -460,7 +460,7 @@ def stray_words_case(sc, count):
     ahead of a late header, right after the trailer and a few cycles later, on every lane of the
     lock frame too. All are ignored. Whole frames sent without the start strobe fail their lane
     as a missing header, leave LANE_SKEW as it was and give the spy 74 zero words. LANE_SKEW is
-    read at T0+89, which must return the slot before, and at T0+90."""
+    read before and after its update at T0+90 in every slot."""
     nl = sc.build.num_lanes
     latency = sc.build.latency
     first_h = sc.setup(sc.options)
@@ -495,11 +495,15 @@ def stray_words_case(sc, count):
         sc.intended[t0] = 1 << unstrobed[i] if i in unstrobed else 0
     sc.locks = [first_h]
 
-    # LANE_SKEW either side of its update, on a lane that moves and on an unstrobed lane
+    # LANE_SKEW either side of its update, on a lane that moves and on an unstrobed lane. Reads
+    # on one side act three cycles apart at the least, so the read at T0+89 and the one at T0+90
+    # go in alternate slots, each with its partner three cycles away.
     for i, t0 in enumerate(t0s[1:-1], start=2):
         lane = unstrobed.get(i, (5 * i) % nl)
-        sc.read(reg.ADDR_LANE_SKEW + 4 * lane, at=t0 + SLOT_CYCLES - 1)
-        sc.read(reg.ADDR_LANE_SKEW + 4 * lane, at=t0 + SLOT_CYCLES)
+        update = t0 + SLOT_CYCLES
+        before, after = (update - 1, update + 2) if i % 2 == 0 else (update - 3, update)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * lane, at=before)
+        sc.read(reg.ADDR_LANE_SKEW + 4 * lane, at=after)
 
     # The spy takes a slot with an unstrobed lane
     spy = min(unstrobed)

@@ -1010,6 +1010,40 @@ def test_write_dropped_by_reset():
         raise AssertionError(f"a whole write cut at {cycle} passed")
 
 
+
+def test_pinned_access_moves_fail():
+    # Two reads asked for three cycles apart keep their cycles, two cycles apart fail the
+    # expansion, and a read marked free to move is moved and listed with its reason
+    from .cases import Scenario
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+
+    def scenario(second, free=None):
+        sc = Scenario(LARGE, 1, {})
+        sc.read(seed_thr, at=20)
+        sc.read(seed_thr, at=second, free=free)
+        sc.settle_accesses()
+        return sc
+
+    assert scenario(23).moved == []
+    for placed_later in (False, True):
+        sc = Scenario(LARGE, 1, {})
+        cycles = (24, 22) if placed_later else (22, 24)
+        try:
+            for cycle in cycles:
+                sc.read(seed_thr, at=cycle)
+            sc.settle_accesses()
+        except ValueError:
+            continue
+        raise AssertionError(f"reads at {cycles} were moved without failing the expansion")
+    sc = scenario(22, free="any cycle after the first read")
+    assert sc.moved == [("Read", seed_thr, 22, 23, "any cycle after the first read")], sc.moved
+    for reason in ("", " ", 1):
+        try:
+            scenario(22, free=reason)
+        except ValueError:
+            continue
+        raise AssertionError(f"free={reason!r} was taken as a reason")
+
 TESTS = [value for name, value in sorted(globals().items()) if name.startswith("test_")]
 for module in (far_selftest, meeting_selftest):
     TESTS += [value for name, value in sorted(vars(module).items()) if name.startswith("test_")]

@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .build import BUILDS, FRAME_BEATS, NUM_PHI
+from .build import BUILDS, FRAME_BEATS, NUM_PHI, RESET_SYNC_CYCLES
 
 UNCHECKED = "x"
 PAIRED = "p"  # SLVERR exactly when the STATUS read of the same cycle shows COMMIT_PENDING
@@ -13,6 +13,11 @@ CUT = "c"  # the channel due at the write's cycle never comes, and a reset ends 
 class Reset:
     cycle: int
     length: int
+
+    @property
+    def first_act(self):
+        """Act cycle of an access taken in the first cycle the readies are high after it."""
+        return self.cycle + self.length + RESET_SYNC_CYCLES + 2
 
 
 @dataclass
