@@ -364,12 +364,16 @@ those the case was built for, or when the model departs from a builder's plan (s
 drops and flag, locks and attempts, resync frames). A case that no longer tests what it names
 therefore cannot pass.
 
-Builders place each access at its act cycle. An access that the response before it on the same
-side still blocks is moved to the first free cycle, and one whose first channel would be accepted
-in an internal reset or the cycle after it goes to the first cycle in which the readies are open.
-``summary.txt`` counts the moves and lists those of accesses that the builder placed at a given
-cycle, because such a move can take an access off the edge it was placed on, which only the
-builders with a plan check notice.
+Builders place each access at its act cycle, either at a given cycle or in the first cycle that
+the access before it on the same side leaves free (three cycles plus its stall). An access whose
+first channel would be accepted in an internal reset or in the cycle after it goes to the first
+cycle in which the readies are open, as the interface specification allows. The expansion fails
+when an access placed at a given cycle would have to move because the response before it still
+blocks it, since the move can take it off the edge it was placed on (a reset, a T0, a commit, the
+end of a capture). A builder may mark such an access free to move with the reason as an argument,
+and ``summary.txt`` then lists the move with its reason. No builder marks one. Two accesses on
+one side can never act one cycle apart, so where a case needs both sides of an edge it tests them
+in different slots or cases, and the builder says so beside the accesses.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
 small build and the others on the large build. These 15 are outside CI: ``showers_20k``,
@@ -622,7 +626,8 @@ Lanes, lock and resync
   of every slot, the lock frame included (mode 9), in the last cycle before the window, inside it
   ahead of a late header and after the trailer, and send whole frames without the start strobe
   (mode 10), which fail as a missing header and give the spy zero words. They read ``LANE_SKEW``
-  at T0 + 89, which returns the slot before, and at T0 + 90.
+  either side of its update, at T0 + 89 (the slot before) and T0 + 92 in even slots and at
+  T0 + 87 and T0 + 90 (the new offset) in odd ones.
 * ``lane_soak`` and ``small_lane_soak`` draw faults of all modes and skews, with spy captures.
 * ``resync`` shifts the phase by 1, 45 and 89 cycles, ``resync_calibrated`` does the same under a
   random calibration, and ``resync_corners`` resyncs in a verdict cycle and resets in an attempt.
@@ -739,8 +744,11 @@ Output FIFO and spy
   reserved bits, which acts.
 * ``small_cycle_edges`` writes ``LANE_ENABLE`` and ``ARM`` at a T0 and ``DISARM`` at capture edges.
 * ``small_spy_queue`` holds spy frames in the FIFO, after a drop and after a wrap.
-* ``small_spy_readout`` issues readout commands at readout edges, ``small_spy_step`` matches at a
-  ``BCID_STEP`` change, and ``small_spy_hold`` holds an input readout for 3,000 cycles.
+* ``small_spy_readout`` sends ``READ_IN`` and ``READ_OUT`` in the cycle in which their capture
+  ends, which is refused, and again three cycles later, and commands during a readout.
+  ``small_spy_corners`` reads both buffers in the first cycle after their capture ends.
+  ``small_spy_step`` matches at a ``BCID_STEP`` change, and ``small_spy_hold`` holds an input
+  readout for 3,000 cycles.
 * ``small_spy_disarm_wait`` and ``small_spy_disarm_drop`` disarm while the spy frame waits in the
   FIFO, and ``small_spy_disarm_drop`` then drops the next frame.
 * ``spy_commit`` and ``small_spy_commit`` arm the spy on the crossing ID that a new

@@ -1120,7 +1120,7 @@ def spy_case(sc, count):
     spy.status(t0[2] + 2)
     sc.read(ADDR_SPY_EVENT, at=t0[2] + 5)
     spy.status(t0[2] + 91)
-    # READ_IN in the cycle before IN_CAPTURED sets is refused, and the next write is taken at
+    # READ_IN in the cycle before IN_CAPTURED is set is refused, and the next write acts at
     # T0+93 at the earliest
     spy.command(READ_IN, t0[2] + 90)
     start = t0[2] + 93

@@ -78,11 +78,15 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
 figures. No release is marked (known issues). The `make test-top`, coverage, formal, mutant and CI
-time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and scripts of this
-commit. The long runs (`make test-latency`, `make test-showers`, `make test-convergence`) were
-measured on earlier RTL, before the slot-check timer of the ingest, the skid
-path of the output FIFO, the register stage of the AXI4-Lite port and the 15-bit centroid weights,
-and have not run on this RTL. Rows from earlier RTL say so.
+time figures come from one `.ci/run` on a clean clone with the RTL and testbenches of this commit.
+The case builders of 16 CI cases have since placed some register accesses on other cycles. Those
+cases passed again alone (`dv/tb/run_top.sh` on the `make tb-build` binaries), but the
+`make test-top` and coverage figures are from their earlier accesses. The long runs
+(`make test-latency`, `make test-showers`, `make test-convergence`) were measured on earlier RTL,
+before the slot-check timer of the ingest, the skid path of the output FIFO, the register stage of
+the AXI4-Lite port and the 15-bit centroid weights, and have not run on this RTL. Rows from
+earlier RTL say so. In `latency_20k` and `small_latency_20k` a setting write and a read in
+every 40 slots and a counter read in every 500 have also moved by one cycle since.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -377,12 +381,13 @@ register port staged, and no gate-level check has run on that RTL.
 - Clusters with a weight sum below 1600 units (about 0.05 count) can miss the 1/16-tower centroid
   target, because their centroid rests on fractions of a count and no fixed-point weight bounds it
   (interface specification, Cluster properties). The centroid checks count them apart.
-- Many case builders were laid out for the former register port, which took an access on each
-  side in every cycle. The expansion moves an access that the response before it still blocks to
-  the first free cycle and lists the moves in `summary.txt` (verification notes, Top-level
-  cases). In 34 cases accesses placed at a given cycle are still moved, among them the spy, resync,
-  reset, crossing-ID and stray-word cases, and such an access may no longer sit on the edge it was
-  placed on.
+- The register port takes an access on a side three cycles after the one before at the
+  earliest, so no case can follow a refused spy readout with the same command in the next cycle,
+  snap the counters in two cycles in a row or read `LANE_SKEW` in both cycles around one update.
+  `small_spy_readout`, `small_resync_drops`, `stray_words` and `small_stray_words` test the two
+  sides of such an edge in different slots or cases (verification notes, Top-level cases). The
+  case expansion fails when the port spacing would move an access placed at a given cycle, and
+  no case does.
 - A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
