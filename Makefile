@@ -133,6 +133,26 @@ COV_DIR ?= $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data/seed$(SEED)
 UNIT_DEPENDS := $(wildcard rtl/*.sv) $(wildcard dv/unit/*/*) Makefile
 
+# VERILATOR RUNTIME
+# Builds that start side by side would each compile the same Verilator runtime files, because none
+# of them finds the others' objects in the compiler cache yet. A one-line model compiles them once
+# beforehand, with the flags of the unit tests and top-level builds (runtime-test) or of the mutant
+# copies (runtime-copy), and the builds then take them from the cache.
+RUNTIME_FLAGS_test := $(COV_FLAGS) -MAKEFLAGS "OPT_GLOBAL=$(TEST_OPT)"
+RUNTIME_FLAGS_copy := \
+  $(if $(UNIT_OPT),-MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_SLOW=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)")
+RUNTIME_FIRST := $(if $(filter ccache,$(OBJCACHE)),runtime-test)
+
+.PHONY: runtime-test runtime-copy
+runtime-test runtime-copy: runtime-%:
+	@$(call need,verilator)
+	rm -rf $(BUILD)/runtime/$*
+	mkdir -p $(BUILD)/runtime/$*
+	printf 'module runtime;\n  initial begin\n    #1 $$finish;\n  end\nendmodule\n' >$(BUILD)/runtime/$*/runtime.sv
+	verilator $(UNIT_FLAGS) $(RUNTIME_FLAGS_$*) $(BUILD)/runtime/$*/runtime.sv --top-module runtime \
+	  -Mdir $(BUILD)/runtime/$*/obj -j $(JOBS) >$(BUILD)/runtime/$*/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/runtime/$*/build.log; exit 1; }
+
 define UNIT_TEST
 @$(call need,verilator)
 @test -f dv/unit/$*/files.f || { echo "dv/unit/$*/files.f missing" >&2; exit 1; }
@@ -154,7 +174,7 @@ if [ -x dv/unit/$*/stop_cases.sh ]; then \
 fi
 endef
 
-$(addprefix test-unit-,$(UNITS)): test-unit-%: check-unit-list
+$(addprefix test-unit-,$(UNITS)): test-unit-%: check-unit-list | $(RUNTIME_FIRST)
 	$(UNIT_TEST)
 
 # The top-level tests hook in through dv/tb/top.mk, which defines test-top and test-startup.
@@ -309,7 +329,7 @@ COV_UNIT_DATA := $(foreach unit,$(UNITS),$(COV_DATA)/unit_$(unit).dat)
 
 coverage: coverage-report
 
-$(COV_DATA)/unit_%.dat: $(UNIT_DEPENDS) | check-unit-list
+$(COV_DATA)/unit_%.dat: $(UNIT_DEPENDS) | check-unit-list $(RUNTIME_FIRST)
 	$(UNIT_TEST)
 
 COV_UNIT_GOAL = $(if $(filter test test-units test-unit-$(1),$(MAKECMDGOALS)),test-unit-$(1),$(2))

@@ -59,6 +59,16 @@ for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
   fi
 done
 
+# RUNTIME
+# The warm-ups start side by side, so the Verilator runtime that every copy shares goes into the
+# compiler cache once before them.
+if [ "${OBJCACHE:-}" = ccache ] &&
+  ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory runtime-copy UNIT_OPT=-O0 \
+    JOBS="$jobs" BUILD="$build" >"$work/runtime.log" 2>&1; then
+  echo "mutants: the Verilator runtime did not build (log in $work/runtime.log)" >&2
+  exit 1
+fi
+
 # LINES
 # Rows whose line moved are run at the line where their text now stands.
 locations=$work/lines.tsv

@@ -128,14 +128,14 @@ COV_TOP_DATA := $(addprefix $(COV_DATA)/top_,$(addsuffix .dat,$(COV_TOP_CASES)))
 
 .PHONY: coverage-top coverage-tb-build
 
-$(COV_TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f
+$(COV_TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f | $(RUNTIME_FIRST)
 	rm -f $@
 	mkdir -p $(@D)
 	verilator $(COV_TB_FLAGS) -j $(JOBS) -f rtl/large.f $(TB_SOURCES) \
 	  -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_GLOBAL=$(TEST_OPT)" \
 	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(COV_TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f
+$(COV_TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f | $(RUNTIME_FIRST)
 	rm -f $@
 	mkdir -p $(@D)
 	verilator $(COV_TB_FLAGS) -j $(JOBS) -DCCT_SMALL -f rtl/small.f $(TB_SOURCES) \
