@@ -43,9 +43,12 @@ times=$work/times.tsv
 : >"$times"
 
 # BASELINE
-# Each unit test named in the table must pass on the unmodified tree. A passing log newer than
-# the RTL, the testbench and the Makefile is reused, and any other test runs here.
-for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
+# Each unit test named by a selected row must pass on the unmodified tree. A passing log newer
+# than the RTL, the testbench and the Makefile is reused, and any other test runs here.
+baseline_tests=$(grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+  if [[ "$ids" == all || " $ids " == *" $id "* ]]; then echo "$test"; fi
+done | sort -u)
+for test in $baseline_tests; do
   [[ "$test" == test-unit-* ]] || continue
   unit=${test#test-unit-}
   log=$build/unit/$unit/run.log
