@@ -336,6 +336,11 @@ stop the build, because ``make lint`` is the warning check. The C++ is compiled 
 exits 0, prints ``TEST PASSED`` and leaves its coverage file, and ``make test`` fails on a folder
 that ``UNITS`` does not list.
 
+The unit and top-level builds start side by side and compile the same Verilator runtime files.
+Where ccache is installed, ``runtime-test`` first builds a one-line model with their flags, so that
+the runtime is compiled once and the builds take it from the cache. The mutant runner does the same
+with ``runtime-copy`` before its warm-ups.
+
 ``stop_cases.sh`` runs cases that the specification ends with an assertion. The sort and output case
 ``+sums_missing`` withholds the sums of its fourth event, and the run must stop on the design's
 assertion after the T0 + L - 24 bound and before T0 + L. Its frame is not checked.
@@ -994,7 +999,8 @@ instantiates it.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` in CI:
 
-* Each test named in the table must pass on the unchanged tree.
+* Each test named by a selected row must pass on the unchanged tree. A passing log newer than the
+  RTL, the bench and the Makefile is reused, so in CI the runs of ``make test`` serve.
 * For each unit an unchanged copy is built as the faulted copies are (``unit-bin-<unit>``, ``-O0``,
   one job) and run, and kills in that unit count only if it passes.
 * Each row is applied to a copy of the tree, never to the product, and the named bench runs until
@@ -1004,6 +1010,9 @@ instantiates it.
   Verilator's ``DIDNOTCONVERGE`` before any check is a survivor.
 * The target fails on a survivor without a waiver, an error, more than two waived rows, or fewer
   results than rows selected (``IDS`` selects rows).
+
+``make mutants IDS=32 JOBS=2`` on an empty build tree runs the jet baseline, the jet warm-up and one
+copy in 136 s of wall time and 131 s of processor time.
 
 A row whose test is ``eqy`` is closed by ``dv/mutants/eqy/<id>-*.eqy``, which read the tree as gold
 and the faulted copy as gate with hierarchy kept. Each proof must pass within ``MUTANT_EQY_TIMEOUT``
