@@ -65,7 +65,7 @@ done
 # RUNTIME
 # The warm-ups start side by side, so the Verilator runtime that every copy shares goes into the
 # compiler cache once before them.
-if [ "${OBJCACHE:-}" = ccache ] &&
+if [ "${OBJCACHE:-}" = ccache ] && [[ "$baseline_tests" == *test-unit-* ]] &&
   ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory runtime-copy UNIT_OPT=-O0 \
     JOBS="$jobs" BUILD="$build" >"$work/runtime.log" 2>&1; then
   echo "mutants: the Verilator runtime did not build (log in $work/runtime.log)" >&2
