@@ -370,7 +370,7 @@ register port staged, and no gate-level check has run on that RTL.
   mutant rows from 91, with the same build flags, optimization levels and compiler cache.
 - In the last run the tests took 3,318 s of processor time and the mutants 3,480 s. The simulations
   of the 200 top-level cases took 840 s of it, 199 s in `showers_ci`. The 90 mutant copies spent
-  3,381 s building (wall time, eight side by side), 1,472 s of it in the 12 copies that took over
+  3,410 s building (wall time, eight side by side), 1,472 s of it in the 12 copies that took over
   100 s each. Rows 30 and 72 among them change a header of the model, and their copies missed the
   compiler cache in 22 of 26 and 18 of 22 compiles when built alone after the warm-up
   (`make unit-bin-cluster JOBS=1 UNIT_OPT=-O0` in the copy). The Verilator runtime is compiled once
