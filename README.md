@@ -364,20 +364,21 @@ register port staged, and no gate-level check has run on that RTL.
   7,735 s of processor time, about 64 minutes on two cores, against 842 s and 2,860 s for the run
   before it. Most of that rise is the machine, not the work. Lint, elaboration and formal, which
   ran the same tools on nearly the same RTL and proofs in both runs, took 2.5 to 2.7 times the
-  processor time, as did the whole run. `make -k -j2 JOBS=2 lint` took 76 s of processor time on
-  the earlier run's tree and 77 s on the last one's, both on one loaded machine, where the two runs
-  had reported 34 and 90 s. The work itself grew less, to 200 CI cases with 7,045 events from 169
-  with 6,201 and to 92 mutant rows from 91, with the same build flags, optimization levels and
-  compiler cache.
+  processor time, as did the whole run. `make -k -j2 JOBS=2 lint` took 70 and 72 s of processor
+  time on the earlier run's tree and 81 and 85 s on the last one's, twice each on one loaded
+  machine, where the two runs had reported 34 and 90 s. The work itself grew less, to 200 CI cases
+  with 7,045 events from 169 with 6,201 and to 92 mutant rows from 91, with the same build flags,
+  optimization levels and compiler cache.
 - In the last run the tests took 3,318 s of processor time and the mutants 3,480 s. The simulations
   of the 200 top-level cases took 840 s of it, 199 s in `showers_ci`. The 90 mutant copies spent
   3,410 s building (wall time, eight side by side), 1,472 s of it in the 12 copies that took over
   100 s each. Rows 30 and 72 among them change a header of the model, and their copies missed the
   compiler cache in 22 of 26 and 18 of 22 compiles when built alone after the warm-up
   (`make unit-bin-cluster JOBS=1 UNIT_OPT=-O0` in the copy). The Verilator runtime is compiled once
-  before the builds that start side by side, and `make -j2 JOBS=2 test-unit-jet test-unit-sums` on
-  an empty cache took 96 s of processor time that way against 118 s with each build compiling its
-  own. CI has not been run whole on these scripts, nor on two cores.
+  before the builds that start side by side. On an empty cache
+  `make -j2 JOBS=2 test-unit-jet test-unit-sums` then compiles its five files once instead of twice,
+  and two runs each way took 96 and 95 s of processor time against 118 and 97 s. CI has not been
+  run whole on these scripts, nor on two cores.
 - `queue_copies_large` has taken up to 467 s of its 600 s limit on two loaded cores (78 s in the
   last CI run), so a heavily loaded machine can time it out.
 - Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
