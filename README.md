@@ -364,11 +364,11 @@ register port staged, and no gate-level check has run on that RTL.
   7,735 s of processor time, about 64 minutes on two cores, against 842 s and 2,860 s for the run
   before it. Most of that rise is the machine, not the work. Lint, elaboration and formal, which
   ran the same tools on nearly the same RTL and proofs in both runs, took 2.5 to 2.7 times the
-  processor time, as did the whole run. `make -k -j2 JOBS=2 lint` took 70 and 72 s of processor
-  time on the earlier run's tree and 81 and 85 s on the last one's, twice each on one loaded
-  machine, where the two runs had reported 34 and 90 s. The work itself grew less, to 200 CI cases
-  with 7,045 events from 169 with 6,201 and to 92 mutant rows from 91, with the same build flags,
-  optimization levels and compiler cache.
+  processor time, as did the whole run. `make -k -j2 JOBS=2 lint` took 70 to 82 s of processor time
+  in five runs on the earlier run's tree and 70 to 85 s in four on the last one's, all on one
+  loaded machine, where the two CI runs had reported 34 and 90 s. The work itself grew less, to 200
+  CI cases with 7,045 events from 169 with 6,201 and to 92 mutant rows from 91, with the same build
+  flags, optimization levels and compiler cache.
 - In the last run the tests took 3,318 s of processor time and the mutants 3,480 s. The simulations
   of the 200 top-level cases took 840 s of it, 199 s in `showers_ci`. The 90 mutant copies spent
   3,410 s building (wall time, eight side by side), 1,472 s of it in the 12 copies that took over
