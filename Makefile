@@ -148,7 +148,8 @@ runtime-test runtime-copy: runtime-%:
 	@$(call need,verilator)
 	rm -rf $(BUILD)/runtime/$*
 	mkdir -p $(BUILD)/runtime/$*
-	printf 'module runtime;\n  initial begin\n    #1 $$finish;\n  end\nendmodule\n' >$(BUILD)/runtime/$*/runtime.sv
+	printf 'module runtime;\n  initial begin\n    #1 $$finish;\n  end\nendmodule\n' \
+	  >$(BUILD)/runtime/$*/runtime.sv
 	verilator $(UNIT_FLAGS) $(RUNTIME_FLAGS_$*) $(BUILD)/runtime/$*/runtime.sv --top-module runtime \
 	  -Mdir $(BUILD)/runtime/$*/obj -j $(JOBS) >$(BUILD)/runtime/$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/runtime/$*/build.log; exit 1; }

@@ -80,10 +80,11 @@ Synthesis, layout and the gate-level runs are outside CI and need OpenROAD-flow-
 Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
 figures. No release is marked (known issues). The `make test-top`, coverage, formal, mutant and CI
 time figures come from one `.ci/run` on a clean clone with the RTL and testbenches of this commit,
-on scripts that still compiled the Verilator runtime in each build (known issues). The long runs (`make test-latency`, `make test-showers`, `make test-convergence`) were
-measured on earlier RTL, before the slot-check timer of the ingest, the skid
-path of the output FIFO, the register stage of the AXI4-Lite port and the 15-bit centroid weights,
-and have not run on this RTL. Rows from earlier RTL say so.
+on scripts that still compiled the Verilator runtime in each build (known issues). The long runs
+(`make test-latency`, `make test-showers`, `make test-convergence`) were measured on earlier RTL,
+before the slot-check timer of the ingest, the skid path of the output FIFO, the register stage of
+the AXI4-Lite port and the 15-bit centroid weights, and have not run on this RTL. Rows from earlier
+RTL say so.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
