@@ -43,9 +43,12 @@ times=$work/times.tsv
 : >"$times"
 
 # BASELINE
-# Each unit test named in the table must pass on the unmodified tree. A passing log newer than
-# the RTL, the testbench and the Makefile is reused, and any other test runs here.
-for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
+# Each unit test named by a selected row must pass on the unmodified tree. A passing log newer
+# than the RTL, the testbench and the Makefile is reused, and any other test runs here.
+baseline_tests=$(grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
+  if [[ "$ids" == all || " $ids " == *" $id "* ]]; then echo "$test"; fi
+done | sort -u)
+for test in $baseline_tests; do
   [[ "$test" == test-unit-* ]] || continue
   unit=${test#test-unit-}
   log=$build/unit/$unit/run.log
@@ -58,6 +61,16 @@ for test in $(grep -v "^#" "$table" | tail -n +2 | cut -f8 | sort -u); do
     echo "mutants: $test fails on the unmodified tree (log in $work/baseline-$unit.log)" >&2
   fi
 done
+
+# RUNTIME
+# The warm-ups start side by side, so the Verilator runtime that every copy shares goes into the
+# compiler cache once before them.
+if [ "${OBJCACHE:-}" = ccache ] && [[ "$baseline_tests" == *test-unit-* ]] &&
+  ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory runtime-copy UNIT_OPT=-O0 \
+    JOBS="$jobs" BUILD="$build" >"$work/runtime.log" 2>&1; then
+  echo "mutants: the Verilator runtime did not build (log in $work/runtime.log)" >&2
+  exit 1
+fi
 
 # LINES
 # Rows whose line moved are run at the line where their text now stands.
