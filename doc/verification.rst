@@ -1230,10 +1230,8 @@ Running
 
 The checks run from the ``Makefile`` at the repository root, which includes ``dv/tb/top.mk``, and
 writes under ``build/``. CI runs ``.ci/run``, which installs its Debian and PyPI packages, stops if
-a tool is missing and runs ``make -k`` with as many jobs as there are cores on each target. ``lint``
-and then ``elab`` run beside ``test``, because they keep only a few processes busy, and ``formal``,
-``coverage`` and ``mutants`` follow in that order. The output of ``lint`` and ``elab`` is printed
-once ``test`` has ended.
+a tool is missing and runs ``make -k`` on ``lint``, ``elab``, ``test``, ``formal``, ``coverage`` and
+``mutants`` in that order with as many jobs as there are cores.
 
 ====================  ==============================================================================
 target                runs, and passes when

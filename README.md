@@ -51,11 +51,10 @@ register header in `sw/include/`.
 
 The test command is `.ci/run`. It installs its Debian and PyPI packages (GNU make, ccache, g++,
 Perl, Python 3, NumPy, SciPy), checks that Verilator 5, slang, Yosys with `read_slang`, SymbiYosys
-with Yices and Bitwuzla, and Verible are on `PATH`. On a clean checkout it runs `make lint` and then
-`make elab` beside `make test`, and then `make formal`, `make coverage` and `make mutants`, each
-with as many jobs as the machine has cores, and prints the wall and processor time of each.
-Synthesis, layout and the gate-level runs are outside CI and need OpenROAD-flow-scripts in
-`$FLOW_HOME`.
+with Yices and Bitwuzla, and Verible are on `PATH`, and runs `make lint`, `make elab`, `make test`,
+`make formal`, `make coverage` and `make mutants` on a clean checkout with as many jobs as the
+machine has cores, printing the wall and processor time of each. Synthesis, layout and the
+gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 | target | what it does |
 | --- | --- |
