@@ -403,6 +403,34 @@ pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module>" >&2; exit 1; }
 	syn/pnr/run.sh $(UNIT) $(BUILD)/pnr/$(UNIT) "$(PNR_PARAMS_$(UNIT))"
 
+# CLOCK TREE OF A ROUTED UNIT
+# Clock arrival at every register and at the flops with an asynchronous reset, at each corner, on
+# the extracted parasitics of a finished make pnr-unit. The layout is only read. PNR_DIR names the
+# folder that holds the unit's layout.
+PNR_DIR ?= $(BUILD)/pnr
+PNR_CLOCK_DIR := $(BUILD)/pnr_clock
+
+.PHONY: pnr-clock
+
+pnr-clock:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-clock UNIT=<module> [PNR_DIR=<folder>]" >&2; exit 1; }
+	@$(call need,openroad)
+	results=$(PNR_DIR)/$(UNIT)/results/asap7/$(UNIT)/base; \
+	for file in 6_final.odb 6_final.sdc 6_final.spef; do \
+	  test -f $$results/$$file || { echo "pnr-clock: no $$file in $$results" >&2; exit 1; }; \
+	done; \
+	mkdir -p $(PNR_CLOCK_DIR)/$(UNIT); \
+	for corner in WC BC; do \
+	  log=$(PNR_CLOCK_DIR)/$(UNIT)/$$corner.log; \
+	  CORNER=$$corner RESULTS=$$results openroad -exit -no_init -no_splash -threads 1 \
+	    syn/pnr/clock.tcl >$$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
+	  for line in "^clock $$corner all pins" "^clock $$corner reset pins" "setup skew$$" "^clock end"; do \
+	    grep -q "$$line" $$log || { echo "pnr-clock: '$$line' missing from $$log" >&2; exit 1; }; \
+	  done; \
+	  grep "^clock $$corner .* pins" $$log; \
+	  echo "clock $$corner skew $$(awk '/setup skew$$/ { print $$1 }' $$log) ps between timed pairs"; \
+	done
+
 # GATE LEVEL
 # Netlists are reset from X in Icarus with the platform's cell models, and run top-level cases
 # in Verilator against the same scoreboard and model expectations as the RTL. The parts on the
