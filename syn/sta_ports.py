@@ -97,9 +97,10 @@ def main():
                 if (corner, check) not in bodies:
                     raise Unreadable(f"no {check} section at {corner}")
                 result = worst(bodies[(corner, check)], f"{check} at {corner}")
-                # Every unit has flops with a reset, so each check has at least one path. A unit
-                # may have no path from its inputs straight to its outputs.
-                if result is None and not check.startswith("through"):
+                # Each check has at least one path, except that a unit may have no path from its
+                # inputs straight to its outputs, and one without reset pins no recovery or removal.
+                unreset = counts["pins"] == 0 and check in ("recovery", "removal")
+                if result is None and not check.startswith("through") and not unreset:
                     raise Unreadable(f"no {check} path at {corner}")
                 rows.append((corner, check, result))
     except (Unreadable, OSError) as error:

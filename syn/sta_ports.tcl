@@ -27,7 +27,16 @@ if {[llength $reset_port] != 1} {
 }
 set sta_recovery_removal_checks_enabled 1
 source [file join [file dirname [info script]] reset_tree.tcl]
-assign_reset_tree [reset_tree [[sta::top_instance] find_pin rst_ni]] $corners
+# A unit whose rst_ni only qualifies its assertions keeps the port with nothing behind it, so it
+# has no recovery or removal check. A tree that reaches logic but no flop is still an error.
+set tree [reset_tree [[sta::top_instance] find_pin rst_ni]]
+if {[llength [lindex $tree 2]] == 0 && [llength [lindex $tree 3]] == 0} {
+  puts "sta reset pins 0"
+  puts "sta reset buffers 0"
+  puts "sta reset logic loads 0"
+} else {
+  assign_reset_tree $tree $corners
+}
 
 # REPORTS
 # Paths from the data inputs and to the outputs are also listed on their own, and so are paths
