@@ -72,6 +72,7 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 | `make sta-ports UNIT=<module> SIZE=large\|small` | Yosys and OpenSTA on one unit at a build's size with the port delays of the layout SDC, setup, hold, recovery and removal at the slow and fast corners |
 | `make pnr` | the stock OpenROAD flow on each unit in `PNR_UNITS` to a routed layout at 2.5 ns, timed at the slow and fast corners |
 | `make pnr-unit UNIT=<module>` | the same on one unit |
+| `make pnr-clock UNIT=<module> [PNR_DIR=<folder>]` | reads a routed unit and gives, at both corners, the earliest and latest clock arrival at its registers and at its flops with an asynchronous reset, and the skew between timed pairs |
 | `make gate` | gate-level reset checks in Icarus and the case `small_registers` in Verilator, on unit netlists and on the whole small-build netlist of `make synth-small` |
 
 ## Measured results
@@ -163,7 +164,12 @@ the unit's endpoints.
 - Most of the large build's Yosys time is the `cct_queue` glue, whose part took 67 minutes, 53 of
   them in ABC.
 - `make synth-unit UNIT=<module>` maps one unit alone with its RAMs as flops, for the layout's
-  sizes and quick checks. Its figures are not repeated here.
+  sizes and quick checks. Its figures are not repeated here, except for `cct_props_gather`, whose
+  weight sums grew after its layout. On this RTL `make synth-unit UNIT=cct_props_gather` maps
+  359,532 cells with 46,728 flops and meets 2.5 ns with +437.6 ps, on a path from `window_q[22937]`
+  to `row_weight1_q[2013]`. About 1.56 ns of that path is a chain of 31 `BUFx2` that ABC puts on the
+  fanout of the window bit, and the logic behind it takes 0.4 ns. Yosys took 13 minutes and
+  1.4 GB.
 
 `make sta-ports UNIT=<module> SIZE=large|small` maps one unit at the Cfg of a build, with its RAMs
 as flops as in `make synth-unit`, and times it with the port constraints of the layout SDC: 500 ps
@@ -171,9 +177,12 @@ maximum and 125 ps minimum external delay on every input and output, a `BUFx2` d
 inputs and 3.9 fF on the outputs. Clocks are ideal, setup and hold are checked at the slow and the
 fast corner, and so are recovery and removal. `rst_ni` keeps its external delay but has no driver,
 and the net behind it is ideal on the reset tree model. The target fails on a negative slack, a
-missing report section or an unparsed line. `PORTS` adds rows for the paths from or to the named
-ports. `cct_queue_engine` takes `SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"`, as
-in `make synth-unit`. Each unit below ran alone in 1 to 10 minutes, with OpenSTA under 2 GB.
+missing report section or an unparsed line. A unit whose `rst_ni` reaches no flop
+(`cct_queue_frame`, where it only qualifies the assertions) has no recovery or removal check.
+`PORTS` adds rows for the paths from or to the named ports. `cct_queue_engine` takes
+`SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"`, as in `make synth-unit`. Most units
+ran in 1 to 10 minutes with OpenSTA under 2 GB. OpenSTA took 64 minutes and 1.5 GB on
+`cct_sort_out`, and 4 minutes and 1.3 GB on the small build of `cct_queue_frame`.
 The large builds of `cct_queue_readout`, `cct_seed` and `cct_sums` ran before the register stage,
 which changed none of their sources.
 
@@ -193,6 +202,8 @@ which changed none of their sources.
 | `cct_ingest` | small | +620.9 / +1,078.6 ps | +75.1 / +35.0 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[101]` |
 | `cct_queue_engine` | large | +621.2 / +1,341.3 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.wr_ptr_q[7]` |
 | `cct_queue_engine` | small | +618.1 / +1,335.4 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.g_bank[4].words_q[73]` |
+| `cct_queue_frame` | small | +742.6 / +1,133.4 ps | +104.3 / +51.0 ps | no reset pins | no reset pins | `engine_busy_i[1]` to `pop_word_o[32]` |
+| `cct_sort_out` | large and small | +750.7 / +1,408.8 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `clusters_i[4246]` to `u_bitonic.g_layer[1].out_keys[1449]` |
 
 The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` and
 `PORTS="tbl_wr_*"` on `cct_calib`.
@@ -217,15 +228,62 @@ The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` 
   `cct_csr_spy` that still depends on an input in the same cycle is `s_axil_rdata_o`, which takes
   a table word from `tbl_rd_data_i` (+1,450.5 ps through the unit at the slow corner).
 - The worst path of `cct_csr_spy` is the frame counters, whose increment takes the whole
-  cycle after the 500 ps budget of `frame_report_valid_i`. Across the boundary it closes only if
-  the output that drives it has at least 1,363 ps of setup slack in its own unit, which no target
-  checks.
-- `cct_ingest` and `cct_queue_readout` have paths straight from an input to an output
-  (`commit_pending_i` to `t0_tag_o`, `start_i` to `read_copy_o`). Such a path spends the budgets
-  of three units, and no target checks them together.
+  cycle after the 500 ps budget of `frame_report_valid_i`.
+- `cct_ingest`, `cct_queue_readout` and `cct_queue_frame` have paths straight from an input to an
+  output (`commit_pending_i` to `t0_tag_o`, `start_i` to `read_copy_o`, and both read ports of the
+  frame copies, which are not registered). They are summed across the units below.
 - Recovery and removal come out the same in every unit, because the model gives every reset pin
   the same arrival and transition. The removal margin of 69 ps at the slow corner is what is left
-  for clock skew between the synchronizer and a flop, which the ideal clocks leave out.
+  for clock skew between the synchronizer and a flop, which the ideal clocks leave out. The routed
+  `cct_sort_out_fifo` and `cct_sort_out_bitonic` show at most 14.8 ps of it among their reset flops
+  (Layout).
+
+A path from a flop in one unit to a flop in another is summed from the port rows of each unit at
+the slow corner. An output and the next input share the period less their two 500 ps budgets, so
+the path closes when the setup slacks along it add up to at least 1,500 ps for each boundary it
+crosses. A unit that the path passes straight through, from an input to an output, adds a
+boundary. Each sum takes the worst slack of every port group in its own unit, which bounds all
+paths of those ports from below. The ports were timed with `make sta-ports` at both builds, with
+`PORTS` as below and the `SYNTH_FILES` of `cct_queue_engine` above.
+
+| unit | `PORTS` |
+| --- | --- |
+| `cct_csr_spy` | `commit_pending_o settings_active_o settings_shadow_o bank_o t0_tag_i commit_apply_i frame_report_valid_i` |
+| `cct_ingest` | `commit_pending_i settings_active_i settings_shadow_i bank_i t0_tag_o commit_apply_o` |
+| `cct_sort_out` | `frame_report_valid_o t0_tag_i t0_i` |
+| `cct_queue_engine` | `close_o copy_o busy_o rd_phi3_o rd_eta3_o rd_word_i` |
+| `cct_queue_readout` | `start_i copy_i tag_i read_copy_o read_row_o read_data_i` |
+| `cct_queue_frame` | `read_copy_i read_phi3_i read_phim_i read_row_o engine_busy_i engine_copy_i pop_rd_phi3_i pop_rd_eta3_i pop_word_o` |
+
+| path | boundaries | build | setup slacks along the path, slow corner | sum | needed | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| frame report into the frame counters: `cct_sort_out` `frame_report_valid_o` into `frame_report_valid_i` of `cct_csr_spy` | 1 | large | +1,882.5, +137.3 ps | +2,019.8 ps | 1,500 ps | `make sta-ports` on `cct_sort_out` and `cct_csr_spy` |
+| frame report into the frame counters | 1 | small | +1,882.5, +138.3 ps | +2,020.8 ps | 1,500 ps | the same |
+| commit and settings into the T0 tag: `commit_pending_o` of `cct_csr_spy` through `cct_ingest` to `t0_tag_o`, into `t0_tag_i` of `cct_sort_out` | 2 | large | +1,836.7, +565.5, +1,904.8 ps | +4,307.0 ps | 3,000 ps | `make sta-ports` on `cct_csr_spy`, `cct_ingest` and `cct_sort_out` |
+| commit and settings into the T0 tag | 2 | small | +1,827.5, +620.9, +1,904.8 ps | +4,353.2 ps | 3,000 ps | the same |
+| commit apply: `commit_pending_o` of `cct_csr_spy` through `cct_ingest` to `commit_apply_o`, into `commit_apply_i` of `cct_csr_spy` | 2 | large | +1,836.7, +1,161.3, +1,739.5 ps | +4,737.5 ps | 3,000 ps | `make sta-ports` on `cct_csr_spy` and `cct_ingest` |
+| commit apply | 2 | small | +1,827.5, +1,167.0, +1,731.6 ps | +4,726.1 ps | 3,000 ps | the same |
+| readout start: `close_o` of `cct_queue_engine` through `cct_queue_readout` (`start_i` to `read_row_o`) and `cct_queue_frame` (`read_phi3_i` to `read_row_o`), into `read_data_i` of `cct_queue_readout` | 3 | small | +1,541.7, +1,280.7, +879.8, +1,954.1 ps | +5,656.3 ps | 4,500 ps | `make sta-ports` on `cct_queue_engine`, `cct_queue_readout` and `cct_queue_frame` |
+| pop reads: `busy_o` of `cct_queue_engine` through `cct_queue_frame` (`engine_busy_i` to `pop_word_o`), into `rd_word_i` of `cct_queue_engine` | 2 | small | +1,827.1, +742.6, +1,205.4 ps | +3,775.1 ps | 3,000 ps | `make sta-ports` on `cct_queue_engine` and `cct_queue_frame` |
+
+- Every path summed here closes. The frame report has the least to spare, 519.8 ps in the large
+  build, because `frame_report_valid_o` comes from a flop through one inverter (+1,882.5 ps against
+  the 1,363 ps that the frame counters need).
+- The settings and bank outputs of `cct_csr_spy` reach `t0_tag_o` the same way, with sums of at
+  least +4,353.4 ps (large) and +4,434.5 ps (small). `t0_tag_i` of `cct_csr_spy` has +1,964.8 ps in
+  both builds, more than that of `cct_sort_out`. The flops of `cct_ingest` that drive `t0_tag_o`
+  cross one boundary, with at least +2,470.3 ps (large) and +2,525.7 ps (small).
+- `cct_sort_out` takes only the latency and the slot spacing from the Cfg, which both builds share,
+  so both map to the same netlist, and its figures are those of the large build's run.
+- The readout row follows the worst route. Through `read_copy_o` and `read_copy_i` it sums to
+  +5,668.8 ps. The other pop reads (`copy_o`, `rd_phi3_o` and `rd_eta3_o` into `engine_copy_i`,
+  `pop_rd_phi3_i` and `pop_rd_eta3_i`) sum to +3,838.4 to +4,004.9 ps.
+- The engines' `close_o` reach `start_i` through an OR in the glue of `cct_queue`, and their
+  `copy_o` reach `copy_i` through a select there. No `make sta-ports` run contains that glue, so
+  the readout sums leave those gates out.
+- The queue paths are summed in the small build only. `make sta-ports UNIT=cct_queue_frame
+  SIZE=large` (495,425 cells) has been mapped, but its OpenSTA run, at 2.6 GB, did not fit beside a
+  layout and has not finished.
 
 ## Layout
 
@@ -298,6 +356,25 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   a chain of hold buffers between `rst_ni` and the reset pins. In the whole design the
   synchronizer sees the same clock latency, so that delay would not be needed there.
 
+`make pnr-clock UNIT=<unit>` reads a routed layout and gives, at each corner on the extracted
+parasitics, the clock arrival at every register and macro clock pin and at the flops with an
+asynchronous reset or set. Its skew between timed pairs is the flow's `report_clock_skew`. The
+spread of arrival over the reset flops is the skew that the removal check of `make sta-ports`
+leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast one.
+
+| unit | clock pins | arrival, slow | arrival, fast | reset flops | arrival, slow | arrival, fast | skew between timed pairs, slow / fast |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `cct_sort_out_fifo` | 300 | 116.8 to 153.0 ps | 71.3 to 96.5 ps | 31 | 127.4 to 139.8 ps | 75.2 to 84.2 ps | 22.7 / 20.5 ps |
+| `cct_sort_out_bitonic` | 4,104 | 208.8 to 242.4 ps | 127.4 to 153.0 ps | 8 | 215.0 to 229.8 ps | 133.5 to 143.0 ps | 28.5 / 20.4 ps |
+
+- Within each of these units the reset flops see at most 14.8 ps of spread at the slow corner
+  and all clock pins at most 36.2 ps, so a synchronizer on the same tree would keep at least
+  32.8 ps of the 69 ps removal margin. The rows are from `make pnr-clock` on the layouts of the
+  table above, and the other routed units have not been read.
+- The skew between the synchronizer and a flop of another unit is not known. Each unit's tree is
+  built alone, so their insertion delays differ by up to 102.4 ps, and the whole-design clock
+  and reset trees have not been laid out. The removal check across units waits for that layout.
+
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
 `PNR_UNIT_GB` (13 GB) a unit and from the core count, and the lanes share the cores. A lane takes
 the next unit of `PNR_UNITS` as it frees up, so the list starts with the units still to be laid
@@ -309,23 +386,38 @@ out, largest first. The summary fails on any missing report, section, stage log 
 and macro words at X with the inputs idle, and each control output of `dv/gate/units.txt` must be
 known 200 cycles after reset (700 on the whole netlist). In the Verilator runs each kept unit is
 verilated in a separate process under a plain module name, because Verilator 5.052 flattens a
-hierarchical block whose name is escaped. The rows marked not run were last run on RTL before the
-seed tie rule at the phi seam or the reset gating of the register block's enables. The flop chains,
-`gate-self`, `gate-units` and `gate-small-units` ran in one run beside `.ci/run` on the RTL before
-the gate copy of the synchronized reset. The copy changes only the top-level glue and the ports of
-`cct_csr_spy`, whose `gate-units` check we ran again on it. The `csr_spy` part of
-`gate-small-units` has not been run with the copy. The copy has since been removed and the
-register port staged, and no gate-level check has run on that RTL.
+hierarchical block whose name is escaped. The flop chains, `gate-self` and `gate-units` ran on
+this RTL, with the staged register port and the 15-bit centroid weights, each unit of `gate-units`
+in a run of its own beside a layout. The other rows need the whole small-build synthesis or its
+parts, which did not run on this RTL. `gate-small-units` last passed on the RTL before the gate copy
+of the synchronized reset, and the rows marked not run were last run on RTL before the seed tie
+rule at the phi seam or the reset gating of the register block's enables.
 
 | netlist | check | result | make target |
 | --- | --- | --- | --- |
 | flop models, the platform's in Icarus and ours in Verilator (no RTL) | shift chains | pass | `make gate-flops` |
 | `cct_ingest` of `make synth-unit` | reset withheld, X must be seen | pass, X on 10 of 14 outputs | `make gate-self` |
-| the nine `GATE_UNITS` of `make synth-unit` (large parameters) | reset from X | pass, every control output known for 200 cycles. In the one run of all nine the kernel stopped the compile of `cct_jet` for memory beside two layouts, and `cct_jet` passed in a smaller run with four of the others. `cct_csr_spy` passed again with the gate copy of the reset, with `rst_gate_ni` held high | `make gate-units`, `make gate-units GATE_UNITS="cct_ingest cct_sums cct_csr_spy cct_sort_out cct_jet"`, `make gate-units GATE_UNITS=cct_csr_spy` |
-| the 16 `GATE_PARTS` of the small build, with macros | reset from X | pass, every control output of the 19 kept units in them that have one known for 200 cycles (`cct_queue_frame` has data ports only). The largest, `cct_props`, took 908 s and 4.6 GB to compile in Icarus | `make gate-small-units` |
+| the nine `GATE_UNITS` of `make synth-unit` (large parameters) | reset from X | pass, every control output known for 200 cycles (table below) | `make gate-units GATE_UNITS=<unit>` for each unit |
+| the 16 `GATE_PARTS` of the small build, with macros | reset from X | earlier RTL. Pass, every control output of the 19 kept units in them that have one known for 200 cycles (`cct_queue_frame` has data ports only). The largest, `cct_props`, took 908 s and 4.6 GB to compile in Icarus | `make gate-small-units` |
 | the 12 `GATE_TOP_PARTS` of the small build, each inside the RTL top | `small_registers` | not run on this RTL | `make gate-top-units` |
 | whole small build of `make synth-small` | reset from X | not run on this RTL | `make gate-small` |
 | whole small build of `make synth-small` | `small_registers` | not run on this RTL | `make gate-top` |
+
+| unit | control outputs known | Icarus compile | simulation |
+| --- | --- | --- | --- |
+| `cct_queue_readout` | 5 | 1 s, 72 MB | 0 s, 25 MB |
+| `cct_seed` | 4 | 6 s, 277 MB | 5 s, 99 MB |
+| `cct_sums` | 1 | 4 s, 288 MB | 3 s, 106 MB |
+| `cct_ingest` | 14 | 9 s, 756 MB | 16 s, 274 MB |
+| `cct_csr_spy` | 17 | 36 s, 2,662 MB | 40 s, 942 MB |
+| `cct_sweep` (pass 2) | 1 | 55 s, 1,557 MB | 29 s, 546 MB |
+| `cct_pileup` | 4 | 55 s, 2,991 MB | 70 s, 1,068 MB |
+| `cct_sort_out` | 4 | 92 s, 3,006 MB | 45 s, 1,070 MB |
+| `cct_jet` | 2 | 168 s, 3,644 MB | 46 s, 1,318 MB |
+
+Each unit's run printed `GATE RESET PASSED` and `gate-reset <unit>: 1 checks, 0 failed`. The
+withheld reset of `gate-self` printed `GATE RESET FAILED: 2000 X or Z samples on the control
+outputs`, as it must, and the target passes on that failure.
 
 ## Known issues
 
@@ -339,23 +431,24 @@ register port staged, and no gate-level check has run on that RTL.
   fits the memory beside other work.
 - Four laid-out units changed after their layout: `cct_split`, `cct_props_gather` and
   `cct_props_far` carry wider centroid weights, and `cct_ingest` takes the new slot-check timer.
-  Their rows are from the earlier RTL. `cct_split` meets 2.5 ns in `make synth-unit` on the new
-  RTL, and the others have not been timed on it.
-- `make gate` has not been run on this RTL as one target. The whole-netlist checks
-  (`make gate-small`, `make gate-top`) need the machine's memory to themselves and did not run
-  beside this RTL's whole-design synthesis, and `make gate-top-units` has not finished on this RTL
-  (Gate level).
+  Their rows are from the earlier RTL. On the new RTL `make synth-unit` meets 2.5 ns on `cct_split`
+  and `cct_props_gather`, and `make sta-ports` meets the layout SDC on `cct_ingest` in both builds.
+  `cct_props_far` has not been timed on it.
+- `make gate` has not been run on this RTL as one target. The flop chains, `make gate-self` and
+  `make gate-units` pass on it. `make gate-small-units`, `make gate-top-units`, `make gate-small`
+  and `make gate-top` need the whole small-build synthesis or its parts, which has not run on this
+  RTL (Gate level).
 - Neither build has been synthesized whole since the register port was staged and the centroid
   weights widened, so the whole-design figures in Synthesis are from older RTL and the
   whole-design recovery and removal check has not run. The large build missed 2.5 ns by 263 ps
   there, on register writes that now start at the register stage. `make sta-ports` meets the
   layout SDC at both corners on `cct_csr_spy` and `cct_calib` of both builds, and
-  `make synth-unit` meets 2.5 ns on `cct_split` and `cct_props_final`, but `cct_props_gather`, whose
-  weight sums grew, has not been synthesized since.
-- The unit timing leaves three things unchecked: the removal margin (69 ps at the slow corner)
-  against clock skew, which the ideal clocks leave out, the frame counter path of `cct_csr_spy`
-  across its boundary, and the paths straight from an input to an output in `cct_ingest` and
-  `cct_queue_readout` (Synthesis).
+  `make synth-unit` meets 2.5 ns on `cct_split`, `cct_props_final` and `cct_props_gather`.
+- The paths across unit boundaries close in the sums of Synthesis, but those sums leave out the
+  glue of `cct_queue` on the readout start, and the queue paths are summed in the small build
+  only. The removal margin (69 ps at the slow corner) covers the clock skew inside each routed unit,
+  but the skew between the reset synchronizer and the flops of other units is not known, because
+  the whole-design clock and reset trees are not laid out (Layout).
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
