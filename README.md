@@ -182,7 +182,8 @@ missing report section or an unparsed line. A unit whose `rst_ni` reaches no flo
 `PORTS` adds rows for the paths from or to the named ports. `cct_queue_engine` takes
 `SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"`, as in `make synth-unit`. Most units
 ran in 1 to 10 minutes with OpenSTA under 2 GB. OpenSTA took 64 minutes and 1.5 GB on
-`cct_sort_out`, and 4 minutes and 1.3 GB on the small build of `cct_queue_frame`.
+`cct_sort_out`, and 15 minutes and 2.7 GB on the large build of `cct_queue_frame` (495,425
+cells).
 The large builds of `cct_queue_readout`, `cct_seed` and `cct_sums` ran before the register stage,
 which changed none of their sources.
 
@@ -202,6 +203,7 @@ which changed none of their sources.
 | `cct_ingest` | small | +620.9 / +1,078.6 ps | +75.1 / +35.0 ps | +1,951.9 / +1,966.8 ps | +69.0 / +78.9 ps | `commit_pending_i` to `t0_tag_o[101]` |
 | `cct_queue_engine` | large | +621.2 / +1,341.3 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.wr_ptr_q[7]` |
 | `cct_queue_engine` | small | +618.1 / +1,335.4 ps | +73.8 / +36.7 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `open_i` to `u_fifo.g_bank[4].words_q[73]` |
+| `cct_queue_frame` | large | +683.8 / +1,105.3 ps | +104.3 / +51.0 ps | no reset pins | no reset pins | `engine_busy_i[1]` to `pop_word_o[46]` |
 | `cct_queue_frame` | small | +742.6 / +1,133.4 ps | +104.3 / +51.0 ps | no reset pins | no reset pins | `engine_busy_i[1]` to `pop_word_o[32]` |
 | `cct_sort_out` | large and small | +750.7 / +1,408.8 ps | +67.2 / +30.8 ps | +2,017.0 / +2,023.3 ps | +69.0 / +78.9 ps | `clusters_i[4246]` to `u_bitonic.g_layer[1].out_keys[1449]` |
 
@@ -263,8 +265,10 @@ paths of those ports from below. The ports were timed with `make sta-ports` at b
 | commit and settings into the T0 tag | 2 | small | +1,827.5, +620.9, +1,904.8 ps | +4,353.2 ps | 3,000 ps | the same |
 | commit apply: `commit_pending_o` of `cct_csr_spy` through `cct_ingest` to `commit_apply_o`, into `commit_apply_i` of `cct_csr_spy` | 2 | large | +1,836.7, +1,161.3, +1,739.5 ps | +4,737.5 ps | 3,000 ps | `make sta-ports` on `cct_csr_spy` and `cct_ingest` |
 | commit apply | 2 | small | +1,827.5, +1,167.0, +1,731.6 ps | +4,726.1 ps | 3,000 ps | the same |
-| readout start: `close_o` of `cct_queue_engine` through `cct_queue_readout` (`start_i` to `read_row_o`) and `cct_queue_frame` (`read_phi3_i` to `read_row_o`), into `read_data_i` of `cct_queue_readout` | 3 | small | +1,541.7, +1,280.7, +879.8, +1,954.1 ps | +5,656.3 ps | 4,500 ps | `make sta-ports` on `cct_queue_engine`, `cct_queue_readout` and `cct_queue_frame` |
-| pop reads: `busy_o` of `cct_queue_engine` through `cct_queue_frame` (`engine_busy_i` to `pop_word_o`), into `rd_word_i` of `cct_queue_engine` | 2 | small | +1,827.1, +742.6, +1,205.4 ps | +3,775.1 ps | 3,000 ps | `make sta-ports` on `cct_queue_engine` and `cct_queue_frame` |
+| readout start: `close_o` of `cct_queue_engine` through `cct_queue_readout` (`start_i` to `read_row_o`) and `cct_queue_frame` (`read_phi3_i` to `read_row_o`), into `read_data_i` of `cct_queue_readout` | 3 | large | +1,636.5, +1,248.0, +847.9, +1,954.1 ps | +5,686.5 ps | 4,500 ps | `make sta-ports` on `cct_queue_engine`, `cct_queue_readout` and `cct_queue_frame` |
+| readout start | 3 | small | +1,541.7, +1,280.7, +879.8, +1,954.1 ps | +5,656.3 ps | 4,500 ps | the same |
+| pop reads: `busy_o` of `cct_queue_engine` through `cct_queue_frame` (`engine_busy_i` to `pop_word_o`), into `rd_word_i` of `cct_queue_engine` | 2 | large | +1,832.2, +683.8, +1,215.1 ps | +3,731.1 ps | 3,000 ps | `make sta-ports` on `cct_queue_engine` and `cct_queue_frame` |
+| pop reads | 2 | small | +1,827.1, +742.6, +1,205.4 ps | +3,775.1 ps | 3,000 ps | the same |
 
 - Every path summed here closes. The frame report has the least to spare, 519.8 ps in the large
   build, because `frame_report_valid_o` comes from a flop through one inverter (+1,882.5 ps against
@@ -275,15 +279,13 @@ paths of those ports from below. The ports were timed with `make sta-ports` at b
   cross one boundary, with at least +2,470.3 ps (large) and +2,525.7 ps (small).
 - `cct_sort_out` takes only the latency and the slot spacing from the Cfg, which both builds share,
   so both map to the same netlist, and its figures are those of the large build's run.
-- The readout row follows the worst route. Through `read_copy_o` and `read_copy_i` it sums to
-  +5,668.8 ps. The other pop reads (`copy_o`, `rd_phi3_o` and `rd_eta3_o` into `engine_copy_i`,
-  `pop_rd_phi3_i` and `pop_rd_eta3_i`) sum to +3,838.4 to +4,004.9 ps.
+- The readout rows follow the worst route. Through `read_copy_o` and `read_copy_i` the sum is
+  +5,701.3 ps (large) and +5,668.8 ps (small). The other pop reads (`copy_o`, `rd_phi3_o` and
+  `rd_eta3_o` into `engine_copy_i`, `pop_rd_phi3_i` and `pop_rd_eta3_i`) sum to +3,790.3 to
+  +3,955.8 ps (large) and +3,838.4 to +4,004.9 ps (small).
 - The engines' `close_o` reach `start_i` through an OR in the glue of `cct_queue`, and their
   `copy_o` reach `copy_i` through a select there. No `make sta-ports` run contains that glue, so
   the readout sums leave those gates out.
-- The queue paths are summed in the small build only. `make sta-ports UNIT=cct_queue_frame
-  SIZE=large` (495,425 cells) has been mapped, but its OpenSTA run, at 2.6 GB, did not fit beside a
-  layout and has not finished.
 
 ## Layout
 
@@ -445,10 +447,10 @@ outputs`, as it must, and the target passes on that failure.
   layout SDC at both corners on `cct_csr_spy` and `cct_calib` of both builds, and
   `make synth-unit` meets 2.5 ns on `cct_split`, `cct_props_final` and `cct_props_gather`.
 - The paths across unit boundaries close in the sums of Synthesis, but those sums leave out the
-  glue of `cct_queue` on the readout start, and the queue paths are summed in the small build
-  only. The removal margin (69 ps at the slow corner) covers the clock skew inside each routed unit,
-  but the skew between the reset synchronizer and the flops of other units is not known, because
-  the whole-design clock and reset trees are not laid out (Layout).
+  glue of `cct_queue` on the readout start. The removal margin (69 ps at the slow corner) covers
+  the clock skew inside the routed units read by `make pnr-clock`, but the skew between the reset
+  synchronizer and the flops of other units is not known, because the whole-design clock and reset
+  trees are not laid out (Layout).
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
