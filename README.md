@@ -237,8 +237,8 @@ The register port was timed with `PORTS="s_axil_*_i tbl_wr_*"` on `cct_csr_spy` 
 - Recovery and removal come out the same in every unit, because the model gives every reset pin
   the same arrival and transition. The removal margin of 69 ps at the slow corner is what is left
   for clock skew between the synchronizer and a flop, which the ideal clocks leave out. The routed
-  `cct_sort_out_fifo` and `cct_sort_out_bitonic` show at most 14.8 ps of it among their reset flops
-  (Layout).
+  `cct_ingest`, `cct_sort_out_fifo` and `cct_sort_out_bitonic` show at most 27.6 ps of it among
+  their reset flops (Layout).
 
 A path from a flop in one unit to a flop in another is summed from the port rows of each unit at
 the slow corner. An output and the next input share the period less their two 500 ps budgets, so
@@ -368,13 +368,15 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cct_sort_out_fifo` | 300 | 116.8 to 153.0 ps | 71.3 to 96.5 ps | 31 | 127.4 to 139.8 ps | 75.2 to 84.2 ps | 22.7 / 20.5 ps |
 | `cct_sort_out_bitonic` | 4,104 | 208.8 to 242.4 ps | 127.4 to 153.0 ps | 8 | 215.0 to 229.8 ps | 133.5 to 143.0 ps | 28.5 / 20.4 ps |
+| `cct_ingest` | 5,346 | 208.9 to 245.0 ps | 129.9 to 157.8 ps | 461 | 208.9 to 236.6 ps | 130.0 to 149.6 ps | 24.2 / 17.9 ps |
 
-- Within each of these units the reset flops see at most 14.8 ps of spread at the slow corner
+- Within each of these units the reset flops see at most 27.6 ps of spread at the slow corner
   and all clock pins at most 36.2 ps, so a synchronizer on the same tree would keep at least
-  32.8 ps of the 69 ps removal margin. The rows are from `make pnr-clock` on the layouts of the
-  table above, and the other routed units have not been read.
+  32.8 ps of the 69 ps removal margin. The rows are from `make pnr-clock`, on the layouts of the
+  table above for the output FIFO and the sorting network and on a layout of this RTL for
+  `cct_ingest`. The other routed units have not been read.
 - The skew between the synchronizer and a flop of another unit is not known. Each unit's tree is
-  built alone, so their insertion delays differ by up to 102.4 ps, and the whole-design clock
+  built alone, so their insertion delays differ by up to 109.2 ps, and the whole-design clock
   and reset trees have not been laid out. The removal check across units waits for that layout.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
