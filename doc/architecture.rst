@@ -226,7 +226,7 @@ against 181,472 cells, 29,383 flops and 25,694 um\ :sup:`2` on window sums alone
 bits, about 19,000 of the added flops are the wider pipeline rows of the test, 4,800 the
 centre-row delay and 4,700 the wider line buffer. The worst slack at 2.5 ns is +895 ps against
 +938 ps. With macros, the tiling rule of ``cct_ram_1r1w`` puts the line buffer of the large build
-on 27 ``fakeregfile`` tiles instead of 15, still fewer than the 65 of the seed row FIFO.
+on 27 ``fakeregfile`` tiles instead of 15, still fewer than the 79 of the seed row FIFO.
 
 Sweep schedule and queue deadline
 ---------------------------------
@@ -763,9 +763,9 @@ Memories
 In synthesis every ``cct_ram_1r1w`` over 4,096 bits is tiled onto ``fakeregfile`` macros. The
 mapper takes the pins of the tiles for one small load, so an array more than eight tiles wide
 drives its enables and addresses through a buffer tree of one root and one leaf per eight tiles
-(``cct_ram_fanout``). The seed row FIFO of the properties stage is the widest array, with 65 tiles
-in the large build, and without the tree its write and read enables took about 2 ns before
-placement. That figure is from a synthesis of the RTL before the tree and is not reproduced by a
+(``cct_ram_fanout``). The seed row FIFO of the properties stage is the widest array, with 79 tiles
+in the large build by its row width, and without the tree its write and read enables took about
+2 ns before placement. That figure is from a synthesis of the RTL before the tree and is not reproduced by a
 target.
 
 Register port
