@@ -79,13 +79,10 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
 figures. No release is marked (known issues). The `make test-top`, coverage, formal, mutant and CI
 time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and scripts of this
-commit. `make test-latency` in both builds, `make test-showers` and `make test-convergence` ran on
-this RTL, one after another with `JOBS=2` beside other work on the machine. They took 37 min
-(`latency_20k`), 23 min (`small_latency_20k`), 35 min (`showers_20k`) and 17 min (`occupancy_10k`)
-of wall time, with no process above 0.8 GB. `make test-convergence HOLDOUT=1` ran on earlier RTL,
-before the slot-check timer of the ingest, the skid path of the output FIFO, the register stage of
-the AXI4-Lite port and the 15-bit centroid weights, and has not run on this RTL. Rows from earlier
-RTL say so.
+commit. All five long runs ran on this RTL, one after another with `JOBS=2` beside other work on
+the machine. They took 37 and 23 min of wall time for `make test-latency` in the large and the
+small build, 35 min for `make test-showers` and 17 and 19 min for the two `make test-convergence`
+sets, with no process above 0.8 GB.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -97,16 +94,12 @@ RTL say so.
 | cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,900 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, and `make test-convergence` fails on it, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles | `make test-convergence` |
-| convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | Earlier RTL. 99.80 % (9,980 of 10,000), not met, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0 | `make test-convergence HOLDOUT=1` |
-| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of the 10,000 events of `occupancy_10k`, 0 of 20,000 shower events and 0 of the 20,000 mixed events of each build, every frame bit-exact | `make test-convergence`, `make test-showers`, `make test-latency` (both builds) |
-| far-tower energy, second high-occupancy set | every far tower reaches its component's leading seed | Earlier RTL. far drop in 0 of the 10,000 events of `occupancy_holdout_10k`, every frame bit-exact | `make test-convergence HOLDOUT=1` |
+| convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met, and `make test-convergence HOLDOUT=1` fails on it, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles | `make test-convergence HOLDOUT=1` |
+| far-tower energy | every far tower reaches its component's leading seed | far drop in 0 of each 10,000 high-occupancy set, 0 of 20,000 shower events and 0 of the 20,000 mixed events of each build, every frame bit-exact | `make test-convergence` (both sets), `make test-showers`, `make test-latency` (both builds) |
 | centroids | within 1/16 tower of a float model | 15-bit weights: 0 beyond 1/16 tower of the 4,729 and 4,485 clusters of `centroid_mix` and `small_centroid_mix` (largest 0.0312), checked strictly, with 22 and 27 exempt clusters of weight below 1600 units (all of weight 0), and the review event of `small_seed_centroid` within target in both builds | `make test-top` |
-| centroids, long runs | within 1/16 tower of a float model | 0 beyond 1/16 tower of the 289,561 clusters of `occupancy_10k` (largest 0.0313) and of 52,942 shower clusters (largest 0.0312), with 3 and 0 exempt clusters of weight below 1600 units (all of weight 0) | `make test-convergence`, `make test-showers` |
-| centroids, second high-occupancy set | within 1/16 tower of a float model | Earlier RTL with four fraction bits: 0 beyond 1/16 tower of the 289,146 clusters of `occupancy_holdout_10k` (largest 0.034) | `make test-convergence HOLDOUT=1` |
-| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 converged events of `occupancy_10k`, on all 20,000 shower events and on the 19,997 converged mixed events of each build | `make test-convergence`, `make test-showers`, `make test-latency` (both builds) |
-| independent clustering check, second high-occupancy set | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | Earlier RTL. 0 failures on the 9,980 converged events of `occupancy_holdout_10k` | `make test-convergence HOLDOUT=1` |
-| missing ET | magnitude within 2 LSB, angle within one table step | worst 0.502 counts and 0.587 angle units (one step is 14.2) over `occupancy_10k`, the showers and the mixed sets of both builds, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence`, `make test-showers`, `make test-latency` (both builds) |
-| missing ET, second high-occupancy set | magnitude within 2 LSB, angle within one table step | Earlier RTL. none beyond either target over `occupancy_holdout_10k`, with a worst of 0.502 counts and 0.585 angle units over it and the earlier runs of the other long sets | `make test-convergence HOLDOUT=1` |
+| centroids, long runs | within 1/16 tower of a float model | 0 beyond 1/16 tower of the 289,561 and 289,146 clusters of the two high-occupancy sets (largest 0.0313 and 0.0312) and of 52,942 shower clusters (largest 0.0312), with 3, 2 and 0 exempt clusters of weight below 1600 units (all of weight 0) | `make test-convergence` (both sets), `make test-showers` |
+| independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 and 9,980 converged events of the two high-occupancy sets, on all 20,000 shower events and on the 19,997 converged mixed events of each build | `make test-convergence` (both sets), `make test-showers`, `make test-latency` (both builds) |
+| missing ET | magnitude within 2 LSB, angle within one table step | worst 0.502 counts and 0.587 angle units (one step is 14.2) over both high-occupancy sets, the showers and the mixed sets of both builds, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence` (both sets), `make test-showers`, `make test-latency` (both builds) |
 | coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (745 of 754), 98.7 % of branches (999 of 1,012), all 11 cover points, five exclusions with reasons | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
 | mutants | every row caught or proved equivalent, at most two waived | 92 rows, 88 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
@@ -364,8 +357,9 @@ register port staged, and no gate-level check has run on that RTL.
   across its boundary, and the paths straight from an input to an output in `cct_ingest` and
   `cct_queue_readout` (Synthesis).
 - Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set
-  that chose nothing (on earlier RTL), against 99.9 %, because every unconverged event uses all 80
-  pops (architecture notes, Queue pushes). `make test-convergence` fails while the target is missed.
+  that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
+  (architecture notes, Queue pushes). `make test-convergence` fails on both sets while the target
+  is missed.
 - CI misses its half-hour aim. The last `.ci/run` took 1,806 s of wall time on eight cores and
   7,735 s of processor time, about 64 minutes on two cores, against 842 s and 2,860 s for the run
   before it on a machine with the same kind of load beside it (one layout on four cores). The tests
