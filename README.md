@@ -309,17 +309,17 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_split_delay` | small build | 26,384 | 19,200 um<sup>2</sup> | 44 % | +882 / +1,373 ps | +61 / +49 ps | 0 | 195 min, 10.4 GB |
 | `cct_props_gather` | 4 eta, 1 lane | 27,746 | 9,198 um<sup>2</sup> | 45 % | +467 / +1,464 ps | +54 / +23 ps | 0 | 116 min, 8.8 GB |
 | `cct_sums` | small build | 31,568 | 9,888 um<sup>2</sup> | 43 % | +335 / +1,420 ps | +47 / +20 ps | 0 | 126 min, 9.6 GB |
-| `cct_ingest` | small build | 32,544 | 10,929 um<sup>2</sup> | 43 % | +431 / +966 ps | +79 / +37 ps | 0 | 34 min, 10.6 GB |
+| `cct_ingest` | small build | 32,448 | 10,929 um<sup>2</sup> | 43 % | +382 / +932 ps | +77 / +37 ps | 0 | 126 min, 11.1 GB |
 | `cct_queue_engine` | small build | 34,978 | 11,271 um<sup>2</sup> | 41 % | +620 / +1,330 ps | +56 / +26 ps | 0 | 37 min, 10.7 GB |
 | `cct_props_far` | 8 eta, 2 lanes, 8 labels | 35,372 | 11,397 um<sup>2</sup> | 43 % | +743 / +1,622 ps | +53 / +25 ps | 0 | 40 min, 11.2 GB |
 | `cct_calib` | 4 eta, 1 lane | 38,164 | 11,403 um<sup>2</sup> | 44 % | +574 / +1,495 ps | +75 / +29 ps | 0 | 37 min, 11.5 GB |
 | `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 40,043 | 11,810 um<sup>2</sup> | 44 % | +827 / +1,466 ps | +68 / +31 ps | 0 | 170 min, 11.9 GB |
 | `cct_jet` | 4 eta, 1 lane | 40,090 | 14,216 um<sup>2</sup> | 42 % | +863 / +1,593 ps | +79 / +35 ps | 0 | 46 min, 12.7 GB |
-| `cct_props_seeds` | small build | fails in clock tree synthesis, hold repair stops at its buffer limit with -165 ps left | | | | | | |
+| `cct_props_seeds` | small build | fails in the floorplan, the power grid cannot close a channel between its 48 RAM tiles | | | | | | |
 | `cct_queue_frame` | 4 eta, 1 lane, 2 copies, 1 engine | not run, floorplan only | | | | | | |
 | `cct_csr_spy` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_props_final` | small build, 1 lane, 16 labels | not run, floorplan only | | | | | | |
-| `cct_sort_out` | small build, 8 clusters | fails in clock tree synthesis, hold repair stops at its buffer limit with -144 ps left | | | | | | |
+| `cct_sort_out` | small build, 8 clusters | fails in clock tree synthesis, hold repair stops at its buffer limit with -199 ps left | | | | | | |
 
 - `cct_sweep` is pass 2 (`Forward 0 BreakRow 30 NextBreak 66`). The config gives a 5 um macro
   halo, because the RAM tiles have their pins on one long side and 2 um leaves no placement rows
@@ -349,10 +349,10 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   fails when either section is missing. The rows above were measured before those columns, when
   the setup and hold columns took the worst path of every path group, the asynchronous one
   included. Each such row's recovery and removal slack is therefore at least its setup and hold
-  figure, but neither was reported on its own. The report was run again on the routed
-  `cct_sort_out_fifo` (on the RTL with the skid fix) and `cct_sort_out_bitonic`, whose rows were
-  measured on this RTL: recovery +2,003 / +2,019 ps and removal +46 / +67 ps (fifo), recovery
-  +1,963 / +2,008 ps and removal +124 / +94 ps (bitonic), slow / fast.
+  figure, but neither was reported on its own. The rows of `cct_sort_out_fifo`,
+  `cct_sort_out_bitonic` and `cct_ingest` were measured on this RTL with the new report. Recovery
+  and removal, slow / fast: +2,003 / +2,019 ps and +46 / +67 ps (fifo), +1,963 / +2,008 ps and
+  +124 / +94 ps (bitonic), +1,552 / +1,814 ps and +109 / +89 ps (ingest).
 - Hold repair also delays the reset to meet removal, because the port's 125 ps is counted from
   the ideal clock edge while the flops see the clock tree's latency. The new report, run on the
   global route of a `make pnr-unit UNIT=cct_sort_out_bitonic` run with estimated parasitics, shows
@@ -428,12 +428,20 @@ outputs`, as it must, and the target passes on that failure.
 
 - No release is marked, because the layouts and the gate-level checks are not complete, the large
   build has not met the period in a whole-design synthesis and convergence misses its target.
-- Five units have no passing layout. `cct_props_seeds` and `cct_sort_out` stop in clock tree
-  synthesis, where hold repair on the write data of their 32x46 register-file tiles (worst
-  -346 ps in `cct_props_seeds` before repair) reaches the flow's buffer limit. The cause in the RTL
-  is not yet found. `cct_queue_frame`, `cct_csr_spy` and `cct_props_final` have not been run,
-  because a unit takes about 40 minutes to three hours and up to 12.7 GB, and only one such run
-  fits the memory beside other work.
+- Units without a passing layout. `cct_sort_out` stops in clock tree synthesis, where hold repair
+  reaches the flow's buffer limit with -199 ps left after 5,663 buffers (-257 ps before repair).
+  `cct_props_seeds` now stops in the floorplan, where the power grid cannot close a channel
+  between its 48 RAM tiles (PDN-0179), because the 15-bit centroid weights widened its seed row
+  FIFO from 27 to 32 tiles. Before that it stopped in clock tree synthesis with -165 ps left. Both
+  were run with `make pnr-unit UNIT=<unit> PNR_TARGET=cts`. The failing hold paths of both units
+  start at input ports. The layout SDC lets an input change 125 ps after the ideal clock edge,
+  while the clock tree puts the flops and tiles 270 to 480 ps after it, so every input bit that
+  the unit captures needs a chain of hold buffers, and these two units capture many bits against
+  few cells. Writing their RAMs from flops only moves that need onto the flops (a copy so built
+  still stopped with -198 and -122 ps left), so the cure lies in input delays that follow the clock
+  latency of the driving flops in the whole design, which the layout SDC does not model.
+  `cct_queue_frame` and `cct_props_final` have not been run, because a unit takes about 40 minutes
+  to three hours and up to 12.7 GB, and only one such run fits the memory beside other work.
 - Four laid-out units changed after their layout: `cct_split`, `cct_props_gather` and
   `cct_props_far` carry wider centroid weights, and `cct_ingest` takes the new slot-check timer.
   Their rows are from the earlier RTL. On the new RTL `make synth-unit` meets 2.5 ns on `cct_split`
