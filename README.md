@@ -102,6 +102,7 @@ sets, with no process above 0.8 GB.
 | centroids, long runs | within 1/16 tower of a float model | 0 beyond 1/16 tower of the 289,561 and 289,146 clusters of the two high-occupancy sets (largest 0.0313 and 0.0312) and of 52,942 shower clusters (largest 0.0312), with 3, 2 and 0 exempt clusters of weight below 1600 units (all of weight 0) | `make test-convergence` (both sets), `make test-showers` |
 | independent clustering check | SciPy labels and iterated `grey_dilation` agree, one more sweep changes nothing | 0 failures on the 9,987 and 9,980 converged events of the two high-occupancy sets, on all 20,000 shower events and on the 19,997 converged mixed events of each build | `make test-convergence` (both sets), `make test-showers`, `make test-latency` (both builds) |
 | missing ET | magnitude within 2 LSB, angle within one table step | worst 0.502 counts and 0.587 angle units (one step is 14.2) over both high-occupancy sets, the showers and the mixed sets of both builds, none beyond either target, against NumPy float sums with exact cosines | `make test-convergence` (both sets), `make test-showers`, `make test-latency` (both builds) |
+| cases outside CI | a test that has passed keeps passing | 21 of 21 pass: the soaks of seeds, ties, density, lanes, register accesses and FIFO stalls, the lock retry phases, the reset edges and the stall chains, 11 min of wall time with `JOBS=3` | `make test-release` |
 | coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (745 of 754), 98.7 % of branches (999 of 1,012), all 11 cover points, five exclusions with reasons | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
 | mutants | every row caught or proved equivalent, at most two waived | 92 rows, 88 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
