@@ -305,14 +305,14 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_sort_out_fifo` | product size, 20 % utilization | 2,891 | 5,980 um<sup>2</sup> | 22 % | +1,182 / +1,350 ps | +42 / +28 ps | 0 | 71 min, 3.1 GB |
 | `cct_seed` | small build | 11,912 | 3,770 um<sup>2</sup> | 43 % | +1,352 / +1,685 ps | +38 / +45 ps | 0 | 85 min, 4.7 GB |
 | `cct_sweep` | small build, pass 2 | 21,355 | 7,484 um<sup>2</sup> | 43 % | +1,228 / +1,633 ps | +46 / +18 ps | 0 | 196 min, 10.6 GB |
-| `cct_split` | 4 eta, 1 lane | 25,589 | 9,905 um<sup>2</sup> | 43 % | +895 / +1,497 ps | +51 / +20 ps | 0 | 114 min, 9.3 GB |
+| `cct_split` | 4 eta, 1 lane, RTL before the 15-bit weights | 25,589 | 9,905 um<sup>2</sup> | 43 % | +895 / +1,497 ps | +51 / +20 ps | 0 | 114 min, 9.3 GB |
 | `cct_pileup` | 8 eta, 2 lanes, 20 ps hold margin | 25,922 | 9,374 um<sup>2</sup> | 42 % | +1,027 / +1,779 ps | +62 / +15 ps | 0 | 65 min, 9.4 GB |
 | `cct_split_delay` | small build | 26,384 | 19,200 um<sup>2</sup> | 44 % | +882 / +1,373 ps | +61 / +49 ps | 0 | 195 min, 10.4 GB |
-| `cct_props_gather` | 4 eta, 1 lane | 27,746 | 9,198 um<sup>2</sup> | 45 % | +467 / +1,464 ps | +54 / +23 ps | 0 | 116 min, 8.8 GB |
+| `cct_props_gather` | 4 eta, 1 lane, RTL before the 15-bit weights | 27,746 | 9,198 um<sup>2</sup> | 45 % | +467 / +1,464 ps | +54 / +23 ps | 0 | 116 min, 8.8 GB |
 | `cct_sums` | small build | 31,568 | 9,888 um<sup>2</sup> | 43 % | +335 / +1,420 ps | +47 / +20 ps | 0 | 126 min, 9.6 GB |
 | `cct_ingest` | small build | 32,448 | 10,929 um<sup>2</sup> | 43 % | +382 / +932 ps | +77 / +37 ps | 0 | 126 min, 11.1 GB |
 | `cct_queue_engine` | small build | 34,978 | 11,271 um<sup>2</sup> | 41 % | +620 / +1,330 ps | +56 / +26 ps | 0 | 37 min, 10.7 GB |
-| `cct_props_far` | 8 eta, 2 lanes, 8 labels | 35,372 | 11,397 um<sup>2</sup> | 43 % | +743 / +1,622 ps | +53 / +25 ps | 0 | 40 min, 11.2 GB |
+| `cct_props_far` | 8 eta, 2 lanes, 8 labels, RTL before the 15-bit weights | 35,372 | 11,397 um<sup>2</sup> | 43 % | +743 / +1,622 ps | +53 / +25 ps | 0 | 40 min, 11.2 GB |
 | `cct_calib` | 4 eta, 1 lane | 38,164 | 11,403 um<sup>2</sup> | 44 % | +574 / +1,495 ps | +75 / +29 ps | 0 | 37 min, 11.5 GB |
 | `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 40,043 | 11,810 um<sup>2</sup> | 44 % | +827 / +1,466 ps | +68 / +31 ps | 0 | 170 min, 11.9 GB |
 | `cct_jet` | 4 eta, 1 lane | 40,090 | 14,216 um<sup>2</sup> | 42 % | +863 / +1,593 ps | +79 / +35 ps | 0 | 46 min, 12.7 GB |
@@ -443,11 +443,9 @@ outputs`, as it must, and the target passes on that failure.
   latency of the driving flops in the whole design, which the layout SDC does not model.
   `cct_queue_frame` and `cct_props_final` have not been run, because a unit takes about 40 minutes
   to three hours and up to 12.7 GB, and only one such run fits the memory beside other work.
-- Four laid-out units changed after their layout: `cct_split`, `cct_props_gather` and
-  `cct_props_far` carry wider centroid weights, and `cct_ingest` takes the new slot-check timer.
-  Their rows are from the earlier RTL. On the new RTL `make synth-unit` meets 2.5 ns on `cct_split`
-  and `cct_props_gather`, and `make sta-ports` meets the layout SDC on `cct_ingest` in both builds.
-  `cct_props_far` has not been timed on it.
+- Three laid-out units changed after their layout: `cct_split`, `cct_props_gather` and
+  `cct_props_far` carry the wider centroid weights, and their rows are from the earlier RTL. On
+  this RTL `make synth-unit` meets 2.5 ns on all three, with +883, +438 and +691 ps of setup slack.
 - `make gate` has not been run on this RTL as one target. The flop chains, `make gate-self` and
   `make gate-units` pass on it. `make gate-small-units`, `make gate-top-units`, `make gate-small`
   and `make gate-top` need the whole small-build synthesis or its parts, which has not run on this
