@@ -88,12 +88,12 @@ sets, with no process above 0.8 GB.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| latency | at most 640 cycles, no variation | L = 630 in both builds on every bit-exact frame of the 200 CI cases, variation 0. Of the 7,037 frames 6,900 are bit-exact, 130 are checked for order only where their cases plan output stalls, and 7 are cut by a reset on purpose | `make test-top` |
+| latency | at most 640 cycles, no variation | L = 630 in both builds on every bit-exact frame of the 206 CI cases, variation 0. Of the 7,147 frames 6,958 are bit-exact, 181 are checked for order only where their cases plan output stalls, and 8 are cut by a reset on purpose | `make test-top` |
 | latency, long run | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with 383 CRC errors, 387 drops inside a frame, 397 lanes at skew 16, 500 commits and 2,178 register writes under traffic | `make test-latency` |
 | latency, long run, small build | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact, with 417 CRC errors, 409 drops inside a frame, 390 lanes at skew 16, 500 commits and 1,797 register writes under traffic | `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | throughput | one event per 90 cycles | One frame every 90 cycles over 20,000 consecutive frames in each build, none lost or duplicated | `make test-latency`, `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles, every event converged | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,900 exact frames of the CI cases, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every cluster, jet, HT and missing-ET field of the 6,958 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events (lone towers at every eta and seam row, equal pairs, repeating patterns, eta edges, plateaus, saturation, more than 12 candidates, failed lanes), both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` (generator seed 202), the set that chose the sweep break rows | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met, and `make test-convergence` fails on it, with the 13 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles | `make test-convergence` |
 | convergence, `occupancy_holdout_10k` (generator seed 5393), a second set that chose nothing | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met, and `make test-convergence HOLDOUT=1` fails on it, with the 20 unconverged events listed. All 10,000 frames bit-exact, L = 630, variation 0, one frame every 90 cycles | `make test-convergence HOLDOUT=1` |
@@ -106,7 +106,7 @@ sets, with no process above 0.8 GB.
 | coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines (745 of 754), 98.7 % of branches (999 of 1,012), all 11 cover points, five exclusions with reasons | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass by k-induction (depths 4 to 26) | `make formal` |
 | mutants | every row caught or proved equivalent, at most two waived | 92 rows, 88 caught by their unit test, 2 proved equivalent by eqy, 2 waived with reasons, none survived | `make mutants` |
-| CI time | half an hour | 1,806 s of wall time and 7,735 s of processor time on eight cores, beside one layout on four of them and unit timing runs, every target passing. Wall and processor time per target: lint 47 and 90 s, elab 223 and 290 s, test 697 and 3,318 s, formal 157 and 545 s, coverage 12 and 12 s, mutants 670 and 3,480 s. Not met (known issues) | `.ci/run` |
+| CI time | half an hour | 2,185 s of wall time and 8,296 s of processor time on eight cores, beside one layout in detailed routing on six of them and a long run, every target passing. Wall and processor time per target: lint 52 and 94 s, elab 256 and 318 s, test 839 and 3,559 s, formal 209 and 588 s, coverage 15 and 14 s, mutants 814 and 3,723 s. Not met (known issues) | `.ci/run` |
 
 ## Synthesis
 
@@ -316,9 +316,9 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 | `cct_calib` | 4 eta, 1 lane | 38,164 | 11,403 um<sup>2</sup> | 44 % | +574 / +1,495 ps | +75 / +29 ps | 0 | 37 min, 11.5 GB |
 | `cct_sort_out_bitonic` | 32 inputs, 16-bit keys, 2 layers per stage | 40,043 | 11,810 um<sup>2</sup> | 44 % | +827 / +1,466 ps | +68 / +31 ps | 0 | 170 min, 11.9 GB |
 | `cct_jet` | 4 eta, 1 lane | 40,090 | 14,216 um<sup>2</sup> | 42 % | +863 / +1,593 ps | +79 / +35 ps | 0 | 46 min, 12.7 GB |
+| `cct_csr_spy` | 4 eta, 1 lane | 41,563 | 14,005 um<sup>2</sup> | 44 % | +1,068 / +1,444 ps | +64 / +28 ps | 0 | 129 min, 13.6 GB |
 | `cct_props_seeds` | small build | fails in the floorplan, the power grid cannot close a channel between its 48 RAM tiles | | | | | | |
 | `cct_queue_frame` | 4 eta, 1 lane, 2 copies, 1 engine | not run, floorplan only | | | | | | |
-| `cct_csr_spy` | 4 eta, 1 lane | not run, floorplan only | | | | | | |
 | `cct_props_final` | small build, 1 lane, 16 labels | not run, floorplan only | | | | | | |
 | `cct_sort_out` | small build, 8 clusters | fails in clock tree synthesis, hold repair stops at its buffer limit with -199 ps left | | | | | | |
 
@@ -351,9 +351,10 @@ and run time is the sum of the stage times. A passing row has all nets routed.
   the setup and hold columns took the worst path of every path group, the asynchronous one
   included. Each such row's recovery and removal slack is therefore at least its setup and hold
   figure, but neither was reported on its own. The rows of `cct_sort_out_fifo`,
-  `cct_sort_out_bitonic` and `cct_ingest` were measured on this RTL with the new report. Recovery
-  and removal, slow / fast: +2,003 / +2,019 ps and +46 / +67 ps (fifo), +1,963 / +2,008 ps and
-  +124 / +94 ps (bitonic), +1,552 / +1,814 ps and +109 / +89 ps (ingest).
+  `cct_sort_out_bitonic`, `cct_ingest` and `cct_csr_spy` were measured on this RTL with the new
+  report. Recovery and removal, slow / fast: +2,003 / +2,019 ps and +46 / +67 ps (fifo),
+  +1,963 / +2,008 ps and +124 / +94 ps (bitonic), +1,552 / +1,814 ps and +109 / +89 ps (ingest),
+  +1,317 / +1,657 ps and +147 / +101 ps (csr_spy).
 - Hold repair also delays the reset to meet removal, because the port's 125 ps is counted from
   the ideal clock edge while the flops see the clock tree's latency. The new report, run on the
   global route of a `make pnr-unit UNIT=cct_sort_out_bitonic` run with estimated parasitics, shows
@@ -382,7 +383,7 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
   and reset trees have not been laid out. The removal check across units waits for that layout.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
-`PNR_UNIT_GB` (13 GB) a unit and from the core count, and the lanes share the cores. A lane takes
+`PNR_UNIT_GB` (14 GB) a unit and from the core count, and the lanes share the cores. A lane takes
 the next unit of `PNR_UNITS` as it frees up, so the list starts with the units still to be laid
 out, largest first. The summary fails on any missing report, section, stage log or unparsed line.
 
@@ -442,7 +443,7 @@ outputs`, as it must, and the target passes on that failure.
   still stopped with -198 and -122 ps left), so the cure lies in input delays that follow the clock
   latency of the driving flops in the whole design, which the layout SDC does not model.
   `cct_queue_frame` and `cct_props_final` have not been run, because a unit takes about 40 minutes
-  to three hours and up to 12.7 GB, and only one such run fits the memory beside other work.
+  to three hours and up to 13.6 GB, and only one such run fits the memory beside other work.
 - Three laid-out units changed after their layout: `cct_split`, `cct_props_gather` and
   `cct_props_far` carry the wider centroid weights, and their rows are from the earlier RTL. On
   this RTL `make synth-unit` meets 2.5 ns on all three, with +883, +438 and +691 ps of setup slack.
@@ -465,16 +466,17 @@ outputs`, as it must, and the target passes on that failure.
   that chose nothing, against 99.9 %, because every unconverged event uses all 80 pops
   (architecture notes, Queue pushes). `make test-convergence` fails on both sets while the target
   is missed.
-- CI misses its half-hour aim. The last `.ci/run` took 1,806 s of wall time on eight cores and
-  7,735 s of processor time, about 64 minutes on two cores, against 842 s and 2,860 s for the run
-  before it. Most of that rise is the machine, not the work. Lint, elaboration and formal, which
+- CI misses its half-hour aim. The last `.ci/run` took 2,185 s of wall time on eight cores beside
+  a layout and 8,296 s of processor time, about 69 minutes on two cores. The run before it took
+  1,806 s and 7,735 s, and the one before that 842 s and 2,860 s. Most of the rise from the
+  earliest of these is the machine, not the work. Lint, elaboration and formal, which
   ran the same tools on nearly the same RTL and proofs in both runs, took 2.5 to 2.7 times the
   processor time, as did the whole run. `make -k -j2 JOBS=2 lint` took 70 to 82 s of processor time
   in five runs on the earlier run's tree and 70 to 85 s in four on the last one's, all on one
   loaded machine, where the two CI runs had reported 34 and 90 s. The work itself grew less, to 200
   CI cases with 7,045 events from 169 with 6,201 and to 92 mutant rows from 91, with the same build
   flags, optimization levels and compiler cache.
-- In the last run the tests took 3,318 s of processor time and the mutants 3,480 s. The simulations
+- In the run of 1,806 s the tests took 3,318 s of processor time and the mutants 3,480 s. The simulations
   of the 200 top-level cases took 840 s of it, 199 s in `showers_ci`. The 90 mutant copies spent
   3,410 s building (wall time, eight side by side), 1,472 s of it in the 12 copies that took over
   100 s each. Rows 30 and 72 among them change a header of the model, and their copies missed the
@@ -482,8 +484,9 @@ outputs`, as it must, and the target passes on that failure.
   (`make unit-bin-cluster JOBS=1 UNIT_OPT=-O0` in the copy). The Verilator runtime is compiled once
   before the builds that start side by side. On an empty cache
   `make -j2 JOBS=2 test-unit-jet test-unit-sums` then compiles its five files once instead of twice,
-  and two runs each way took 96 and 95 s of processor time against 118 and 97 s. CI has not been
-  run whole on these scripts, nor on two cores.
+  and two runs each way took 96 and 95 s of processor time against 118 and 97 s. The last
+  `.ci/run` ran on these scripts, beside a layout, so its figures do not show the saving. CI has
+  not been run on two cores.
 - `queue_copies_large` has taken up to 467 s of its 600 s limit on two loaded cores (78 s in the
   last CI run), so a heavily loaded machine can time it out.
 - Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
