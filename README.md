@@ -372,14 +372,14 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
 | `cct_sort_out_fifo` | 300 | 116.8 to 153.0 ps | 71.3 to 96.5 ps | 31 | 127.4 to 139.8 ps | 75.2 to 84.2 ps | 22.7 / 20.5 ps |
 | `cct_sort_out_bitonic` | 4,104 | 208.8 to 242.4 ps | 127.4 to 153.0 ps | 8 | 215.0 to 229.8 ps | 133.5 to 143.0 ps | 28.5 / 20.4 ps |
 | `cct_ingest` | 5,346 | 208.9 to 245.0 ps | 129.9 to 157.8 ps | 461 | 208.9 to 236.6 ps | 130.0 to 149.6 ps | 24.2 / 17.9 ps |
+| `cct_csr_spy` | 7,272 | 242.6 to 285.2 ps | 141.4 to 179.0 ps | 1,524 | 252.8 to 282.9 ps | 155.5 to 176.9 ps | 34.6 / 32.7 ps |
 
-- Within each of these units the reset flops see at most 27.6 ps of spread at the slow corner
-  and all clock pins at most 36.2 ps, so a synchronizer on the same tree would keep at least
-  32.8 ps of the 69 ps removal margin. The rows are from `make pnr-clock`, on the layouts of the
-  table above for the output FIFO and the sorting network and on a layout of this RTL for
-  `cct_ingest`. The other routed units have not been read.
+- Within each of these units the reset flops see at most 30.1 ps of spread at the slow corner
+  and all clock pins at most 42.6 ps, so a synchronizer on the same tree would keep at least
+  26.4 ps of the 69 ps removal margin. The rows are from `make pnr-clock` on the layouts of the
+  table above. The other routed units have not been read.
 - The skew between the synchronizer and a flop of another unit is not known. Each unit's tree is
-  built alone, so their insertion delays differ by up to 109.2 ps, and the whole-design clock
+  built alone, so their clock arrivals range from 116.8 to 285.2 ps at the slow corner, and the whole-design clock
   and reset trees have not been laid out. The removal check across units waits for that layout.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
