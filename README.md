@@ -379,8 +379,9 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
   26.4 ps of the 69 ps removal margin. The rows are from `make pnr-clock` on the layouts of the
   table above. The other routed units have not been read.
 - The skew between the synchronizer and a flop of another unit is not known. Each unit's tree is
-  built alone, so their clock arrivals range from 116.8 to 285.2 ps at the slow corner, and the whole-design clock
-  and reset trees have not been laid out. The removal check across units waits for that layout.
+  built alone, so their clock arrivals range from 116.8 to 285.2 ps at the slow corner, and the
+  whole-design clock and reset trees have not been laid out. The removal check across units waits
+  for that layout.
 
 `make pnr` runs the units on `PNR_JOBS` lanes side by side, sized from the available memory at
 `PNR_UNIT_GB` (14 GB) a unit and from the core count, and the lanes share the cores. A lane takes
