@@ -507,6 +507,9 @@ outputs`, as it must, and the target passes on that failure.
   sides of such an edge in different slots or cases (verification notes, Top-level cases). The
   case expansion fails when the port spacing would move an access placed at a given cycle, and
   no case does.
+- The testbench presents the two channels of a write at most 64 cycles apart, while the
+  specification allows them to come any number of cycles apart, so longer leads are not tested
+  (verification notes, Stimulus).
 - A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
