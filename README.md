@@ -84,7 +84,8 @@ time figures come from one `.ci/run` on a clean clone with the RTL, testbenches 
 commit. The five long runs ran on this RTL, one after another with `JOBS=2` beside other work on
 the machine. They took 37 and 23 min of wall time for `make test-latency` in the large and the
 small build, 35 min for `make test-showers` and 17 and 19 min for the two `make test-convergence`
-sets, with no process above 0.8 GB.
+sets, with no process above 0.8 GB. Both `make test-latency` runs were repeated on the register
+accesses as now placed, with the same figures, in 68 and 25 min beside other work.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
