@@ -80,8 +80,8 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 
 Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
 figures. No release is marked (known issues). The `make test-top`, coverage, formal, mutant and CI
-time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and scripts of this
-commit. The five long runs ran on this RTL, one after another with `JOBS=2` beside other work on
+time figures come from one `.ci/run` on a clean clone with the RTL, testbenches and test scripts of
+this commit. The five long runs ran on this RTL, one after another with `JOBS=2` beside other work on
 the machine. They took 37 and 23 min of wall time for `make test-latency` in the large and the
 small build, 35 min for `make test-showers` and 17 and 19 min for the two `make test-convergence`
 sets, with no process above 0.8 GB. Both `make test-latency` runs were repeated on the register
@@ -337,7 +337,7 @@ and run time is the sum of the stage times. A passing row has all nets routed.
 - 4 eta and 1 lane is the smallest configuration the package allows. `cct_jet` has no other size
   parameter, `cct_csr_spy` is mostly registers that do not scale with the lanes, and
   `cct_queue_frame` is also at its fewest copies and engines, so all three stay above 30,000
-  cells. `cct_jet` routed at 40,090 cells in 46 minutes on four cores. A smaller layout of any of
+  cells. `cct_jet` and `cct_csr_spy` routed at 40,090 and 41,563 cells. A smaller layout of any of
   them needs an RTL change.
 - `cct_props` goes as four parts, because its gather, far and finalize parts alone are 112,211,
   148,687 and 201,997 cells in the small build. Its event banks (1,146 flops) are in no part.
