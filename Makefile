@@ -358,8 +358,8 @@ coverage-report: coverage-top coverage-units
 # The units without a passing layout come first and the routed ones after them, each group largest
 # first, so that the lanes of make pnr end close together. The first group is ordered by cells
 # after the flow's synthesis and the second by the run times of its last layouts.
-PNR_UNITS := cct_queue_frame cct_csr_spy cct_sort_out_bitonic cct_props_final cct_props_seeds \
-	cct_sort_out cct_sweep cct_split_delay cct_sums cct_props_gather cct_split cct_seed \
+PNR_UNITS := cct_queue_frame cct_sort_out_bitonic cct_props_final cct_props_seeds \
+	cct_sort_out cct_sweep cct_split_delay cct_csr_spy cct_sums cct_props_gather cct_split cct_seed \
 	cct_pileup cct_sort_out_fifo cct_jet cct_props_far cct_calib cct_queue_engine cct_ingest \
 	cct_queue_readout
 PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
