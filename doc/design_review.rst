@@ -506,7 +506,7 @@ a review of the output FIFO against the stream rule of the interface specificati
        only crosses the seam, and the closed ring lost its whole event. The cost and a
        component-level remedy (flag a row-0 seed that passes only on an equal row-71 neighbour, and
        drop it in the split and the properties where its component holds a higher label) are in the
-       architecture notes, "Seed tie rule", and in the known issues.
+       architecture notes, "Seed tie rule", and in the sign-off notes, "Known issues".
      - ``seam_ties`` and ``small_seam_ties`` (``make test-top``) run each pattern at the seam and
        rotated away from it, with the planned seeds pinned by the frame (a seed set one tie away
        gives another frame, apart from moves among seeds past the 64th), and the column beside 63
@@ -530,8 +530,9 @@ a review of the output FIFO against the stream rule of the interface specificati
      - low
      - The seed rule is one of the decisions in the architecture notes. ``make test-convergence``
        runs on the new rule on the set that chose the break rows and on a second set, and the
-       README gives both. The queue study and the far-record study ran again under the new rule,
-       and the architecture notes give their figures (a few pops and rows moved, no conclusion).
+       sign-off notes give both (Measured results). The queue study and the far-record study ran
+       again under the new rule, and the architecture notes give their figures (a few pops and rows
+       moved, no conclusion).
      - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``,
        ``python3 -m dv.model.queue_study`` and ``python3 -m dv.model.far_study``.
    * - 53
@@ -585,8 +586,8 @@ a review of the output FIFO against the stream rule of the interface specificati
      - medium
      - The write leaves the register stage, so ``tbl_wr_*`` and every register write start at a
        flop. The unit timing now uses the port delays of the layout SDC at both corners.
-     - ``make sta-ports`` on ``cct_csr_spy`` and ``cct_calib`` in both builds (README,
-       Synthesis).
+     - ``make sta-ports`` on ``cct_csr_spy`` and ``cct_calib`` in both builds (sign-off notes,
+       Port timing).
    * - 57
      - Recovery and removal of the synchronized reset were false-pathed in the whole-design timing,
        and the synchronizer and its tree were in no layout, so nothing timed the release at any
@@ -597,7 +598,7 @@ a review of the output FIFO against the stream rule of the interface specificati
        the whole-design timing checks them from the synchronizer's last stage with the same
        budget.
      - ``make sta-ports`` on seven units in both builds. The whole-design check of ``make synth``
-       has not run yet (README, Synthesis).
+       has not run yet (sign-off notes, Synthesis).
    * - 58
      - A seed of ET 96 beside seeds of 8191, 2474, 121 and 71 got E = 6 and ``phi16`` 34 against a
        float centroid of 35.31 sixteenths, 0.082 tower off, because every floored second-rank

@@ -365,7 +365,7 @@ A case is a JSON file in ``dv/tests/cases``::
 ``"known_issue": "<reason>"``. Its simulation may then fail without failing the target, which
 reports it as ``KNOWN``, while a failed expansion still fails. Such a case leaves no coverage file,
 is reported when it passes so that the entry can go, and is also listed among the known issues of
-the README. No case carries the field.
+the sign-off notes. No case carries the field.
 
 ``python3 -m dv.model.make_case <case.json> <outdir>`` writes ``stim.txt``, ``expect.txt``,
 ``spy.txt`` and ``summary.txt``, and reads the stimulus back to compare it with its records. A case
