@@ -603,8 +603,8 @@ The register port was timed with ``PORTS="s_axil_*_i tbl_wr_*"`` on ``cct_csr_sp
 * Recovery and removal come out the same in every unit, because the model gives every reset pin the
   same arrival and transition. The removal margin of 69 ps at the slow corner is what is left for
   clock skew between the synchronizer and a flop, which the ideal clocks leave out. The routed
-  ``cct_ingest``, ``cct_sort_out_fifo`` and ``cct_sort_out_bitonic`` show at most 27.6 ps of it
-  among their reset flops (Layout).
+  ``cct_ingest``, ``cct_sort_out_fifo``, ``cct_sort_out_bitonic`` and ``cct_csr_spy`` show at most
+  30.1 ps of it among their reset flops (Layout).
 
 Paths across units
 ~~~~~~~~~~~~~~~~~~
@@ -1220,7 +1220,7 @@ Known issues
   recovery and removal check has not run. The large build missed 2.5 ns by 263 ps there, on register
   writes that now start at the register stage. ``make sta-ports`` meets the layout SDC at both
   corners on ``cct_csr_spy`` and ``cct_calib`` of both builds, and ``make synth-unit`` meets 2.5 ns
-  on ``cct_split``, ``cct_props_final`` and ``cct_props_gather``.
+  on ``cct_split``, ``cct_props_gather`` and ``cct_props_far``.
 * The paths across unit boundaries close in the sums of Synthesis, but those sums leave out the glue
   of ``cct_queue`` on the readout start. The removal margin (69 ps at the slow corner) covers the
   clock skew inside the routed units read by ``make pnr-clock``, but the skew between the reset
