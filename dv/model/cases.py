@@ -10,6 +10,7 @@ from .events import (GENERATORS, burst, convergence_images, deadline_images, edg
 from .centroid_cases import CENTROID_CASES, CENTROID_GENERATORS
 from .control_cases import CONTROL_CASES
 from .edge_cases import EDGE_CASES
+from .extreme_cases import EXTREME_CASES
 from .far_cases import FAR_CASES
 from .limit_cases import LIMIT_CASES
 from .lock_retry_cases import LOCK_RETRY_CASES
@@ -1315,6 +1316,7 @@ CASES = {
     **FAR_CASES,
     **LIMIT_CASES,
     **EDGE_CASES,
+    **EXTREME_CASES,
     **MEETING_CASES,
     **PATH_CASES,
     **CONTROL_CASES,
