@@ -387,16 +387,16 @@ one side can never act one cycle apart, so where a case needs both sides of an e
 in different slots or cases, and the builder says so beside the accesses.
 
 The lists below name all case files by feature. A case whose name starts with ``small_`` runs on the
-small build and the others on the large build. These 26 are outside CI: ``showers_20k``,
+small build and the others on the large build. These 27 are outside CI: ``showers_20k``,
 ``latency_20k``, ``small_latency_20k``, ``occupancy_10k``, ``occupancy_holdout_10k``,
 ``seed_soak``, ``small_seed_soak``, ``tie_soak``, ``small_tie_soak``, ``density_soak``,
 ``small_density_soak``, ``lane_soak``, ``small_lane_soak``, ``small_axi_soak``,
-``small_fifo_soak``, ``small_stall_beats``, ``small_stall_tails``,
+``small_fifo_soak``, ``calibration_table``, ``small_stall_beats``, ``small_stall_tails``,
 ``small_lock_retry_crossing``, ``small_lock_retry_same_phase``, ``small_lock_retry_shift_later``,
 ``small_lock_retry_shift_earlier``, ``small_lock_retry_old_boundary``,
 ``small_lock_retry_old_next``, ``lock_retry_reset_crossing``, ``reset_edges`` and
 ``stall_chains``. The other cases are in CI. The first five have targets of their own (Long
-runs), and ``make test-release`` runs the other 21 on the builds of ``make tb-build`` for every
+runs), and ``make test-release`` runs the other 22 on the builds of ``make tb-build`` for every
 release.
 
 The last 11 pass and stay out of CI for its time. The port, reset, stall and lock retry cases
@@ -407,6 +407,10 @@ written with them that are in CI took 28 s and 22 s of processor time together i
 ``small_stall_tails`` varies the releases behind a frame that ``small_stall_chains`` makes,
 ``reset_edges`` and ``stall_chains`` are the large-build twins of cases in CI, and the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
 ``small_lock_retry_resync_crc`` by one or two cycles of window phase or by the kind of fault.
+
+``calibration_table`` also passes and stays out of CI for its time. It expands 112 events of the
+whole detector and took 34 s of processor time in one run of ``dv/tb/run_top.sh`` on the
+instrumented large build with two workers. Its small twin, in CI, took 10 s.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
@@ -420,10 +424,26 @@ Physics traffic
   ET needs bit 24 in the large build and ``et``, ``iso``, HT and ``met`` clamp.
 * ``calibration_limits`` and ``small_calibration_limits`` put gains 0 to 0xFFFF and offsets -32768
   to 32767 on lone towers at segment and clamp edges, beside masked saturated towers.
+* ``calibration_table`` and ``small_calibration_table`` light every tower, so that each event uses
+  every calibration entry, at the lowest and highest raw value of its segment among others. Every
+  entry first holds gain 0xFFFF and offset 32767, which saturate every tower. Five more tables
+  follow, one per commit, in which each entry takes in turn gain 0xFFFF or 0 with offset 32767 or
+  -32768, and gain 1 with an offset that numbers the entry.
+* ``mask_limits`` and ``small_mask_limits`` mask every tower, with every reserved bit of the mask
+  words set, over saturated and full-scale images. Two whole rings follow, the top ring (the
+  highest valid mask bit) among them, with rows 0 and 71, and then no mask. Both rings carry gain
+  0xFFFF and offset 32767, so each of their towers saturates in calibration before the mask clears
+  it. No masked tower may leave energy, a density or a flag.
 * ``pileup_edges`` and ``small_pileup_edges`` put one ring on each density edge at ``PU_CUT`` 200,
   8191, 1 and 0, with soft sums that the reciprocal cuts by one count and a failed lane.
 * ``small_settings_limits`` sets ``JET_THR`` and ``HT_THR`` to 65535 against windows of 65535 and
   more, every threshold to 0, the seed and neighbour thresholds to 8190 and ``PU_CUT`` to 8191.
+* ``pileup_ceiling`` and ``small_pileup_ceiling`` set ``PU_CUT`` to 8191 and ``JET_THR`` and
+  ``HT_THR`` to 0 under full rings of 8190. Every ring then has a density of 8188, or of 8190 where
+  eight towers per ring are saturated, and area terms exceed 2\ :sup:`19`. A window whose sum
+  equals its area term has J of 0 and is no jet. Rings lit over half the phi range (density 4094)
+  subtract more than their dark towers hold, hard rings of 8191 give no density, and a failed lane
+  leaves rings without density beside full ones.
 * ``density_soak`` and ``small_density_soak`` draw rings of soft and hard towers round ``PU_CUT``
   16, which puts subtracted towers on the thresholds and on 0.
 * ``data_limits`` and ``small_data_limits`` (17 events each) gather limits of the event path in
@@ -653,6 +673,12 @@ Lanes, lock and resync
   resync.
 * ``lanes_off`` and ``small_lanes_off`` drive ``LANE_ENABLE`` 0, one enabled lane and slots with no
   lane enabled.
+* ``lane_enable_walk`` and ``small_lane_enable_walk`` write ``LANE_ENABLE`` at T0 + 40 of every slot
+  with its reserved bits set, through all 16 values in the small build and 32 in the large one,
+  each followed by its complement. One lane of each slot has a bad CRC and every lane comes 0 to 16
+  cycles late. In every other slot a commit acts just before the write, which then lands while it
+  is pending. The lane-failure masks, ``LANE_SKEW`` and the lane error counters must follow the
+  enables alone.
 * ``small_lane_skew`` reads ``LANE_SKEW`` after failing, disabled and late lanes, and
   ``lane_counters`` and ``small_lane_counters`` snap the counters either side of their step at
   T0 + 90.
@@ -693,6 +719,12 @@ Registers, commits and reset
 
 * ``registers`` and ``small_registers`` check the address map, reset values, strobes and reserved
   and read-only bits.
+* ``setting_extremes`` and ``small_setting_extremes`` write every setting with all 32 bits set, so
+  at the top of its field, then at 0 and then at its reset value with every reserved bit set, and
+  read each back. Under the top and the zero settings the crossing ID stays at 4095, which
+  ``SPY_MATCH`` written with all bits set matches. Writes of all ones to ``ID``, ``BUILD``,
+  ``STATUS``, ``SPY_STATUS``, ``SPY_EVENT``, the last ``LANE_SKEW``, the high words of the last
+  ``CNT_LANE_ERR`` and of ``CNT_JETS``, and ``CNT_EVENTS`` change nothing.
 * ``commits`` commits at each cycle of the slot period with ``SLVERR`` probes.
 * ``axi`` presents AW and W up to five cycles apart, ``READY`` stalls up to 40 cycles, held
   accesses, and a write and a read every third cycle.
@@ -764,10 +796,11 @@ Registers, commits and reset
   counter at 2\ :sup:`64` - 1 and step each past the wrap (deposits), with a silent slot on every
   lane, flagged and dropped frames and a resync frame.
 
-``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``commit_errors`` and
-``spy_commit`` in both builds. Their expansion evaluates the events either side of each settings
-change under both sets and fails unless some change alters a frame both one slot early and one slot
-late. A swap at the wrong event then changes a compared frame.
+``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``commit_errors``,
+``spy_commit``, ``mask_limits``, ``calibration_table`` and ``setting_extremes`` in both builds.
+Their expansion evaluates the events either side of each settings change under both sets and fails
+unless some change alters a frame both one slot early and one slot late. A swap at the wrong event
+then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
@@ -875,9 +908,11 @@ jets at the seam and edges    ``jets_seam_centres``, ``jets_seam_plateaus``, ``j
 HT and missing ET             ``jets_thresholds``, ``met_edges``, ``small_met_directions``,
                               ``sort_keys``, ``full_scale``
 bad links, masked towers      ``links``, ``jets_links``, ``lane_counters``, ``commit_errors``,
-                              ``saturation``, ``calibration_limits``, ``make test-latency``
-live recalibration            ``commits``, ``address_decode``, ``commit_errors``, ``spy_commit``
-                              (boundary check), ``table_reads``, ``small_resync_tables``
+                              ``saturation``, ``calibration_limits``, ``mask_limits``,
+                              ``lane_enable_walk``, ``make test-latency``
+live recalibration            ``commits``, ``address_decode``, ``commit_errors``, ``spy_commit``,
+                              ``calibration_table``, ``mask_limits`` (boundary check),
+                              ``table_reads``, ``small_resync_tables``
 spy frames                    ``spy``, ``spy_corners``, ``spy_event_commands``, the ``small_spy_``
                               cases, ``lane_soak`` (outside CI)
 lane words and strobes        BFM noise and idle strobes in every case, ``small_inner_header``,
@@ -886,12 +921,14 @@ lock and resync               ``lock``, ``lock_corners``, ``lock_crossing``, ``l
                               ``lock_retry``, ``late_lock``, ``resync``, ``resync_corners``,
                               ``resync_takeover`` and the ``small_resync_`` cases
 lane checks, ``LANE_SKEW``    ``links``, ``lanes_off``, ``small_lane_skew``, ``lane_counters``,
-                              ``stray_words``, ``small_lane_period``, ``lock_retry``
+                              ``stray_words``, ``small_lane_period``, ``lock_retry``,
+                              ``lane_enable_walk``
 crossing IDs                  every frame header, ``small_crossing_orbit``, ``small_crossing_wrap``,
-                              ``small_resync_step``
+                              ``small_resync_step``, ``setting_extremes``
 commit and shadow set         ``commits``, ``pending_pairs``, ``small_pending_writes``,
                               ``verdict_access``, ``table_reads``, ``counter_edges``
-register map and strobes      ``registers``, ``address_decode``, ``ctrl_bits``, ``read_before_write``
+register map and strobes      ``registers``, ``address_decode``, ``ctrl_bits``,
+                              ``read_before_write``, ``setting_extremes``
 counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, ``lane_counters``,
                               ``jets_counter``, ``flag_drops``
 ``STATUS``                    ``status``, ``ctrl_bits``, ``verdict_access``
@@ -906,7 +943,8 @@ output stream and FIFO        stream sink and scoreboard in every case, ``backpr
                               ``stream_stalls``, ``stall_chains``
 spy commands and readout      ``spy``, ``spy_disarm_bits``, ``small_spy_readout``,
                               ``small_spy_disarm``, ``small_cycle_edges``, ``small_spy_queue``
-calibration and pile-up       ``calibration_limits``, ``pileup_edges``, ``small_settings_limits``,
+calibration and pile-up       ``calibration_limits``, ``calibration_table``, ``mask_limits``,
+                              ``pileup_edges``, ``pileup_ceiling``, ``small_settings_limits``,
                               ``density_soak`` (outside CI)
 seeds                         seed check of every event, ``seed_overflow``, ``seed_rows``,
                               ``seed_limit``, ``closed_plateaus``, ``seam_ties``, sweep unit bench
