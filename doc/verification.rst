@@ -725,6 +725,12 @@ Registers, commits and reset
   ``SPY_MATCH`` written with all bits set matches. Writes of all ones to ``ID``, ``BUILD``,
   ``STATUS``, ``SPY_STATUS``, ``SPY_EVENT``, the last ``LANE_SKEW``, the high words of the last
   ``CNT_LANE_ERR`` and of ``CNT_JETS``, and ``CNT_EVENTS`` change nothing.
+* ``settings_flip`` and ``small_settings_flip`` commit in every slot, so that every threshold and
+  cut flips between 0 and the top of its field from one event to the next, with a calibration
+  entry between identity and saturation and a row between unmasked and masked. Up to seven events
+  of the other set are then in flight beside each event. The expansion checks that each event gives
+  another cluster list, jet list and total ET under the other set, and the events of the zero set
+  another HT and saturation flag.
 * ``commits`` commits at each cycle of the slot period with ``SLVERR`` probes.
 * ``axi`` presents AW and W up to five cycles apart, ``READY`` stalls up to 40 cycles, held
   accesses, and a write and a read every third cycle.
@@ -797,10 +803,10 @@ Registers, commits and reset
   lane, flagged and dropped frames and a resync frame.
 
 ``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``commit_errors``,
-``spy_commit``, ``mask_limits``, ``calibration_table`` and ``setting_extremes`` in both builds.
-Their expansion evaluates the events either side of each settings change under both sets and fails
-unless some change alters a frame both one slot early and one slot late. A swap at the wrong event
-then changes a compared frame.
+``spy_commit``, ``mask_limits``, ``calibration_table``, ``setting_extremes`` and ``settings_flip``
+in both builds. Their expansion evaluates the events either side of each settings change under
+both sets and fails unless some change alters a frame both one slot early and one slot late. A swap
+at the wrong event then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
@@ -911,7 +917,8 @@ bad links, masked towers      ``links``, ``jets_links``, ``lane_counters``, ``co
                               ``saturation``, ``calibration_limits``, ``mask_limits``,
                               ``lane_enable_walk``, ``make test-latency``
 live recalibration            ``commits``, ``address_decode``, ``commit_errors``, ``spy_commit``,
-                              ``calibration_table``, ``mask_limits`` (boundary check),
+                              ``calibration_table``, ``mask_limits``, ``settings_flip`` (boundary
+                              check),
                               ``table_reads``, ``small_resync_tables``
 spy frames                    ``spy``, ``spy_corners``, ``spy_event_commands``, the ``small_spy_``
                               cases, ``lane_soak`` (outside CI)

@@ -537,10 +537,97 @@ def lane_enable_walk_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# SETTINGS FLIPPED BETWEEN THEIR EXTREMES IN EVERY SLOT
+
+FLIP_RING = 2  # ring whose segment 0 saturates under the top set
+FLIP_ROW = 40  # row masked under the top set
+
+
+def flip_sets(ne):
+    """The bottom and the top set: every threshold and cut at 0 or at the top of its field, one
+    calibration entry at identity or saturating, and one row unmasked or masked."""
+    bottom = {name: 0 for name in ("seed_thr", "nbr_thr", "pu_cut", "jet_thr", "ht_thr")}
+    top = {name: width for name, width, _ in reg.SETTINGS.values() if name in bottom}
+    row = (1 << min(32, ne)) - 1
+    return [(bottom, 0x0000_0100, 0), (top, SATURATING, row)]
+
+
+def flip_words(ne, values, cal, mask):
+    words = [(reg.SETTING_ADDR[name], value) for name, value in values.items()]
+    return words + [(reg.cal_addr(FLIP_RING, 0), cal), (reg.mask_addr(FLIP_ROW, False), mask)]
+
+
+def flip_settings(ne, values, cal, mask):
+    settings = EventSettings.identity(ne)
+    for name, value in values.items():
+        setattr(settings, name, value)
+    settings.gain[FLIP_RING, 0] = cal & 0xFFFF
+    settings.offset[FLIP_RING, 0] = cal >> 16
+    settings.tower_mask[FLIP_ROW, :min(32, ne)] = bool(mask)
+    return settings
+
+
+def flip_image(ne, rng, top):
+    """Single counts and a few towers of 2000, towers of segment 0 in the flipped ring and in the
+    flipped row, and under the top set full-scale blocks whose jets pass a threshold of 65535."""
+    image = full_scale_jets(ne, rng).astype(np.int64) if top else \
+        sparse_towers(ne, rng, 30, 1, 3).astype(np.int64)
+    for phi, eta in ((12, 1), (33, ne - 3), (60, ne // 2)):
+        image[phi, eta] = 2000
+    image[::9, FLIP_RING] = rng.integers(1, 512, size=len(image[::9]))
+    image[FLIP_ROW, ::3] = rng.integers(100, 3000, size=len(image[FLIP_ROW, ::3]))
+    return quality(rng, image)
+
+
+def frame_fields(result):
+    return ([(c.phi, c.eta, c.energy) for c in result.clusters],
+            [(j.phi, j.eta, j.energy) for j in result.jets], result.ht, result.total_et,
+            result.sat_flag)
+
+
+def settings_flip_case(sc, count):
+    """Every threshold and cut flips between 0 and the top of its field from one event to the
+    next, with a calibration entry between identity and saturation and a row between unmasked
+    and masked, one commit per slot. Each stage of an event must use its own set while up to
+    seven events with the other set are in flight, so every event is built to give another
+    cluster list, jet list and total ET under the other set, and the bottom events another HT
+    and saturation flag."""
+    ne = sc.build.num_eta
+    sets = flip_sets(ne)
+    values, cal, mask = sets[0]
+    sc.options.setdefault("settings", {}).update(values)
+    sc.write(reg.cal_addr(FLIP_RING, 0), cal)
+    first_h = sc.setup(sc.options)
+
+    images = []
+    for number in range(count):
+        own, other = sets[number % 2], sets[1 - number % 2]
+        image = flip_image(ne, sc.rng, number % 2)
+        mine = frame_fields(evaluate(image, flip_settings(ne, *own)))
+        theirs = frame_fields(evaluate(image, flip_settings(ne, *other)))
+        differ = [a != b for a, b in zip(mine, theirs)]
+        if not (differ[0] and differ[1] and differ[3]) or number % 2 == 0 and not (
+                differ[2] and differ[4]):
+            raise ValueError(f"flip event {number} does not tell the two sets apart")
+        images.append(image)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3300), images=images)
+    for t0 in t0s:
+        sc.intended[t0] = 0
+
+    for number in range(count - 1):
+        cycle = t0s[number] + COMMIT_LATEST + 4
+        for addr, data in flip_words(ne, *sets[(number + 1) % 2]):
+            sc.write(addr, data, at=cycle)
+            cycle += 3
+        sc.commit(at=cycle)
+    sc.finish(t0s[-1])
+
+
 EXTREME_CASES = {
     "mask_limits": mask_limits_case,
     "calibration_table": calibration_table_case,
     "pileup_ceiling": pileup_ceiling_case,
     "setting_extremes": setting_extremes_case,
     "lane_enable_walk": lane_enable_walk_case,
+    "settings_flip": settings_flip_case,
 }
