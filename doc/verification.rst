@@ -409,8 +409,8 @@ written with them that are in CI took 28 s and 22 s of processor time together i
 ``small_lock_retry_resync_crc`` by one or two cycles of window phase or by the kind of fault.
 
 ``calibration_table`` also passes and stays out of CI for its time. It expands 112 events of the
-whole detector and took 34 s of processor time in one run of ``dv/tb/run_top.sh`` on the
-instrumented large build with two workers. Its small twin, in CI, took 10 s.
+whole detector and took 34 s and 42 s of processor time in two runs of ``dv/tb/run_top.sh`` on the
+instrumented large build with two workers. Its small twin, in CI, took 11 s and 14 s.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
