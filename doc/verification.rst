@@ -431,9 +431,11 @@ Physics traffic
   -32768, and gain 1 with an offset that numbers the entry.
 * ``mask_limits`` and ``small_mask_limits`` mask every tower, with every reserved bit of the mask
   words set, over saturated and full-scale images. Two whole rings follow, the top ring (the
-  highest valid mask bit) among them, with rows 0 and 71, and then no mask. Both rings carry gain
-  0xFFFF and offset 32767, so each of their towers saturates in calibration before the mask clears
-  it. No masked tower may leave energy, a density or a flag.
+  highest valid mask bit) among them, with rows 0 and 71 and the even rows of ring 8, and then no
+  mask. Both whole rings carry gain 0xFFFF and offset 32767, so each of their towers saturates in
+  calibration before the mask clears it. No masked tower may leave energy, a density or a flag.
+  The masked towers of ring 8 are raw saturated and must count in its density as soft towers of
+  ET 0 beside the soft towers of its odd rows.
 * ``pileup_edges`` and ``small_pileup_edges`` put one ring on each density edge at ``PU_CUT`` 200,
   8191, 1 and 0, with soft sums that the reciprocal cuts by one count and a failed lane.
 * ``small_settings_limits`` sets ``JET_THR`` and ``HT_THR`` to 65535 against windows of 65535 and

@@ -67,6 +67,8 @@ def masked_rings(ne):
 
 
 SATURATING = 0x7FFF_FFFF  # largest gain and offset, which saturate every tower
+HALF_RING = 8  # ring masked on its even rows only
+SOFT = 10  # unmasked towers of that ring
 
 
 def mask_phase_words(ne, phase):
@@ -79,6 +81,7 @@ def mask_phase_words(ne, phase):
         bits = 0
         if phase == 1:
             bits = everything if edge else sum(1 << eta for eta in masked_rings(ne))
+            bits |= (1 << HALF_RING) * (phi % 2 == 0)
         words.append((reg.mask_addr(phi, False), bits & 0xFFFF_FFFF))
         if ne > 32 or phase == 1 and edge:
             words.append((reg.mask_addr(phi, True), bits >> 32))
@@ -91,6 +94,7 @@ def tower_mask(ne, phase):
         mask[:, :] = True
     elif phase == 1:
         mask[[0, 71], :] = True
+        mask[::2, HALF_RING] = True
         for eta in masked_rings(ne):
             mask[:, eta] = True
     return mask
@@ -107,8 +111,13 @@ def full_scale_image(ne, rng):
 
 
 def ring_row_image(ne, rng):
-    """Showers with hot and raw saturated towers on the masked rings and rows only."""
+    """Showers and two peaks, with hot and raw saturated towers on the masked rings and rows only,
+    and a ring of raw saturated towers on its masked even rows and soft towers on the odd ones."""
     image = showers_event(rng, ne).astype(np.int64)
+    image[::2, HALF_RING] = SAT | rng.integers(0, ET_MAX + 1, size=NUM_PHI // 2)
+    image[1::2, HALF_RING] = SOFT
+    image[20, 3] = 600
+    image[50, 10] = 900
     for eta in masked_rings(ne):
         image[:, eta] = rng.integers(2000, ET_MAX + 1, size=NUM_PHI)
         image[rng.integers(0, NUM_PHI, size=6), eta] |= SAT
@@ -141,15 +150,20 @@ def check_mask_event(ne, image, phase):
             raise ValueError("a masked ring or row keeps energy")
         if result.rho[rings].any() or result.sat_flag or not result.clusters:
             raise ValueError("masked rings keep a density or a flag, or nothing is left")
+        # Masked towers are soft towers of ET 0 in the density, saturated or not before the mask
+        soft = SOFT * int((~settings.tower_mask[:, HALF_RING]).sum())
+        if result.rho[HALF_RING] != (soft * (65536 // NUM_PHI)) >> 16:
+            raise ValueError("the half-masked ring does not count its masked towers as soft")
     if phase == 2 and not result.sat_flag:
         raise ValueError("an unmasked event built with saturated towers sets no flag")
 
 
 def mask_limits_case(sc, count):
     """Every tower masked, reserved bits included, for the lock and the first events, then two
-    whole rings (the top ring among them) and rows 0 and 71, then no tower. Raw saturated and
-    full-scale towers sit under every mask, and the two rings saturate every tower in
-    calibration. No mask may leave energy or a flag."""
+    whole rings (the top ring among them), rows 0 and 71 and the even rows of a third ring, then
+    no tower. Raw saturated and full-scale towers sit under every mask, and the two rings saturate
+    every tower in calibration. No mask may leave energy or a flag, and the masked towers of the
+    third ring count in its density as soft towers of ET 0."""
     ne = sc.build.num_eta
     for phi in range(NUM_PHI):
         for high in (False, True):
