@@ -566,7 +566,7 @@ def flip_sets(ne):
     return [(bottom, 0x0000_0100, 0), (top, SATURATING, row)]
 
 
-def flip_words(ne, values, cal, mask):
+def flip_words(values, cal, mask):
     words = [(reg.SETTING_ADDR[name], value) for name, value in values.items()]
     return words + [(reg.cal_addr(FLIP_RING, 0), cal), (reg.mask_addr(FLIP_ROW, False), mask)]
 
@@ -630,7 +630,7 @@ def settings_flip_case(sc, count):
 
     for number in range(count - 1):
         cycle = t0s[number] + COMMIT_LATEST + 4
-        for addr, data in flip_words(ne, *sets[(number + 1) % 2]):
+        for addr, data in flip_words(*sets[(number + 1) % 2]):
             sc.write(addr, data, at=cycle)
             cycle += 3
         sc.commit(at=cycle)
