@@ -439,7 +439,8 @@ answers ``OKAY`` with zero. The software view is in
      - ``MASK_HI[p]``
      - RW shadow
      - 0
-     - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1
+     - phi row p, bit ``e-32`` masks tower (p, e) for e 32 to NE-1. Every bit is reserved in the
+       small build, where NE is 16
 
 The frame counters (``CNT_EVENTS`` to ``CNT_JETS``) count each frame at its release at T0+L, frames
 dropped at the output FIFO included. ``CTRL.SNAPSHOT`` copies all live counters into their snapshots
