@@ -54,7 +54,9 @@ writer (``MULTIDRIVEN``) on both variables, and that writer is the force.
 Stimulus
 ~~~~~~~~
 
-``stim.txt`` holds one record per line, in cycle order:
+``stim.txt`` holds one record per line, sorted by the cycle in which each record is first needed.
+That is the record's cycle, except for an access, which is filed under the first cycle in which
+one of its channels is presented. The testbench loads the file 160 cycles ahead of the drivers.
 
 =================================  ================================================================
 record                             meaning
@@ -86,16 +88,15 @@ test.
 
 The line's cycle is the act cycle of the access. Its later channel is accepted in the cycle before,
 and the response is due in the cycle after. A positive ``lead`` presents ``AWVALID`` that many
-cycles before ``WVALID`` and a negative one ``WVALID`` first. ``lead`` and ``early`` are at most 64
-cycles, the testbench's lookahead, so a split write whose channels come further apart cannot be
-driven. ``stall`` holds ``BREADY`` or
-``RREADY`` low that many cycles after the response rises. An access on one side can therefore act
-at the earliest three cycles plus the stall after the one before. ``early`` presents the access,
-or the earlier channel of a split write, that many cycles before it is accepted, while the previous
-response waits, and it must then be taken in the cycle after that response is taken. The readies
-open in the second cycle after the internal reset. An access taken then may also be raised in the
-last cycle of the internal reset, as an AXI master may once it has seen ``rst_n`` high, or in the
-cycle after it, and it must then wait for the readies. Two write responses are special:
+cycles before ``WVALID`` and a negative one ``WVALID`` first, any number of cycles apart.
+``stall`` holds ``BREADY`` or ``RREADY`` low that many cycles after the response rises. An access
+on one side can therefore act at the earliest three cycles plus the stall after the one before.
+``early`` presents the access, or the earlier channel of a split write, that many cycles before it
+is accepted, while the previous response waits, and it must then be taken in the cycle after that
+response is taken. The readies open in the second cycle after the internal reset. An access taken
+then may also be raised in the last cycle of the internal reset, as an AXI master may once it has
+seen ``rst_n`` high, or in the cycle after it, and it must then wait for the readies. Two write
+responses are special:
 
 * ``p`` pairs the write with the ``STATUS`` read of its cycle and expects ``SLVERR`` exactly when
   that read shows COMMIT_PENDING set.

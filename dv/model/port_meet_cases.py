@@ -108,8 +108,7 @@ def port_meets_case(sc, count):
     sc.read(reg.cal_addr(3, 1), at=held + 153)
 
     # SPLIT WRITE ACROSS A T0
-    # W is taken 64 cycles before AW, the most the testbench looks ahead, and a read of the
-    # setting meets the write's act cycle
+    # W is taken 64 cycles before AW, and a read of the setting meets the write's act cycle
     c = t0s[8] + 40
     sc.write(addr["ht_thr"], 0x0150, at=c, lead=-64)
     sc.read(addr["ht_thr"], at=c)

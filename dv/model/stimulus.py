@@ -104,8 +104,18 @@ ORDER = {Reset: 0, Deposit: 1, Write: 2, Read: 3, Backpressure: 4, SpyBackpressu
          End: 7}
 
 
+def first_shown(record):
+    if isinstance(record, Write):
+        return record.cycle - 1 - abs(record.lead) - record.early
+    if isinstance(record, Read):
+        return record.cycle - 1 - record.early
+    return record.cycle
+
+
+# The testbench loads a fixed number of cycles ahead, so an access is filed under the cycle in
+# which it is first presented. Its cycle field stays the act cycle.
 def sort_records(records):
-    return sorted(records, key=lambda r: (r.cycle, ORDER[type(r)]))
+    return sorted(records, key=lambda r: (first_shown(r), ORDER[type(r)]))
 
 
 # WRITERS

@@ -18,7 +18,6 @@ module tb_top;
   localparam longint SlotCycles = longint'(Cfg.slot_cycles);
   localparam longint Lookahead = 160;  // cycles of stimulus loaded ahead of the drivers
   localparam longint EndMargin = 1000;
-  localparam longint MaxLead = 64;  // AW to W distance, kept inside the lookahead
 
   // CLOCK AND CYCLE COUNT
   logic   clk = 1'b0;
@@ -237,6 +236,7 @@ module tb_top;
   string  tokens                [$];
   bit     record_pending = 1'b0;
   longint record_key;
+  longint record_first;
   longint last_key = 0;
   longint end_cycle = -1;
   longint slots = 0;
@@ -278,12 +278,35 @@ module tb_top;
       bad_line();
     end
     if (tokens.size() < 2 || !parse_dec(tokens[1], key) || key < 0) bad_line();
-    if (key < last_key) begin
+    record_key   = key;
+    record_first = first_shown(key);
+    if (record_first < 0) fail($sformatf("%s: access presented before cycle 0", where()));
+    if (record_first < last_key) begin
       fail($sformatf(
-           "%s: cycle %0d comes after cycle %0d, records must be sorted", where(), key, last_key));
+           "%s: cycle %0d comes after cycle %0d, records must be sorted",
+           where(),
+           record_first,
+           last_key
+           ));
     end
-    last_key   = key;
-    record_key = key;
+    last_key = record_first;
+  endfunction
+
+  // An access is filed under the first cycle in which one of its channels is presented, so that
+  // the lookahead covers any distance between its two write channels or any early start
+  function automatic longint first_shown(input longint key);
+    longint lead = 0;
+    longint early = 0;
+    if (tokens[0] == "W" && tokens.size() >= 8) begin
+      if (!parse_dec(tokens[6], lead)) bad_line();
+      if (tokens.size() == 9 && !parse_dec(tokens[8], early)) bad_line();
+      if (lead < 0) lead = -lead;
+    end else if (tokens[0] == "R" && tokens.size() == 7) begin
+      if (!parse_dec(tokens[6], early)) bad_line();
+    end else if (tokens[0] != "W" && tokens[0] != "R") begin
+      return key;
+    end
+    return key - 1 - lead - early;
   endfunction
 
   function automatic logic [127:0] hex_field(input int index, input int width);
@@ -349,7 +372,7 @@ module tb_top;
     logic [3:0] strobe;
     bit paired;
     bit cut;
-    while (record_pending && record_key <= limit) begin
+    while (record_pending && record_first <= limit) begin
       case (tokens[0])
         "S": load_slot();
         "X": begin
@@ -369,9 +392,7 @@ module tb_top;
           lead = (tokens.size() >= 8) ? dec_field(6) : 0;
           stall = (tokens.size() >= 8) ? dec_field(7) : 0;
           early = (tokens.size() == 9) ? dec_field(8) : 0;
-          if (lead < -MaxLead || lead > MaxLead || stall < 0 || early < 0 || early > MaxLead) begin
-            bad_line();
-          end
+          if (stall < 0 || early < 0) bad_line();
           u_axil.add_write(record_key, address, data, strobe, 2'(value), paired, cut, lead, stall,
                            early, stim_line);
           accept(read_line());
@@ -394,7 +415,7 @@ module tb_top;
           end
           stall = (tokens.size() >= 6) ? dec_field(5) : 0;
           early = (tokens.size() == 7) ? dec_field(6) : 0;
-          if (stall < 0 || early < 0 || early > MaxLead) bad_line();
+          if (stall < 0 || early < 0) bad_line();
           u_axil.add_read(record_key, address, data, mask, 2'(value), cut, stall, early,
                           stim_line);
           accept(read_line());
