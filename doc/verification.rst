@@ -409,6 +409,10 @@ written with them that are in CI took 28 s and 22 s of processor time together i
 ``reset_edges`` and ``stall_chains`` are the large-build twins of cases in CI, and the seven lock retry cases differ from ``small_lock_retry_old_t0`` and
 ``small_lock_retry_resync_crc`` by one or two cycles of window phase or by the kind of fault.
 
+``long_leads`` and ``small_long_leads`` are in CI. Run alone with ``dv/tb/run_top.sh`` on the
+instrumented builds with two workers, expansion included, they took 17 s and 9 s of processor
+time on a machine shared with a synthesis run.
+
 Physics traffic
 ~~~~~~~~~~~~~~~
 
@@ -703,6 +707,16 @@ Registers, commits and reset
   ``LANE_ENABLE`` writes and commits, and at T0+89 to T0+91 with snapshots against lane-error
   counts and releases and with ``LANE_SKEW`` reads. The expansion fails if it moves any of these
   accesses or no commit is pinned to its slot boundary.
+* ``long_leads`` and ``small_long_leads`` present the two channels of a write 65, 100, 300 and
+  1,000 cycles apart in both orders, with reads of the written register and ``STATUS`` all
+  through each lead and in its act cycle. The leads cross T0s, the ``LANE_ENABLE`` sampling of
+  two T0s and the applying T0 and copy of a commit, and one W waits 100 cycles behind a held
+  response before its lead starts. Shadow writes started while a commit is pending are refused
+  when they act before the applying T0 and taken into the shadow set when they act after the
+  copy. A ``COMMIT`` whose W comes 300 cycles before its AW applies from the first T0 after its
+  act cycle, which the boundary check pins. ``rst_n`` falls 1,000 cycles after an AW taken alone
+  before the lock and 300 cycles after a W taken alone in traffic, and the next write, with its
+  channels in the other order, must act alone with its own address and data.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
 * ``held_responses`` and ``small_held_responses`` hold responses with ``BREADY`` or ``RREADY`` low
   while what they report changes: ``SLVERR`` writes and reads, a shadow write refused while a
@@ -765,8 +779,8 @@ Registers, commits and reset
   counter at 2\ :sup:`64` - 1 and step each past the wrap (deposits), with a silent slot on every
   lane, flagged and dropped frames and a resync frame.
 
-``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``commit_errors`` and
-``spy_commit`` in both builds. Their expansion evaluates the events either side of each settings
+``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``axi_port``,
+``commit_errors``, ``long_leads``, ``port_meets`` and ``spy_commit`` in both builds. Their expansion evaluates the events either side of each settings
 change under both sets and fails unless some change alters a frame both one slot early and one slot
 late. A swap at the wrong event then changes a compared frame.
 
@@ -897,7 +911,8 @@ counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, `
                               ``jets_counter``, ``flag_drops``
 ``STATUS``                    ``status``, ``ctrl_bits``, ``verdict_access``
 AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port``,
-                              ``held_responses``, ``read_before_write``, ``port_meets``
+                              ``held_responses``, ``read_before_write``, ``port_meets``,
+                              ``long_leads``
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,

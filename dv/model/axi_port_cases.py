@@ -1,5 +1,5 @@
 from . import registers as reg
-from .build import RESET_SYNC_CYCLES, SLOT_CYCLES
+from .build import COMMIT_LATEST, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
 from .stimulus import CUT, LaneMod, Reset, Write
 
 MODE_CRC = 1
@@ -118,6 +118,158 @@ def axi_port_case(sc, count):
         raise ValueError(f"the port case moved accesses off their cycles: {sc.moved[:4]}")
 
 
+# LONG LEADS
+# The specification puts no bound on the cycles between the two channels of a write
+
+def long_leads_case(sc, count):
+    """Writes whose channels come 65, 100, 300 and 1,000 cycles apart in both orders, across
+    slots, a commit's T0 and copy, LANE_ENABLE sampling and a reset, with reads of the written
+    register and STATUS all through each lead. The write acts only when its later channel is
+    taken, so every read before that returns the old value, a shadow write answers after the
+    pending bit of its act cycle, and a channel taken alone before a reset is forgotten."""
+    addr = reg.SETTING_ADDR
+    status = reg.ADDR_STATUS
+    seed = addr["seed_thr"]
+    length = 4
+    table = reg.cal_addr(2, 5)
+
+    def split(address, data, lead, first, early=0, stall=0):
+        """Write whose first channel is taken at first and its other one lead cycles later."""
+        act = first + 1 + abs(lead)
+        sc.write(address, data, at=act, lead=lead, early=early, stall=stall)
+        return act
+
+    def sample(targets, start, stop, every):
+        """Reads of the targets in turn from start, every few cycles, the last one three
+        cycles or more before stop."""
+        cycle = max(start, sc.read_free)
+        turn = 0
+        while cycle + 3 <= stop:
+            sc.read(targets[turn % len(targets)], at=cycle)
+            turn += 1
+            cycle += every
+
+    def watch(targets, first, act, every):
+        """Reads from the cycle after the first channel is taken, then at the act cycle, which
+        still returns the old value, and three cycles later."""
+        sample(targets, first + 1, act, every)
+        sc.read(targets[0], at=act)
+        sc.read(targets[0], at=act + 3)
+
+    def cut(address, data, lead, first):
+        """Write with only its first channel taken at first, and rst_n low from the cycle in
+        which it would have acted."""
+        line = first + 1 + abs(lead)
+        sc.records.append(Write(line, address, data, 0xF, CUT, lead=lead))
+        record = Reset(line, length)
+        sc.records.append(record)
+        sc.write_free = max(sc.write_free, record.first_act)
+        sc.read_free = max(sc.read_free, record.first_act)
+        return record.first_act
+
+    # BEFORE THE LOCK
+    # AW of a seed threshold write is taken alone and the reset comes 1,000 cycles later. A
+    # design that kept the address would write the next W, with the neighbour threshold's
+    # data, into the seed threshold.
+    first = sc.write_free - 1
+    sample([status, seed], first + 1, first + 1001, 97)
+    ready = cut(seed, 4000, 1000, first)
+    sc.write(addr["nbr_thr"], 11, at=ready + 2, lead=-2)
+    sc.read(seed, at=ready)
+    sc.read(addr["nbr_thr"], at=ready + 3)
+    sc.read(seed, at=ready + 6)
+
+    first_h = sc.setup(sc.options)
+    bcid = sc.options.get("lock_bcid", 2600)
+
+    def t0(i):
+        return first_h + 1 + SLOT_CYCLES * i
+
+    def slot_from(cycle):
+        """First slot whose T0 is at or after cycle."""
+        return max(0, -(-(cycle - first_h - 1) // SLOT_CYCLES))
+
+    # ACROSS A T0
+    first = t0(1) + 40
+    act = split(addr["ht_thr"], 0x0155, 65, first)
+    watch([addr["ht_thr"], status], first, act, 20)
+
+    # PRESENTED EARLY
+    # W waits 100 cycles behind a response that BREADY holds, then AW comes 65 cycles later
+    held = sc.write(addr["jet_thr"], 230, at=t0(slot_from(sc.write_free)) + 10, stall=120)
+    opened = held + 2 + 120
+    act = split(addr["nbr_thr"], 9, -65, opened, early=100)
+    watch([addr["nbr_thr"], addr["jet_thr"]], opened, act, 25)
+
+    # WHILE A COMMIT IS PENDING
+    # Both writes start while the pending bit is set. The one acting before the applying T0
+    # is refused, and the one acting after the copy is taken into the shadow table only.
+    commit = sc.commit(at=t0(slot_from(sc.write_free + 85)) - 85)
+    first = commit + 2
+    act = split(table, 0x00000180, 65, first)
+    watch([table, status], first, act, 15)
+    commit = sc.commit(at=t0(slot_from(sc.write_free + 20) + 1) - 20)
+    first = commit + 2
+    act = split(table, 0x00000180, -100, first)
+    watch([table, status], first, act, 12)
+
+    # A SPLIT COMMIT
+    # W of the commit is taken 300 cycles before AW. STATUS shows no pending bit until the act
+    # cycle, and the raised seed threshold and the table entry apply from the next T0 only.
+    first = t0(slot_from(sc.write_free)) + 30
+    act = split(seed, SEED_HIGH, 100, first)
+    watch([seed, status], first, act, 19)
+    act = t0(slot_from(sc.write_free + 301)) + 10
+    split(reg.ADDR_CTRL, reg.CTRL_COMMIT, -300, act - 301)
+    watch([status, seed], act - 301, act, 30)
+
+    # LANE_ENABLE ACROSS ITS SAMPLING
+    # Lane 1 is disabled by a write acting at T0-1 and enabled again by one acting at T0+2,
+    # so the slots from the first of those T0s to the second see the lane off
+    gone = sc.build.lane_mask & ~(1 << 1)
+    off = slot_from(sc.write_free + 302)
+    act = t0(off) - 1
+    split(reg.ADDR_LANE_ENABLE, gone, 300, act - 301)
+    watch([reg.ADDR_LANE_ENABLE, status], act - 301, act, 40)
+    on = slot_from(sc.write_free + 1001)
+    act = t0(on) + 2
+    split(reg.ADDR_LANE_ENABLE, sc.build.lane_mask, -1000, act - 1001)
+    watch([reg.ADDR_LANE_ENABLE, status, seed], act - 1001, act, 45)
+
+    # A THOUSAND CYCLES TO A SHADOW REGISTER
+    first = sc.write_free + 10
+    act = split(seed, 40, 1000, first)
+    watch([seed, status, table], first, act, 50)
+    commit = sc.commit(at=act + 6)
+    sc.read(status, at=commit + 3)
+
+    # RESET BETWEEN THE CHANNELS IN TRAFFIC
+    # W of a commit is taken alone, and rst_n falls 300 cycles later. A design that kept the
+    # data would complete the next AW with it.
+    first = t0(slot_from(commit + 1)) + COMMIT_LATEST + 20
+    low = first + 301
+    sample([status, seed], first + 1, low, 29)
+    ready = cut(reg.ADDR_CTRL, reg.CTRL_COMMIT, -300, first)
+    sc.write(seed, 45, at=ready + 1, lead=1)
+    sc.read(seed, at=ready)
+    sc.read(status, at=ready + 3)
+    sc.read(seed, at=ready + 6)
+    sc.commit(at=ready + 8)
+
+    # SLOTS
+    free = low + length + RESET_SYNC_CYCLES
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 1)]
+    relock = next((h for h in hcycles if h - free >= QUIET_CYCLES), None)
+    if relock is None or hcycles[-1] < relock + 3 * SLOT_CYCLES:
+        raise ValueError("the long lead case needs more slots")
+    for i, h in enumerate(hcycles):
+        sc.frame(h, sc.next_bcid(bcid, i))
+        sc.intended[h + 1] = (1 << 1) if off <= i <= on else 0
+    sc.locks = [first_h, relock]
+    sc.finish(hcycles[-1] + 1)
+
+
 AXI_PORT_CASES = {
     "axi_port": axi_port_case,
+    "long_leads": long_leads_case,
 }
