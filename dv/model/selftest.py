@@ -16,7 +16,8 @@ from .events import candidate_ladder, column_line, deadline_snake, overflow_ladd
 from .link import crc32_words, frame_words
 from .queue_cases import family_image, image_patterns
 from .sums import COSINES, SINES, polar
-from .stimulus import CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write
+from .stimulus import (CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write,
+                       sort_records)
 
 NE = 40
 LARGE = BUILDS["large"]
@@ -1009,6 +1010,21 @@ def test_write_dropped_by_reset():
             continue
         raise AssertionError(f"a whole write cut at {cycle} passed")
 
+
+
+def test_long_lead():
+    # AW is taken at 13 and W 1,000 cycles later, so the write acts at 1014. The stimulus file
+    # lists it ahead of the records of its lead, and a reset in the lead needs a cut write.
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    records = [Reset(0, 10), Backpressure(20, 4), Write(1014, seed_thr, 50, lead=1000),
+               Read(500, seed_thr), Read(1014, seed_thr), Read(1017, seed_thr)]
+    run_block(records, 1100)
+    assert [r.data for r in records if isinstance(r, Read)] == [40, 40, 50]
+    order = [type(r) for r in sort_records(records)]
+    assert order.index(Write) < order.index(Backpressure) < order.index(Read)
+    assert refused([Reset(0, 10), Write(1014, seed_thr, 50, lead=-1000), Reset(500, 4)], 1100)
+    run_block([Reset(0, 10), Write(1014, seed_thr, 50, resp=CUT, lead=-1000), Reset(500, 4)],
+              1100)
 
 
 def test_pinned_access_moves_fail():
