@@ -780,9 +780,10 @@ Registers, commits and reset
   lane, flagged and dropped frames and a resync frame.
 
 ``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``axi_port``,
-``commit_errors``, ``long_leads``, ``port_meets`` and ``spy_commit`` in both builds. Their expansion evaluates the events either side of each settings
-change under both sets and fails unless some change alters a frame both one slot early and one slot
-late. A swap at the wrong event then changes a compared frame.
+``commit_errors``, ``long_leads``, ``port_meets`` and ``spy_commit`` in both builds. Their
+expansion evaluates the events either side of each settings change under both sets and fails
+unless some change alters a frame both one slot early and one slot late. A swap at the wrong event
+then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
@@ -916,7 +917,7 @@ AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,
-                              ``reset_edges``
+                              ``reset_edges``, ``long_leads``
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
                               ``release_held``, ``small_fifo_edges``, ``flag_drops``,
                               ``stream_stalls``, ``stall_chains``
