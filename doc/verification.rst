@@ -709,9 +709,9 @@ Registers, commits and reset
   accesses or no commit is pinned to its slot boundary.
 * ``long_leads`` and ``small_long_leads`` present the two channels of a write 65, 100, 300 and
   1,000 cycles apart in both orders, with reads of the written register and ``STATUS`` all
-  through each lead and in its act cycle. The leads cross T0s, the ``LANE_ENABLE`` sampling of
-  two T0s and the applying T0 and copy of a commit, and one W waits 100 cycles behind a held
-  response before its lead starts. Shadow writes started while a commit is pending are refused
+  through each lead and in its act cycle. The leads cross T0s, among them those that sample two
+  ``LANE_ENABLE`` writes acting at T0-1 and T0+2, and the applying T0 and copy of a commit. One W
+  waits 100 cycles behind a held response before its lead starts. Shadow writes started while a commit is pending are refused
   when they act before the applying T0 and taken into the shadow set when they act after the
   copy. A ``COMMIT`` whose W comes 300 cycles before its AW applies from the first T0 after its
   act cycle, which the boundary check pins. ``rst_n`` falls 1,000 cycles after an AW taken alone
