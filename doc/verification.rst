@@ -54,7 +54,9 @@ writer (``MULTIDRIVEN``) on both variables, and that writer is the force.
 Stimulus
 ~~~~~~~~
 
-``stim.txt`` holds one record per line, in cycle order:
+``stim.txt`` holds one record per line, sorted by the cycle in which each record is first needed.
+That is the record's cycle, except for an access, which is filed under the first cycle in which
+one of its channels is presented. The testbench loads the file 160 cycles ahead of the drivers.
 
 =================================  ================================================================
 record                             meaning
@@ -86,16 +88,15 @@ test.
 
 The line's cycle is the act cycle of the access. Its later channel is accepted in the cycle before,
 and the response is due in the cycle after. A positive ``lead`` presents ``AWVALID`` that many
-cycles before ``WVALID`` and a negative one ``WVALID`` first. ``lead`` and ``early`` are at most 64
-cycles, the testbench's lookahead, so a split write whose channels come further apart cannot be
-driven. ``stall`` holds ``BREADY`` or
-``RREADY`` low that many cycles after the response rises. An access on one side can therefore act
-at the earliest three cycles plus the stall after the one before. ``early`` presents the access,
-or the earlier channel of a split write, that many cycles before it is accepted, while the previous
-response waits, and it must then be taken in the cycle after that response is taken. The readies
-open in the second cycle after the internal reset. An access taken then may also be raised in the
-last cycle of the internal reset, as an AXI master may once it has seen ``rst_n`` high, or in the
-cycle after it, and it must then wait for the readies. Two write responses are special:
+cycles before ``WVALID`` and a negative one ``WVALID`` first, any number of cycles apart.
+``stall`` holds ``BREADY`` or ``RREADY`` low that many cycles after the response rises. An access
+on one side can therefore act at the earliest three cycles plus the stall after the one before.
+``early`` presents the access, or the earlier channel of a split write, that many cycles before it
+is accepted, while the previous response waits, and it must then be taken in the cycle after that
+response is taken. The readies open in the second cycle after the internal reset. An access taken
+then may also be raised in the last cycle of the internal reset, as an AXI master may once it has
+seen ``rst_n`` high, or in the cycle after it, and it must then wait for the readies. Two write
+responses are special:
 
 * ``p`` pairs the write with the ``STATUS`` read of its cycle and expects ``SLVERR`` exactly when
   that read shows COMMIT_PENDING set.
@@ -411,6 +412,10 @@ written with them that are in CI took 28 s and 22 s of processor time together i
 ``calibration_table`` also passes and stays out of CI for its time. It expands 112 events of the
 whole detector and took 34 s and 42 s of processor time in two runs of ``dv/tb/run_top.sh`` on the
 instrumented large build with two workers. Its small twin, in CI, took 11 s and 14 s.
+
+``long_leads`` and ``small_long_leads`` are in CI. Run alone with ``dv/tb/run_top.sh`` on the
+instrumented builds with two workers, expansion included, they took 17 s and 9 s of processor
+time on a machine shared with a synthesis run.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
@@ -742,6 +747,16 @@ Registers, commits and reset
   ``LANE_ENABLE`` writes and commits, and at T0+89 to T0+91 with snapshots against lane-error
   counts and releases and with ``LANE_SKEW`` reads. The expansion fails if it moves any of these
   accesses or no commit is pinned to its slot boundary.
+* ``long_leads`` and ``small_long_leads`` present the two channels of a write 65, 100, 300 and
+  1,000 cycles apart in both orders, with reads of the written register and ``STATUS`` all
+  through each lead and in its act cycle. The leads cross T0s, among them those that sample two
+  ``LANE_ENABLE`` writes acting at T0-1 and T0+2, and the applying T0 and copy of a commit. One W
+  waits 100 cycles behind a held response before its lead starts. Shadow writes started while a commit is pending are refused
+  when they act before the applying T0 and taken into the shadow set when they act after the
+  copy. A ``COMMIT`` whose W comes 300 cycles before its AW applies from the first T0 after its
+  act cycle, which the boundary check pins. ``rst_n`` falls 1,000 cycles after an AW taken alone
+  before the lock and 300 cycles after a W taken alone in traffic, and the next write, with its
+  channels in the other order, must act alone with its own address and data.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
 * ``held_responses`` and ``small_held_responses`` hold responses with ``BREADY`` or ``RREADY`` low
   while what they report changes: ``SLVERR`` writes and reads, a shadow write refused while a
@@ -804,11 +819,12 @@ Registers, commits and reset
   counter at 2\ :sup:`64` - 1 and step each past the wrap (deposits), with a silent slot on every
   lane, flagged and dropped frames and a resync frame.
 
-``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``commit_errors``,
-``spy_commit``, ``mask_limits``, ``calibration_table``, ``setting_extremes`` and ``settings_flip``
-in both builds. Their expansion evaluates the events either side of each settings change under
-both sets and fails unless some change alters a frame both one slot early and one slot late. A swap
-at the wrong event then changes a compared frame.
+``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``axi_port``,
+``commit_errors``, ``long_leads``, ``port_meets``, ``spy_commit``, ``mask_limits``,
+``calibration_table``, ``setting_extremes`` and ``settings_flip`` in both builds. Their
+expansion evaluates the events either side of each settings change under both sets and fails
+unless some change alters a frame both one slot early and one slot late. A swap at the wrong
+event then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
@@ -942,11 +958,12 @@ counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, `
                               ``jets_counter``, ``flag_drops``
 ``STATUS``                    ``status``, ``ctrl_bits``, ``verdict_access``
 AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port``,
-                              ``held_responses``, ``read_before_write``, ``port_meets``
+                              ``held_responses``, ``read_before_write``, ``port_meets``,
+                              ``long_leads``
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,
-                              ``reset_edges``
+                              ``reset_edges``, ``long_leads``
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
                               ``release_held``, ``small_fifo_edges``, ``flag_drops``,
                               ``stream_stalls``, ``stall_chains``
