@@ -1251,9 +1251,10 @@ Known issues
   two sides of such an edge in different slots or cases (verification notes, Top-level cases). The
   case expansion fails when the port spacing would move an access placed at a given cycle, and no
   case does.
-* The testbench presents the two channels of a write at most 64 cycles apart, while the
-  specification allows them to come any number of cycles apart, so longer leads are not tested
-  (verification notes, Stimulus).
+* Write channels come up to 1,000 cycles apart in ``long_leads``, but a reset falls only in the
+  cycle in which the cut write would have acted, never earlier in a lead, and no lead ends inside
+  a commit's clearing window, because the model refuses a lead on a write paired with a
+  ``STATUS`` read (verification notes, Top-level cases).
 * A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).
