@@ -245,7 +245,8 @@ clean:
 
 # FORMAL
 # Each proof in dv/formal must end in PASS. A failed, undecided, timed-out or broken proof fails
-# the target. Each proof runs on two solver processes, and make runs as many proofs side by side
+# the target, and so does a pass whose result file lists no assertion, because SymbiYosys proves a
+# design without one. Each proof runs on two solver processes, and make runs as many proofs side by side
 # as it has jobs, so that the single-threaded Yosys steps of one proof overlap the solvers of
 # another. The longest proofs (FORMAL_HEAVY) start first, so that none of them runs alone at the
 # end. The results are printed again in name order once every proof has passed.
@@ -271,6 +272,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal-tools
 	(cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* $*.sby) >$(BUILD)/formal/$*.log 2>&1 || true; \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
 	time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	asserts=$$(grep -c 'type="ASSERT"' $(BUILD)/formal/$*/$*.xml 2>/dev/null || true); \
+	[[ "$$result" != PASS || "$${asserts:-0}" -gt 0 ]] || result="NO ASSERTION"; \
 	echo "formal $*: $${result:-ERROR}, k-induction of depth $${depth:-?}, $${time:-?} s" \
 	  | tee $(BUILD)/formal/$*.result; \
 	[[ "$$result" == PASS ]]
