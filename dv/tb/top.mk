@@ -27,26 +27,26 @@ TB_RUN := TB_SEED=$(SEED) TB_TIMEOUT=$(TB_TIMEOUT) TB_JOBS=$(JOBS) MODEL_WORKERS
 	TB_DIR=$(TB_DIR) TB_CASES=$(TB_CASES) dv/tb/run_top.sh
 
 # Missing-ET accuracy of the expanded events, printed whether or not the simulation passed, and
-# failing where an event is beyond either tolerance. A summary older than the stimulus is left from
-# an earlier expansion and is not used.
+# failing where an event is beyond either tolerance or no event was compared. A summary older than
+# the stimulus is left from an earlier expansion and is not used.
 MET_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
-	&& awk '/^missing ET (magnitude|angle):/ {print; found++; if (/NOT MET/) missed++} \
+	&& awk '/^missing ET (magnitude|angle):/ {print; found++; if (/NOT MET/ || $$4 == 0) missed++} \
 	  END {exit found != 2 || missed}' $(TB_CASES)/$(1)/summary.txt \
-	|| { echo "$(1): missing-ET target not met, or no accuracy from this expansion in" \
-	  "$(TB_CASES)/$(1)"; false; }
+	|| { echo "$(1): missing-ET target not met, no event compared, or no accuracy from this" \
+	  "expansion in $(TB_CASES)/$(1)"; false; }
 
 # Centroid accuracy and the scipy check, each with the entries listed under it and the same age
-# check, failing on a centroid beyond 1/16 tower or a failed check
+# check, failing on a centroid beyond 1/16 tower, a failed check, or no cluster or event compared
 CLUSTER_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 	&& test ! $(TB_CASES)/$(1)/summary.txt -ot $(TB_CASES)/$(1)/stim.txt \
-	&& awk '/^centroids: / && !/ 0 beyond 1\/16/ {missed++} \
-	  /^scipy check: / && !/ 0 failures/ {missed++} \
+	&& awk '/^centroids: / && (!/ 0 beyond 1\/16/ || $$2 == 0) {missed++} \
+	  /^scipy check: / && (!/ 0 failures/ || $$3 == 0) {missed++} \
 	  /^(centroids|scipy check): / {print; found++; listed = 1; next} \
 	  listed && /^  / {print; next} {listed = 0} END {exit found != 2 || missed}' \
 	  $(TB_CASES)/$(1)/summary.txt \
-	|| { echo "$(1): centroid target not met, scipy check failed, or no report from this" \
-	  "expansion in $(TB_CASES)/$(1)"; false; }
+	|| { echo "$(1): centroid target not met, scipy check failed, nothing compared, or no report" \
+	  "from this expansion in $(TB_CASES)/$(1)"; false; }
 
 # Convergence against the target, failing while it is not met
 CONVERGENCE_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
