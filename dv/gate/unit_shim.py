@@ -27,6 +27,16 @@ def rtl_header(path, unit):
     raise CheckError(f"{path}: no header of module {unit}")
 
 
+def header_ports(header):
+    """Port names of an RTL header with one port a line."""
+    names = []
+    for line in header:
+        match = re.match(r"^\s*(?:input|output|inout)\b.*?(\w+)\s*,?\s*$", line.split("//")[0])
+        if match:
+            names.append(match.group(1))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="netlist with one instance of the unit")
@@ -44,6 +54,17 @@ def main():
         files, cells = modules[module]
         header = rtl_header(args.rtl, args.unit)
         ports = read_ports(files[0], module)
+
+        # A port missing on either side would leave an RTL output undriven or connect to an
+        # implicit net, both silently in a Verilator run.
+        rtl_names = header_ports(header)
+        netlist_names = [name for _, _, name in ports]
+        only_rtl = [name for name in rtl_names if name not in netlist_names]
+        only_netlist = [name for name in netlist_names if name not in rtl_names]
+        if only_rtl or only_netlist:
+            raise CheckError(f"the ports of {args.unit} differ, only in {args.rtl}: "
+                             f"{' '.join(only_rtl) or 'none'}, only in the netlist: "
+                             f"{' '.join(only_netlist) or 'none'}")
     except CheckError as error:
         print(f"unit-shim: {error}", file=sys.stderr)
         sys.exit(1)
