@@ -159,6 +159,8 @@ def main():
     for line in read(out / "endpoints.rpt").splitlines():
         match = endpoint_line.match(line.strip())
         if not match:
+            if "(MET)" in line or "(VIOLATED)" in line:
+                fail(f"unparsed line in endpoints.rpt: {line.strip()}")
             continue
         slack = float(match.group(4))
         endpoints += 1
