@@ -97,15 +97,15 @@ make_copy() {
 # WARM-UP
 # An unchanged copy of the tree builds each unit testbench of the table once, with the flags of
 # the copies, and runs it. The copies are built differently from make test, so a kill in a unit
-# counts only if this run passes. The build also fills the compiler cache. A copy differs from
-# the tree in one line, and a fault that leaves the generated headers alone finds most of its
-# compiled groups there. Without it, the first copies of a unit, built side by side, would each
-# compile the whole model.
+# counts only if this run passes and prints no line that a copy's run would count as a kill. The
+# build also fills the compiler cache. A copy differs from the tree in one line, and a fault that
+# leaves the generated headers alone finds most of its compiled groups there. Without it, the
+# first copies of a unit, built side by side, would each compile the whole model.
 warm_one() {
   local unit=$1
   local copy=$work/warm-$unit
   local log=$work/warm-$unit.log
-  local start=$SECONDS built status=0
+  local start=$SECONDS built status=0 first
   rm -rf "$copy" "$work/warm-$unit.result"
   mkdir -p "$copy"
   tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
@@ -117,7 +117,10 @@ warm_one() {
     built=$SECONDS
     timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +outdir="$(pwd)/$build/unit/$unit/out" >"$log" 2>&1 || status=$?
-    if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    first=$(grep -E -m1 "$fail_lines" "$log" || true)
+    if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && [ -n "$first" ]; then
+      echo "passed, but printed a line that counts as a kill: $first" >"$work/warm-$unit.result"
+    elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
       echo passed >"$work/warm-$unit.result"
     else
       echo "failed with status $status (log in $log)" >"$work/warm-$unit.result"
