@@ -21,13 +21,17 @@ logs=$tb_dir/logs/$target
 mkdir -p "$logs"
 
 # CASE LIST
+# A case file without a "ci" of true or false would run neither here nor in make test-release.
 if [ ${#cases[@]} -eq 0 ]; then
   listing=$(python3 - "$case_dir" <<'PY'
 import glob, json, os, sys
 for path in sorted(glob.glob(os.path.join(sys.argv[1], "*.json"))):
     with open(path) as f:
-        if json.load(f).get("ci") is True:
-            print(os.path.splitext(os.path.basename(path))[0])
+        ci = json.load(f).get("ci")
+    if not isinstance(ci, bool):
+        sys.exit(f"{path}: \"ci\" is {ci!r}, not true or false")
+    if ci:
+        print(os.path.splitext(os.path.basename(path))[0])
 PY
   ) || { echo "$target: cannot read the case files in $case_dir"; exit 1; }
   read -r -a cases <<<"$(echo $listing)"
