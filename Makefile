@@ -310,14 +310,15 @@ STUDY_FAR_CASES := occupancy_10k showers_20k latency_20k far_worst
 
 study-queue:
 	mkdir -p $(STUDY_DIR)
-	python3 -m dv.model.queue_study --workers $(JOBS) --variants $(subst $(SPACE),$(COMMA),$(strip $(STUDY_QUEUE_VARIANTS))) \
-	  >$(STUDY_DIR)/queue.txt; status=$$?; cat $(STUDY_DIR)/queue.txt; exit $$status
+	status=0; python3 -m dv.model.queue_study --workers $(JOBS) \
+	  --variants $(subst $(SPACE),$(COMMA),$(strip $(STUDY_QUEUE_VARIANTS))) \
+	  >$(STUDY_DIR)/queue.txt || status=1; cat $(STUDY_DIR)/queue.txt; exit $$status
 
 study-far:
 	mkdir -p $(STUDY_DIR)
-	python3 -m dv.model.far_study --workers $(JOBS) \
-	  $(addprefix dv/tests/cases/,$(addsuffix .json,$(STUDY_FAR_CASES))) >$(STUDY_DIR)/far.txt; \
-	  status=$$?; cat $(STUDY_DIR)/far.txt; exit $$status
+	status=0; python3 -m dv.model.far_study --workers $(JOBS) \
+	  $(addprefix dv/tests/cases/,$(addsuffix .json,$(STUDY_FAR_CASES))) >$(STUDY_DIR)/far.txt \
+	  || status=1; cat $(STUDY_DIR)/far.txt; exit $$status
 
 
 # COVERAGE

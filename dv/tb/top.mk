@@ -96,18 +96,21 @@ test-top: coverage-tb-build test-model
 	$(TOP_CI_RUN)
 
 test-latency: tb-build
-	$(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE); status=$$?; \
+	status=0; \
+	  $(TB_RUN) test-latency +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_LATENCY_CASE) || status=1; \
 	  $(call MET_REPORT,$(TOP_LATENCY_CASE)) || status=1; \
 	  $(call FAR_REPORT,$(TOP_LATENCY_CASE)) || status=1; exit $$status
 
 test-showers: tb-build
-	$(TB_RUN) test-showers +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_SHOWERS_CASE); status=$$?; \
+	status=0; \
+	  $(TB_RUN) test-showers +min_exact=$(TOP_LATENCY_FRAMES) $(TOP_SHOWERS_CASE) || status=1; \
 	  $(call CLUSTER_REPORT,$(TOP_SHOWERS_CASE)) || status=1; \
 	  $(call MET_REPORT,$(TOP_SHOWERS_CASE)) || status=1; \
 	  $(call FAR_REPORT,$(TOP_SHOWERS_CASE)) || status=1; exit $$status
 
 test-convergence: tb-build
-	$(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE); status=$$?; \
+	status=0; \
+	  $(TB_RUN) test-convergence +min_frames=1 $(TOP_CONVERGENCE_CASE) || status=1; \
 	  $(call CLUSTER_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call MET_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
 	  $(call FAR_REPORT,$(TOP_CONVERGENCE_CASE)) || status=1; \
