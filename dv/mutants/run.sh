@@ -43,8 +43,11 @@ times=$work/times.tsv
 : >"$times"
 
 # BASELINE
-# Each unit test named by a selected row must pass on the unmodified tree. A passing log newer
-# than the RTL, the testbench and the Makefile is reused, and any other test runs here.
+# Each unit test named by a selected row must pass on the unmodified tree. A unit test keeps its
+# coverage data file only when it passed in full, after its stop cases, so that file marks a pass
+# and its log alone does not. A pass newer than the RTL, the testbench and the Makefile is reused,
+# and any other test runs here. The rows of a unit whose test fails are not run.
+passed_dir=${COV_DIR:-$build/coverage}/data/seed$seed
 baseline_tests=$(grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then echo "$test"; fi
 done | sort -u)
@@ -52,7 +55,7 @@ for test in $baseline_tests; do
   [[ "$test" == test-unit-* ]] || continue
   unit=${test#test-unit-}
   log=$build/unit/$unit/run.log
-  if [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
+  if [ -s "$passed_dir/unit_$unit.dat" ] && [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
     [ -z "$(find rtl "dv/unit/$unit" Makefile -type f -newer "$log" | head -n 1)" ]; then
     continue
   fi
@@ -207,7 +210,8 @@ run_one() {
     return
   fi
   stimulus=$(pwd)/$build/unit/$unit/out
-  if ! grep -q "TEST PASSED" "$build/unit/$unit/run.log" 2>/dev/null; then
+  if [ ! -s "$passed_dir/unit_$unit.dat" ] ||
+    ! grep -q "TEST PASSED" "$build/unit/$unit/run.log" 2>/dev/null; then
     verdict=error detail="$test has not passed on the unmodified tree"
     report
     return
@@ -266,6 +270,7 @@ run_one() {
 }
 export -f run_one make_copy prove_one warm_one
 export build work results times limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
+export passed_dir
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
