@@ -361,7 +361,9 @@ A case is a JSON file in ``dv/tests/cases``::
 
 ``generator`` names a builder in ``dv/model/cases.py``, ``events`` is the count it is asked for
 (some builders fix it), ``build`` is ``large`` or ``small`` and ``options`` are the builder's.
-``"ci": true`` puts the case in ``make test-top``. A known issue is marked with
+``"ci": true`` puts the case in ``make test-top``, and ``"ci": false`` leaves it to
+``make test-release`` or a long-run target. A case file without either value fails
+``make test-top``, so that no case is left out of every run. A known issue is marked with
 ``"known_issue": "<reason>"``. Its simulation may then fail without failing the target, which
 reports it as ``KNOWN``, while a failed expansion still fails. Such a case leaves no coverage file,
 is reported when it passes so that the entry can go, and is also listed among the known issues of
@@ -840,8 +842,9 @@ figures.
 Each target also prints the missing-ET lines and the count of far-drop events from ``summary.txt``,
 and ``test-showers`` and ``test-convergence`` print the centroid line and the SciPy check. A target
 fails if a line is missing or older than the stimulus, if an event is beyond a missing-ET
-tolerance, if the centroid of a cluster that is not exempt is beyond 1/16 tower, or if the SciPy
-check reports a failure.
+tolerance, if the centroid of a cluster that is not exempt is beyond 1/16 tower, if the SciPy
+check reports a failure, or if any of these lines compared no event or cluster. The lines are
+printed even when the simulation failed.
 ``test-convergence`` appends the convergence figure and the unconverged events to its
 ``measure.txt`` and fails while convergence is below the 99.9 % target. The frame headers are
 compared with the model, and the figure of the model therefore holds for the design.
@@ -986,7 +989,8 @@ one), reading the RTL through ``read_slang`` with ``SYNTHESIS`` defined. Each ha
 unit, states the environment as assumptions and checks the properties, with helper invariants, as
 immediate assertions. The proofs are unbounded and must each close by k-induction at the depth given
 below. A failed, undecided or timed-out proof (240 s wall clock, 600 s for ``queue_copies_large``)
-or one that does not build fails the target.
+or one that does not build fails the target. So does a pass whose SymbiYosys result file lists no
+assertion, because a design without one is proved trivially.
 
 The order harnesses share ``cct_row_order``, which joins ``cct_row_source`` (events at free start
 cycles at least a slot apart, rows in consecutive cycles, free data) to ``cct_order_ref`` (the
@@ -1068,10 +1072,13 @@ instantiates it.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` in CI:
 
-* Each test named by a selected row must pass on the unchanged tree. A passing log newer than the
-  RTL, the bench and the Makefile is reused, so in CI the runs of ``make test`` serve.
+* Each test named by a selected row must pass on the unchanged tree. A unit test keeps its coverage
+  data file only after a full pass, its stop cases included, so a pass is that file beside a log
+  with ``TEST PASSED``. A pass newer than the RTL, the bench and the Makefile is reused, so in CI
+  the runs of ``make test`` serve. The rows of a unit whose test fails are not run.
 * For each unit an unchanged copy is built as the faulted copies are (``unit-bin-<unit>``, ``-O0``,
-  one job) and run, and kills in that unit count only if it passes.
+  one job) and run, and kills in that unit count only if it passes and prints no line that would
+  count as a kill.
 * Each row is applied to a copy of the tree, never to the product, and the named bench runs until
   its first failed check.
 * A failed check, an assertion or the bench's cycle watchdog is a kill. A build error, unreadable
