@@ -246,10 +246,10 @@ clean:
 # FORMAL
 # Each proof in dv/formal must end in PASS. A failed, undecided, timed-out or broken proof fails
 # the target, and so does a pass whose result file lists no assertion, because SymbiYosys proves a
-# design without one. Each proof runs on two solver processes, and make runs as many proofs side by side
-# as it has jobs, so that the single-threaded Yosys steps of one proof overlap the solvers of
-# another. The longest proofs (FORMAL_HEAVY) start first, so that none of them runs alone at the
-# end. The results are printed again in name order once every proof has passed.
+# design without one. Each proof runs on two solver processes, and make runs as many proofs side
+# by side as it has jobs, so that the single-threaded Yosys steps of one proof overlap the solvers
+# of another. The longest proofs (FORMAL_HEAVY) start first, so that none of them runs alone at
+# the end. The results are printed again in name order once every proof has passed.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_HEAVY := queue_copies_large queue_copies_small sums jet queue_copies sort_out queue_engine_large
 FORMAL_ORDER := $(filter $(FORMAL_PROOFS),$(FORMAL_HEAVY)) $(filter-out $(FORMAL_HEAVY),$(FORMAL_PROOFS))
