@@ -245,10 +245,11 @@ clean:
 
 # FORMAL
 # Each proof in dv/formal must end in PASS. A failed, undecided, timed-out or broken proof fails
-# the target. Each proof runs on two solver processes, and make runs as many proofs side by side
-# as it has jobs, so that the single-threaded Yosys steps of one proof overlap the solvers of
-# another. The longest proofs (FORMAL_HEAVY) start first, so that none of them runs alone at the
-# end. The results are printed again in name order once every proof has passed.
+# the target, and so does a pass whose result file lists no assertion, because SymbiYosys proves a
+# design without one. Each proof runs on two solver processes, and make runs as many proofs side
+# by side as it has jobs, so that the single-threaded Yosys steps of one proof overlap the solvers
+# of another. The longest proofs (FORMAL_HEAVY) start first, so that none of them runs alone at
+# the end. The results are printed again in name order once every proof has passed.
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_HEAVY := queue_copies_large queue_copies_small sums jet queue_copies sort_out queue_engine_large
 FORMAL_ORDER := $(filter $(FORMAL_PROOFS),$(FORMAL_HEAVY)) $(filter-out $(FORMAL_HEAVY),$(FORMAL_PROOFS))
@@ -271,6 +272,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal-tools
 	(cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* $*.sby) >$(BUILD)/formal/$*.log 2>&1 || true; \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
 	time=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	asserts=$$(grep -c 'type="ASSERT"' $(BUILD)/formal/$*/$*.xml 2>/dev/null || true); \
+	[[ "$$result" != PASS || "$${asserts:-0}" -gt 0 ]] || result="NO ASSERTION"; \
 	echo "formal $*: $${result:-ERROR}, k-induction of depth $${depth:-?}, $${time:-?} s" \
 	  | tee $(BUILD)/formal/$*.result; \
 	[[ "$$result" == PASS ]]
@@ -307,14 +310,15 @@ STUDY_FAR_CASES := occupancy_10k showers_20k latency_20k far_worst
 
 study-queue:
 	mkdir -p $(STUDY_DIR)
-	python3 -m dv.model.queue_study --workers $(JOBS) --variants $(subst $(SPACE),$(COMMA),$(strip $(STUDY_QUEUE_VARIANTS))) \
-	  >$(STUDY_DIR)/queue.txt; status=$$?; cat $(STUDY_DIR)/queue.txt; exit $$status
+	status=0; python3 -m dv.model.queue_study --workers $(JOBS) \
+	  --variants $(subst $(SPACE),$(COMMA),$(strip $(STUDY_QUEUE_VARIANTS))) \
+	  >$(STUDY_DIR)/queue.txt || status=1; cat $(STUDY_DIR)/queue.txt; exit $$status
 
 study-far:
 	mkdir -p $(STUDY_DIR)
-	python3 -m dv.model.far_study --workers $(JOBS) \
-	  $(addprefix dv/tests/cases/,$(addsuffix .json,$(STUDY_FAR_CASES))) >$(STUDY_DIR)/far.txt; \
-	  status=$$?; cat $(STUDY_DIR)/far.txt; exit $$status
+	status=0; python3 -m dv.model.far_study --workers $(JOBS) \
+	  $(addprefix dv/tests/cases/,$(addsuffix .json,$(STUDY_FAR_CASES))) >$(STUDY_DIR)/far.txt \
+	  || status=1; cat $(STUDY_DIR)/far.txt; exit $$status
 
 
 # COVERAGE

@@ -43,8 +43,11 @@ times=$work/times.tsv
 : >"$times"
 
 # BASELINE
-# Each unit test named by a selected row must pass on the unmodified tree. A passing log newer
-# than the RTL, the testbench and the Makefile is reused, and any other test runs here.
+# Each unit test named by a selected row must pass on the unmodified tree. A unit test keeps its
+# coverage data file only when it passed in full, after its stop cases, so that file marks a pass
+# and its log alone does not. A pass newer than the RTL, the testbench and the Makefile is reused,
+# and any other test runs here. The rows of a unit whose test fails are not run.
+passed_dir=${COV_DIR:-$build/coverage}/data/seed$seed
 baseline_tests=$(grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id _ _ _ _ _ _ test _; do
   if [[ "$ids" == all || " $ids " == *" $id "* ]]; then echo "$test"; fi
 done | sort -u)
@@ -52,7 +55,7 @@ for test in $baseline_tests; do
   [[ "$test" == test-unit-* ]] || continue
   unit=${test#test-unit-}
   log=$build/unit/$unit/run.log
-  if [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
+  if [ -s "$passed_dir/unit_$unit.dat" ] && [ -f "$log" ] && grep -q "TEST PASSED" "$log" &&
     [ -z "$(find rtl "dv/unit/$unit" Makefile -type f -newer "$log" | head -n 1)" ]; then
     continue
   fi
@@ -97,15 +100,15 @@ make_copy() {
 # WARM-UP
 # An unchanged copy of the tree builds each unit testbench of the table once, with the flags of
 # the copies, and runs it. The copies are built differently from make test, so a kill in a unit
-# counts only if this run passes. The build also fills the compiler cache. A copy differs from
-# the tree in one line, and a fault that leaves the generated headers alone finds most of its
-# compiled groups there. Without it, the first copies of a unit, built side by side, would each
-# compile the whole model.
+# counts only if this run passes and prints no line that a copy's run would count as a kill. The
+# build also fills the compiler cache. A copy differs from the tree in one line, and a fault that
+# leaves the generated headers alone finds most of its compiled groups there. Without it, the
+# first copies of a unit, built side by side, would each compile the whole model.
 warm_one() {
   local unit=$1
   local copy=$work/warm-$unit
   local log=$work/warm-$unit.log
-  local start=$SECONDS built status=0
+  local start=$SECONDS built status=0 first
   rm -rf "$copy" "$work/warm-$unit.result"
   mkdir -p "$copy"
   tar -cf - --exclude='./build*' --exclude=./.git . | tar -xf - -C "$copy"
@@ -117,7 +120,10 @@ warm_one() {
     built=$SECONDS
     timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +outdir="$(pwd)/$build/unit/$unit/out" >"$log" 2>&1 || status=$?
-    if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    first=$(grep -E -m1 "$fail_lines" "$log" || true)
+    if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && [ -n "$first" ]; then
+      echo "passed, but printed a line that counts as a kill: $first" >"$work/warm-$unit.result"
+    elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
       echo passed >"$work/warm-$unit.result"
     else
       echo "failed with status $status (log in $log)" >"$work/warm-$unit.result"
@@ -204,7 +210,8 @@ run_one() {
     return
   fi
   stimulus=$(pwd)/$build/unit/$unit/out
-  if ! grep -q "TEST PASSED" "$build/unit/$unit/run.log" 2>/dev/null; then
+  if [ ! -s "$passed_dir/unit_$unit.dat" ] ||
+    ! grep -q "TEST PASSED" "$build/unit/$unit/run.log" 2>/dev/null; then
     verdict=error detail="$test has not passed on the unmodified tree"
     report
     return
@@ -263,6 +270,7 @@ run_one() {
 }
 export -f run_one make_copy prove_one warm_one
 export build work results times limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
+export passed_dir
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
 selected=0
