@@ -72,6 +72,8 @@ run_case() {
     reason="expansion failed, see $logs/$name.expand.log"
   elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ] || [ ! -f "$out/spy.txt" ]; then
     reason="expansion left no stim.txt, expect.txt or spy.txt in $out"
+  elif ! grep -q '^F ' "$out/expect.txt"; then
+    reason="$out/expect.txt lists no frame, so the scoreboard would compare nothing"
   elif [ ! -x "$tb_dir/$build/Vtb_top" ]; then
     reason="$tb_dir/$build/Vtb_top not built"
   else
