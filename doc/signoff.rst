@@ -1251,6 +1251,11 @@ Known issues
   two sides of such an edge in different slots or cases (verification notes, Top-level cases). The
   case expansion fails when the port spacing would move an access placed at a given cycle, and no
   case does.
+* Three checks rest on conventions that no script enforces. The coverage report requires only
+  labelled cover points, the model's self-tests use Python ``assert`` and would check nothing under
+  ``PYTHONOPTIMIZE``, and a mutant counts as caught on the first log line with a failure word
+  (``expected``, ``mismatch``, ``FAIL``), so the unit testbenches' failure messages must keep those
+  words (verification notes, Mutants).
 * Write channels come up to 1,000 cycles apart in ``long_leads``, but a reset falls only in the
   cycle in which the cut write would have acted, never earlier in a lead, and no lead ends inside
   a commit's clearing window, because the model refuses a lead on a write paired with a
