@@ -38,33 +38,31 @@ PY
 fi
 
 # RUNS
-# Cases run side by side on TB_JOBS workers, the longest first, and report in name order.
-# TB_COVERAGE, when set, is a folder that takes one coverage data file per case.
+# One Python process expands the cases, TB_JOBS at a time and the longest first, and names each
+# case as its expansion ends. Each expansion runs in a child forked from it, so that NumPy, SciPy
+# and the model are imported once and not for every case. The simulations start in that order,
+# TB_JOBS side by side, and report in name order. TB_COVERAGE, when set, is a folder that takes
+# one coverage data file per case.
 run_case() {
-  local name=$1
+  local name=$1 expanded=$2 build=$3 issue=$4
   local json=$case_dir/$name.json
   local out=${TB_CASES:-build/cases}/$name
   local log=$logs/$name.log
-  local start result=FAIL reason="" build issue rc seconds figure
+  local start result=FAIL reason="" rc seconds figure
   local data=${TB_COVERAGE:+$TB_COVERAGE/top_$name.dat}
   local coverage=()
   start=$(date +%s)
-  rm -f "$log" "$out/stim.txt" "$out/expect.txt" "$out/spy.txt" "$logs/$name.result" \
-    "$logs/$name.report" "$logs/$name.measure"
+  rm -f "$log" "$logs/$name.result" "$logs/$name.report" "$logs/$name.measure"
   if [ -n "$data" ]; then
     rm -f "$data"
     coverage=("+verilator+coverage+file+$data")
   fi
 
-  build=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["build"])' "$json" 2>/dev/null)
-  issue=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("known_issue", ""))' \
-    "$json" 2>/dev/null)
   if [ ! -f "$json" ]; then
     reason="no case file $json"
   elif [ "$build" != large ] && [ "$build" != small ]; then
     reason="case file has no valid \"build\" field"
-  elif ! python3 -m dv.model.make_case "$json" "$out" --workers "$workers" \
-    >"$logs/$name.expand.log" 2>&1; then
+  elif [ "$expanded" != 0 ]; then
     reason="expansion failed, see $logs/$name.expand.log"
   elif [ ! -f "$out/stim.txt" ] || [ ! -f "$out/expect.txt" ] || [ ! -f "$out/spy.txt" ]; then
     reason="expansion left no stim.txt, expect.txt or spy.txt in $out"
@@ -145,15 +143,21 @@ print(" ".join(sorted(sys.argv[2:], key=lambda name: -events(name))))
 PY
 ) || order="${cases[*]}"
 
-running=0
+# A case keeps no output of an earlier run, so that one whose expansion breaks off leaves none
 for name in $order; do
+  rm -f "${TB_CASES:-build/cases}/$name"/{stim,expect,spy}.txt "$logs/$name".{expand.log,result}
+done
+
+running=0
+while IFS=$'\t' read -r name expanded build issue; do
   if [ $running -ge "$workers" ]; then
     wait -n
     running=$((running - 1))
   fi
-  run_case "$name" &
+  run_case "$name" "$expanded" "$build" "$issue" </dev/null &
   running=$((running + 1))
-done
+done < <(python3 -m dv.model.make_cases "$case_dir" "${TB_CASES:-build/cases}" "$logs" $order \
+  --jobs "$workers" --workers "$workers")
 wait
 
 failed=0
