@@ -67,7 +67,7 @@ FAR_REPORT = test -f $(TB_CASES)/$(1)/stim.txt \
 
 # Every case outside CI except the long runs of their own targets, run for each release
 TOP_LONG_CASES := latency_20k small_latency_20k showers_20k occupancy_10k occupancy_holdout_10k
-TOP_RELEASE_CASES := $(filter-out $(TOP_LONG_CASES),$(shell python3 -c 'import glob, json; \
+TOP_RELEASE_CASES = $(filter-out $(TOP_LONG_CASES),$(shell python3 -c 'import glob, json; \
 	print(" ".join(p.split("/")[-1][:-5] for p in sorted(glob.glob("dv/tests/cases/*.json")) \
 	if json.load(open(p)).get("ci") is False))'))
 
@@ -132,10 +132,10 @@ COV_DATA ?= $(COV_DIR)/data/seed$(SEED)
 COV_TB_DIR := $(COV_DIR)/tb
 COV_TOP_STAMP := $(COV_DATA)/top.passed
 # A known-issue case keeps no data file, so it is left out of the merge
-COV_TOP_CASES := $(shell python3 -c 'import glob, json; \
+COV_TOP_CASES = $(shell python3 -c 'import glob, json; \
 	print(" ".join(p.split("/")[-1][:-5] for p in sorted(glob.glob("dv/tests/cases/*.json")) \
 	if json.load(open(p)).get("ci") is True and not json.load(open(p)).get("known_issue")))')
-COV_TOP_DATA := $(addprefix $(COV_DATA)/top_,$(addsuffix .dat,$(COV_TOP_CASES)))
+COV_TOP_DATA = $(addprefix $(COV_DATA)/top_,$(addsuffix .dat,$(COV_TOP_CASES)))
 
 .PHONY: coverage-top coverage-tb-build
 
