@@ -122,11 +122,15 @@ test-release: tb-build
 # uninstrumented binaries. The generated code is split because the unsplit large build spends
 # over 20 minutes compiling one file. TEST_OPT (-O1) compiles the small build in about 30 %
 # less time than Verilator's -Os, and its model runs no slower.
+# The large build's model goes up to -O2 (COV_OPT_large), because most of the simulation time of
+# test-top is spent in it. Its cases run about a fifth faster than at -O1, for a longer compile
+# that is a fraction of what that saves. Its counts and logs are those of -O1.
 # Procedural loops stay rolled, as in the unit builds, which more than halves the build time. The
 # testbench must therefore write whole variables in its waiting processes (verification notes,
 # Top-level testbench). The binaries of the long runs keep Verilator's default unrolling, with
 # which the long runs last passed.
 COV_TB_FLAGS := $(TB_FLAGS) $(COV_FLAGS) $(SPLIT) --unroll-count 1
+COV_OPT_large ?= -O2
 COV_DIR ?= build/coverage
 COV_DATA ?= $(COV_DIR)/data/seed$(SEED)
 COV_TB_DIR := $(COV_DIR)/tb
@@ -143,7 +147,7 @@ $(COV_TB_DIR)/large/Vtb_top: $(TB_DEPENDS) rtl/large.f | $(RUNTIME_FIRST)
 	rm -f $@
 	mkdir -p $(@D)
 	verilator $(COV_TB_FLAGS) -j $(JOBS) -f rtl/large.f $(TB_SOURCES) \
-	  -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_GLOBAL=$(TEST_OPT)" \
+	  -MAKEFLAGS "OPT_FAST=$(COV_OPT_large) OPT_GLOBAL=$(TEST_OPT)" \
 	  --Mdir $(@D) -o Vtb_top >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(COV_TB_DIR)/small/Vtb_top: $(TB_DEPENDS) rtl/small.f | $(RUNTIME_FIRST)
