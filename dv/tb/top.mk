@@ -123,7 +123,7 @@ test-release: tb-build
 # over 20 minutes compiling one file. TEST_OPT (-O1) compiles the small build in about 30 %
 # less time than Verilator's -Os, and its model runs no slower.
 # The large build's model goes up to -O2 (COV_OPT_large), because most of the simulation time of
-# test-top is spent in it. Its cases run about a fifth faster than at -O1, for a longer compile
+# test-top is spent in it. Its cases run about a quarter faster than at -O1, for a longer compile
 # that is a fraction of what that saves. Its counts and logs are those of -O1.
 # Procedural loops stay rolled, as in the unit builds, which more than halves the build time. The
 # testbench must therefore write whole variables in its waiting processes (verification notes,
