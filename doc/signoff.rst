@@ -140,10 +140,9 @@ kept units below it as black boxes, tiles each RAM over 4,096 bits onto ``fakere
 times the joined netlist in OpenSTA. Timing is pre-layout with ideal clocks, at 2.5 ns on data pins
 at the ASAP7 RVT slow corner. Recovery and removal are timed from the reset synchronizer's last
 stage to every flop at the slow and the fast corner, on the reset tree model of the architecture
-notes (Reset), with the fast corner in a second OpenSTA run. The figures below are from the RTL
-before the register stage of the AXI4-Lite port, timed by a script that still left the paths from
-the synchronizer to layout. Neither build has been synthesized since, so the whole-design recovery
-and removal checks have not run yet.
+notes (Reset), with the fast corner in a second OpenSTA run. Both builds were synthesized on this
+RTL, side by side on a machine shared with other work (``make synth-large SYNTH_JOBS=3`` and
+``make synth-small SYNTH_JOBS=2``), and both meet the period, recovery and removal.
 
 .. list-table::
    :header-rows: 1
@@ -153,21 +152,29 @@ and removal checks have not run yet.
      - flops
      - macros
      - worst setup slack
+     - recovery, slow / fast
+     - removal, slow / fast
      - run time, peak memory
      - make target
    * - small
-     - 1,523,315
-     - 211,922
-     - 114 ``fakeregfile``
-     - +639 ps (``cct_queue_engine`` 0)
-     - Yosys 31 min on two parts at a time, 2.0 GB per part; OpenSTA 3 min, 5.2 GB
+     - 1,624,349
+     - 220,602
+     - 119 ``fakeregfile``
+     - +589.4 ps (``cct_queue`` into ``cct_queue_engine`` 1)
+     - +1,951.9 / +1,966.8 ps
+     - +69.0 / +78.9 ps
+     - Yosys 41 min on two parts at a time, 2.3 GB per part; OpenSTA 6 min, 5.6 GB (slow) and
+       6 min, 4.7 GB (fast)
      - ``make synth-small``
    * - large
-     - 2,909,729
-     - 392,981
-     - 225 ``fakeregfile``
-     - -263 ps, not met (register write into the calibration shadow table, below)
-     - Yosys 106 min on four parts at a time, 3.1 GB per part; OpenSTA 7 min, 9.9 GB
+     - 3,130,461
+     - 410,973
+     - 240 ``fakeregfile``
+     - +646.4 ps (``cct_props`` gather)
+     - +1,951.9 / +1,966.8 ps
+     - +69.0 / +78.9 ps
+     - Yosys 86 min on three parts at a time, 3.4 GB per part; OpenSTA 8 min, 10.8 GB (slow) and
+       6 min, 9.0 GB (fast)
      - ``make synth-large``
 
 Cells include the macros and leave out the kept units below. Slack is the worst setup slack of the
@@ -186,207 +193,207 @@ unit's endpoints.
      - macros
      - slack
    * - ``cct_ingest``
-     - 30,203
+     - 29,843
      - 5,346
      - 0
-     - +1,436 ps
-     - 72,702
+     - +1,446 ps
+     - 73,109
      - 12,948
      - 0
-     - +1,449 ps
+     - +1,416 ps
    * - ``cct_calib``
-     - 118,262
+     - 118,291
      - 20,199
      - 0
-     - +829 ps
-     - 291,667
+     - +934 ps
+     - 291,731
      - 49,839
      - 0
-     - -263 ps
+     - +895 ps
    * - ``cct_pileup``
-     - 46,367
+     - 46,391
      - 3,924
      - 4
-     - +1,030 ps
-     - 92,958
+     - +1,067 ps
+     - 92,874
      - 4,320
      - 22
-     - +1,021 ps
+     - +992 ps
    * - ``cct_seed``
-     - 10,312
+     - 10,334
      - 1,206
      - 0
-     - +1,524 ps
-     - 26,030
+     - +1,563 ps
+     - 25,983
      - 2,766
      - 0
-     - +1,203 ps
+     - +1,232 ps
    * - ``cct_sweep`` pass 1
-     - 19,932
+     - 19,933
      - 1,695
      - 2
-     - +1,785 ps
-     - 58,652
+     - +1,802 ps
+     - 58,632
      - 3,975
      - 5
-     - +1,765 ps
+     - +1,759 ps
    * - ``cct_sweep`` pass 2
-     - 19,821
+     - 19,994
      - 1,695
      - 2
-     - +1,765 ps
-     - 59,371
+     - +1,798 ps
+     - 58,529
      - 3,975
      - 5
-     - +1,743 ps
+     - +1,763 ps
    * - ``cct_sweep`` pass 3
-     - 19,998
+     - 19,976
      - 1,695
      - 2
-     - +1,797 ps
-     - 58,814
+     - +1,793 ps
+     - 58,634
      - 3,975
      - 5
-     - +1,751 ps
+     - +1,761 ps
    * - ``cct_sweep`` pass 4
-     - 19,871
+     - 19,842
      - 1,675
      - 0
-     - +1,779 ps
-     - 58,404
+     - +1,805 ps
+     - 58,905
      - 3,955
      - 0
-     - +1,759 ps
+     - +1,720 ps
    * - ``cct_queue``
-     - 4,670
+     - 4,692
      - 867
      - 0
-     - +1,393 ps
-     - 11,242
+     - +1,420 ps
+     - 11,276
      - 1,600
      - 0
-     - +961 ps
+     - +952 ps
    * - ``cct_queue_engine`` 0
-     - 31,836
+     - 31,867
      - 4,449
      - 0
-     - +639 ps
-     - 49,295
+     - +669 ps
+     - 49,372
      - 6,048
      - 0
-     - +789 ps
+     - +697 ps
    * - ``cct_queue_engine`` 1
-     - 31,902
+     - 32,167
      - 4,449
      - 0
-     - +651 ps
-     - 49,495
+     - +589 ps
+     - 49,299
      - 6,048
      - 0
-     - +588 ps
+     - +672 ps
    * - ``cct_queue_frame``
      - 200,864
      - 27,648
      - 0
-     - +1,522 ps
+     - +1,560 ps
      - 495,065
      - 69,120
      - 0
-     - +1,532 ps
+     - +1,510 ps
    * - ``cct_queue_readout``
-     - 2,292
+     - 2,325
      - 431
      - 0
-     - +1,190 ps
-     - 4,922
+     - +1,122 ps
+     - 4,912
      - 815
      - 0
-     - +1,070 ps
+     - +1,054 ps
    * - ``cct_split_delay``
-     - 16,410
+     - 16,340
      - 3,432
      - 18
-     - +1,794 ps
-     - 21,986
+     - +1,802 ps
+     - 22,020
      - 3,624
      - 42
-     - +1,829 ps
+     - +1,828 ps
    * - ``cct_split``
-     - 103,575
-     - 20,100
+     - 144,581
+     - 22,612
      - 0
-     - +1,101 ps
-     - 262,478
-     - 50,268
+     - +1,018 ps
+     - 366,289
+     - 56,548
      - 0
-     - +1,104 ps
+     - +993 ps
    * - ``cct_props``
-     - 449,621
-     - 55,338
-     - 43
-     - +916 ps
-     - 708,553
-     - 81,272
-     - 81
-     - +783 ps
+     - 508,910
+     - 61,476
+     - 48
+     - +737 ps
+     - 824,464
+     - 92,954
+     - 96
+     - +646 ps
    * - ``cct_jet``
-     - 127,221
+     - 127,497
      - 20,743
      - 11
-     - +1,081 ps
-     - 311,348
+     - +956 ps
+     - 311,392
      - 49,271
      - 27
-     - +1,056 ps
+     - +1,048 ps
    * - ``cct_sums``
-     - 26,747
+     - 26,769
      - 3,091
      - 0
-     - +1,074 ps
-     - 29,060
+     - +1,016 ps
+     - 28,983
      - 3,595
      - 0
-     - +1,030 ps
+     - +985 ps
    * - ``cct_sort_out``
-     - 209,014
+     - 209,632
      - 25,881
      - 28
-     - +1,172 ps
-     - 208,271
+     - +1,169 ps
+     - 209,537
      - 25,881
      - 28
-     - +1,161 ps
+     - +1,134 ps
    * - ``cct_csr_spy``
-     - 34,391
-     - 8,056
+     - 34,095
+     - 8,086
      - 4
-     - +841 ps
-     - 39,410
-     - 9,684
+     - +1,290 ps
+     - 39,449
+     - 9,714
      - 10
-     - -132 ps
+     - +1,206 ps
    * - top-level glue
      - 6
      - 2
      - 0
-     - +1,491 ps
+     - +2,171 ps
      - 6
      - 2
      - 0
-     - +381 ps
+     - +2,171 ps
 
-* The large build misses by 263 ps on 29,869 endpoints (TNS -5,294 ns), all of them register writes:
-  the calibration and mask shadow tables, the spy frame buffer and the snapshot and active registers
-  of ``cct_csr_spy``. The worst path starts at ``aw_held_q`` of the register block and passes the
-  AND gate of ``aw_ready``, whose other input is the synchronized reset. OpenSTA gives that gate the
-  slew of the unbuffered reset net (13.3 ns), so the buffer behind it takes 1,735 ps. The register
-  block was the only unit that used the reset as logic, to hold its readies low in reset. Its
-  readies now come from flops only, and no gate takes the reset (architecture notes, Reset). Whether
-  the large build then meets the period is not known until ``make synth-large`` runs on it.
-* The small build had the same three gates on the reset and met the period, with +829 ps on the
-  calibration tables.
-* Most of the large build's Yosys time is the ``cct_queue`` glue, whose part took 67 minutes, 53 of
-  them in ABC.
+* The worst path of the small build runs from the input row register of the ``cct_queue`` glue into
+  the staging FIFO of engine 1, and that of the large build from ``window_q[22937]`` to
+  ``column_sum1_q[1022]`` in the gather part of ``cct_props``, the same fanout chain of the window
+  bit as in ``make synth-unit`` below.
+* The reset tree model reaches 22,248 reset pins in the small build and 51,664 in the large one.
+  Recovery is worst into the calibration active table and removal into the sweep pass 1 lead flag.
+  The removal margin of 69.0 ps at the slow corner is what is left for clock skew between the
+  synchronizer and a flop (Port timing).
+* The large build missed by 263 ps in its previous synthesis, on register writes that passed the
+  AND gate of ``aw_ready`` with the synchronized reset. The register block's readies now come from
+  flops only and its writes from the register stage, and ``cct_csr_spy`` has +1,206 ps in the large
+  build.
 * ``make synth-unit UNIT=<module>`` maps one unit alone with its RAMs as flops, for the layout's
   sizes and quick checks. Its figures are not repeated here, except for ``cct_props_gather``, whose
   weight sums grew after its layout. On this RTL ``make synth-unit UNIT=cct_props_gather`` maps
@@ -1079,10 +1086,10 @@ known 200 cycles after reset (700 on the whole netlist). In the Verilator runs e
 verilated in a separate process under a plain module name, because Verilator 5.052 flattens a
 hierarchical block whose name is escaped. The flop chains, ``gate-self`` and ``gate-units`` ran on
 this RTL, with the staged register port and the 15-bit centroid weights, each unit of ``gate-units``
-in a run of its own beside a layout. The other rows need the whole small-build synthesis or its
-parts, which did not run on this RTL. ``gate-small-units`` last passed on the RTL before the gate
-copy of the synchronized reset, and the rows marked not run were last run on RTL before the seed tie
-rule at the phi seam or the reset gating of the register block's enables.
+in a run of its own beside a layout. ``gate-small-units`` ran on this RTL beside the whole-design
+synthesis (``make -j2 gate-small-units JOBS=2``, 68 min with the synthesis of its 16 parts). The
+rows marked not run were last run on RTL before the seed tie rule at the phi seam or the reset
+gating of the register block's enables.
 
 .. list-table::
    :header-rows: 1
@@ -1105,9 +1112,9 @@ rule at the phi seam or the reset gating of the register block's enables.
      - ``make gate-units GATE_UNITS=<unit>`` for each unit
    * - the 16 ``GATE_PARTS`` of the small build, with macros
      - reset from X
-     - earlier RTL. Pass, every control output of the 19 kept units in them that have one known for
-       200 cycles (``cct_queue_frame`` has data ports only). The largest, ``cct_props``, took 908 s
-       and 4.6 GB to compile in Icarus
+     - pass, every control output of the 19 kept units in them that have one known for 200 cycles
+       (``cct_queue_frame`` has data ports only). The largest, ``cct_props``, took 1,037 s and
+       5.2 GB to compile in Icarus and 193 s and 1.9 GB to run
      - ``make gate-small-units``
    * - the 12 ``GATE_TOP_PARTS`` of the small build, each inside the RTL top
      - ``small_registers``
@@ -1200,8 +1207,8 @@ two cores.
 Known issues
 ------------
 
-* No release is marked, because the layouts and the gate-level checks are not complete, the large
-  build has not met the period in a whole-design synthesis and convergence misses its target.
+* No release is marked, because the layouts and the gate-level checks are not complete and
+  convergence misses its target.
 * ``cct_sort_out`` and ``cct_props_seeds`` have no passing layout. ``cct_sort_out`` stops in clock
   tree synthesis, because hold repair on its input ports reaches the flow's buffer limit, and
   ``cct_props_seeds`` stops in the floorplan, because the power grid cannot close a channel between
@@ -1211,16 +1218,10 @@ Known issues
   ``cct_props_far`` carry the wider centroid weights, and their rows are from the earlier RTL. On
   this RTL ``make synth-unit`` meets 2.5 ns on all three, with +883, +438 and +691 ps of setup
   slack.
-* ``make gate`` has not been run on this RTL as one target. The flop chains, ``make gate-self`` and
-  ``make gate-units`` pass on it. ``make gate-small-units``, ``make gate-top-units``,
-  ``make gate-small`` and ``make gate-top`` need the whole small-build synthesis or its parts, which
-  has not run on this RTL (Gate level).
-* Neither build has been synthesized whole since the register port was staged and the centroid
-  weights widened, so the whole-design figures in Synthesis are from older RTL and the whole-design
-  recovery and removal check has not run. The large build missed 2.5 ns by 263 ps there, on register
-  writes that now start at the register stage. ``make sta-ports`` meets the layout SDC at both
-  corners on ``cct_csr_spy`` and ``cct_calib`` of both builds, and ``make synth-unit`` meets 2.5 ns
-  on ``cct_split``, ``cct_props_gather`` and ``cct_props_far``.
+* ``make gate`` has not been run on this RTL as one target. The flop chains, ``make gate-self``,
+  ``make gate-units`` and ``make gate-small-units`` pass on it. ``make gate-top-units``,
+  ``make gate-small`` and ``make gate-top`` have not run on it, because the whole-netlist runs take
+  up to 16 GB and 2.5 hours and did not fit beside the whole-design synthesis (Gate level).
 * The paths across unit boundaries close in the sums of Synthesis, but those sums leave out the glue
   of ``cct_queue`` on the readout start. The removal margin (69 ps at the slow corner) covers the
   clock skew inside the routed units read by ``make pnr-clock``, but the skew between the reset

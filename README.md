@@ -104,4 +104,6 @@ of its run, and the synthesis, layout, gate-level and CI time figures.
 | coverage | 90 % of lines and branches, every cover point hit | 98.8 % of lines, 98.7 % of branches, all 11 cover points | `make coverage` |
 | formal | ordering, ownership, nothing lost, progress within a bound | 18 unbounded proofs pass | `make formal` |
 | mutants | every row caught or proved equivalent, at most two waived | 92 rows, none survived, 2 waived | `make mutants` |
+| whole-design synthesis | 2.5 ns at the ASAP7 slow corner, recovery and removal at both corners | met in both builds: worst setup slack +589.4 ps (small) and +646.4 ps (large), removal +69.0 ps | `make synth-small`, `make synth-large` |
+| gate level, parts of the small build | every control output known after reset from X | pass on all 16 parts | `make gate-small-units` |
 | CI time | half an hour | 2,185 s of wall time on eight cores, not met | `.ci/run` |
