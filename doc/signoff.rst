@@ -23,8 +23,8 @@ other work.
      - make target
    * - latency
      - at most 640 cycles, no variation
-     - L = 630 in both builds on every bit-exact frame of the 206 CI cases, variation 0. Of the
-       7,147 frames 6,958 are bit-exact, 181 are checked for order only where their cases plan
+     - L = 630 in both builds on every bit-exact frame of the 219 CI cases, variation 0. Of the
+       7,428 frames 7,239 are bit-exact, 181 are checked for order only where their cases plan
        output stalls, and 8 are cut by a reset on purpose
      - ``make test-top``
    * - latency, long run
@@ -51,7 +51,7 @@ other work.
      - ``make test-showers``
    * - cluster, jet and sum ET
      - bit-exact against the model
-     - every cluster, jet, HT and missing-ET field of the 6,958 exact frames of the CI cases, both
+     - every cluster, jet, HT and missing-ET field of the 7,239 exact frames of the CI cases, both
        builds
      - ``make test-top``
    * - jets, unit
@@ -126,10 +126,10 @@ other work.
      - ``make mutants``
    * - CI time
      - half an hour
-     - 2,185 s of wall time and 8,296 s of processor time on eight cores, beside one layout in
-       detailed routing on six of them and a long run, every target passing. Wall and processor time
-       per target: lint 52 and 94 s, elab 256 and 318 s, test 839 and 3,559 s, formal 209 and 588 s,
-       coverage 15 and 14 s, mutants 814 and 3,723 s. Not met (Known issues)
+     - 1,077 s of wall time and 5,388 s of processor time on eight cores, beside a whole-netlist
+       gate-level run, every target passing. Wall and processor time per target: lint 37 and 75 s,
+       elab 171 and 224 s, test 457 and 2,403 s, formal 94 and 357 s, coverage 8 and 9 s, mutants
+       309 and 2,320 s. Met on eight cores, not run on two (CI time)
      - ``.ci/run``
 
 Synthesis
@@ -1087,7 +1087,8 @@ verilated in a separate process under a plain module name, because Verilator 5.0
 hierarchical block whose name is escaped. The flop chains, ``gate-self`` and ``gate-units`` ran on
 this RTL, with the staged register port and the 15-bit centroid weights, each unit of ``gate-units``
 in a run of its own beside a layout. ``gate-small-units`` ran on this RTL beside the whole-design
-synthesis (``make -j2 gate-small-units JOBS=2``, 68 min with the synthesis of its 16 parts). The
+synthesis (``make -j2 gate-small-units JOBS=2``, 68 min with the synthesis of its 16 parts), and
+``gate-small`` on the netlist of that synthesis. The
 rows marked not run were last run on RTL before the seed tie rule at the phi seam or the reset
 gating of the register block's enables.
 
@@ -1120,9 +1121,10 @@ gating of the register block's enables.
      - ``small_registers``
      - not run on this RTL
      - ``make gate-top-units``
-   * - whole small build of ``make synth-small``
+   * - whole small build of ``make synth-small`` (1,624,349 cells)
      - reset from X
-     - not run on this RTL
+     - pass, all 11 control outputs known for 700 cycles (Icarus 1,048 s and 17.0 GB to compile,
+       611 s and 6.2 GB to run)
      - ``make gate-small``
    * - whole small build of ``make synth-small``
      - ``small_registers``
@@ -1181,28 +1183,26 @@ on that failure.
 CI time
 -------
 
-The last ``.ci/run`` took 2,185 s of wall time on eight cores beside a layout and 8,296 s of
-processor time, about 69 minutes on two cores. The run before it took 1,806 s and 7,735 s, and the
-one before that 842 s and 2,860 s. Most of the rise from the earliest of these is the machine, not
-the work. Lint, elaboration and formal, which ran the same tools on nearly the same RTL and proofs
-in both runs, took 2.5 to 2.7 times the processor time, as did the whole run.
-``make -k -j2 JOBS=2 lint`` took 70 to 82 s of processor time in five runs on the earlier run's tree
-and 70 to 85 s in four on the last one's, all on one loaded machine, where the two CI runs had
-reported 34 and 90 s. The work itself grew less, to 200 CI cases with 7,045 events from 169 with
-6,201 and to 92 mutant rows from 91, with the same build flags, optimization levels and compiler
-cache.
+The last ``.ci/run`` took 1,077 s of wall time and 5,388 s of processor time on eight cores, beside
+``make gate-small`` (an Icarus run of up to 17 GB). That processor time is about 45 minutes on two
+cores, and CI has not been run on two cores. The run before it took 2,185 s and 8,296 s beside a
+layout in detailed routing, on 206 CI cases against 219 now.
 
-In the run of 1,806 s the tests took 3,318 s of processor time and the mutants 3,480 s. The
-simulations of the 200 top-level cases took 840 s of it, 199 s in ``showers_ci``. The 90 mutant
-copies spent 3,410 s building (wall time, eight side by side), 1,472 s of it in the 12 copies that
-took over 100 s each. Rows 30 and 72 among them change a header of the model, and their copies
-missed the compiler cache in 22 of 26 and 18 of 22 compiles when built alone after the warm-up
-(``make unit-bin-cluster JOBS=1 UNIT_OPT=-O0`` in the copy). The Verilator runtime is compiled once
-before the builds that start side by side. On an empty cache
-``make -j2 JOBS=2 test-unit-jet test-unit-sums`` then compiles its five files once instead of twice,
-and two runs each way took 96 and 95 s of processor time against 118 and 97 s. The last ``.ci/run``
-ran on these scripts, beside a layout, so its figures do not show the saving. CI has not been run on
-two cores.
+Three changes to the scripts cut processor time without changing a check, and the coverage data of
+all 206 cases of the time was byte-identical before and after them:
+
+* One Python process expands all top-level cases and forks a child for each, so NumPy, SciPy and
+  the model are imported once. On 29 CI cases run through ``dv/tb/run_top.sh`` the processor time
+  fell from 196 to 202 s to 127 to 147 s, about 2 s a case.
+* The case lists of the top-level makefile are computed only in the recipes that use them, so
+  reading the makefiles takes 0.02 s instead of 0.6 s, which the mutant runner does about 100 times.
+* The large coverage build compiles its model at -O2. Five large cases ran about a quarter faster
+  than at -O1 (89.6 s against 60.8 s in the second of two rounds), for about 66 s more of compile.
+
+Before these changes, on two jobs, the pieces of ``make test`` took about 2,739 s of processor time
+on a clean build, and after them ``make -k -j2 JOBS=2 test`` took 2,418 s. The eight warm-up builds
+of ``make mutants`` take about 400 s, and the copies whose fault changes a generated header (rows
+30, 71, 72, 73 and 75) take 66 to 112 s each, because they miss the compiler cache.
 
 Known issues
 ------------
@@ -1219,9 +1219,10 @@ Known issues
   this RTL ``make synth-unit`` meets 2.5 ns on all three, with +883, +438 and +691 ps of setup
   slack.
 * ``make gate`` has not been run on this RTL as one target. The flop chains, ``make gate-self``,
-  ``make gate-units`` and ``make gate-small-units`` pass on it. ``make gate-top-units``,
-  ``make gate-small`` and ``make gate-top`` have not run on it, because the whole-netlist runs take
-  up to 16 GB and 2.5 hours and did not fit beside the whole-design synthesis (Gate level).
+  ``make gate-units``, ``make gate-small-units`` and ``make gate-small`` pass on it.
+  ``make gate-top-units`` and ``make gate-top`` have not run on it, because the Verilator builds
+  of the netlist take up to 14 GB and 2.5 hours and did not fit beside the whole-design synthesis
+  (Gate level).
 * The paths across unit boundaries close in the sums of Synthesis, but those sums leave out the glue
   of ``cct_queue`` on the readout start. The removal margin (69 ps at the slow corner) covers the
   clock skew inside the routed units read by ``make pnr-clock``, but the skew between the reset
@@ -1230,9 +1231,8 @@ Known issues
 * Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set that
   chose nothing, against 99.9 %, because every unconverged event uses all 80 pops (architecture
   notes, Queue pushes). ``make test-convergence`` fails on both sets while the target is missed.
-* CI misses its half-hour aim. The last ``.ci/run`` took 2,185 s of wall time on eight cores beside
-  a layout, and most of the rise over earlier runs is the load on the machine, not the work
-  (CI time).
+* CI meets its half-hour aim on eight cores (1,077 s), but its 5,388 s of processor time would take
+  about 45 minutes on two, where it has not been run (CI time).
 * ``queue_copies_large`` has taken up to 467 s of its 600 s limit on two loaded cores (78 s in the
   last CI run), so a heavily loaded machine can time it out.
 * Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and

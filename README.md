@@ -91,7 +91,7 @@ of its run, and the synthesis, layout, gate-level and CI time figures.
 | latency, long run, small build | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact | `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames in each build | `make test-latency`, `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0 | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every field of the 6,958 exact frames of the CI cases, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every field of the 7,239 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events, both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met | `make test-convergence` |
 | convergence, `occupancy_holdout_10k` | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met | `make test-convergence HOLDOUT=1` |
@@ -106,4 +106,5 @@ of its run, and the synthesis, layout, gate-level and CI time figures.
 | mutants | every row caught or proved equivalent, at most two waived | 92 rows, none survived, 2 waived | `make mutants` |
 | whole-design synthesis | 2.5 ns at the ASAP7 slow corner, recovery and removal at both corners | met in both builds: worst setup slack +589.4 ps (small) and +646.4 ps (large), removal +69.0 ps | `make synth-small`, `make synth-large` |
 | gate level, parts of the small build | every control output known after reset from X | pass on all 16 parts | `make gate-small-units` |
-| CI time | half an hour | 2,185 s of wall time on eight cores, not met | `.ci/run` |
+| gate level, whole small build | every control output known after reset from X | pass, 11 outputs known for 700 cycles | `make gate-small` |
+| CI time | half an hour | 1,077 s of wall time on eight cores, met, and 5,388 s of processor time (about 45 min on two cores, not run) | `.ci/run` |
