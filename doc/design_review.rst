@@ -587,7 +587,8 @@ a review of the output FIFO against the stream rule of the interface specificati
      - The write leaves the register stage, so ``tbl_wr_*`` and every register write start at a
        flop. The unit timing now uses the port delays of the layout SDC at both corners.
      - ``make sta-ports`` on ``cct_csr_spy`` and ``cct_calib`` in both builds (sign-off notes,
-       Port timing).
+       Port timing), and ``make synth-large``, which now meets 2.5 ns with +1,206 ps in
+       ``cct_csr_spy`` (sign-off notes, Synthesis).
    * - 57
      - Recovery and removal of the synchronized reset were false-pathed in the whole-design timing,
        and the synchronizer and its tree were in no layout, so nothing timed the release at any
@@ -597,8 +598,9 @@ a review of the output FIFO against the stream rule of the interface specificati
        budget and an ideal tree at both corners. The layout report gives them their own rows, and
        the whole-design timing checks them from the synchronizer's last stage with the same
        budget.
-     - ``make sta-ports`` on seven units in both builds. The whole-design check of ``make synth``
-       has not run yet (sign-off notes, Synthesis).
+     - ``make sta-ports`` on seven units in both builds, and ``make synth-small`` and
+       ``make synth-large``, with +69.0 ps of removal and +1,951.9 ps of recovery at the slow
+       corner in both builds (sign-off notes, Synthesis).
    * - 58
      - A seed of ET 96 beside seeds of 8191, 2474, 121 and 71 got E = 6 and ``phi16`` 34 against a
        float centroid of 35.31 sixteenths, 0.082 tower off, because every floored second-rank
