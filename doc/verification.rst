@@ -102,8 +102,10 @@ responses are special:
   that read shows COMMIT_PENDING set.
 * ``c`` marks a write cut by a reset, and no response is expected. With a lead only its earlier
   channel is presented, and the reset starts after that channel is taken and no later than the
-  line's cycle. Without a lead the write is accepted whole in the cycle before the line's cycle,
-  and ``rst_n`` falls in the line's cycle, so the write never acts.
+  line's cycle. The next write may then come as soon as the readies open after that reset, even
+  before the line's cycle, and it fails if the cut write is still open when it is due. Without
+  a lead the write is accepted whole in the cycle before the line's cycle, and ``rst_n`` falls
+  in the line's cycle, so the write never acts.
 
 A read whose response is ``c`` is cut in the same way as a write without a lead. It is accepted
 in the cycle before the line's cycle, ``rst_n`` falls in the line's cycle, and its data is ``x``.
@@ -215,10 +217,13 @@ fails the expansion. An example is a spy command or reset that may meet the end 
 
 * ``STATUS`` is unchecked in the two cycles after the verdict of the first lock.
 * A shadow write or ``CTRL.COMMIT`` while the pending bit may be clearing is allowed only as a ``p``
-  write. The model takes paired writes from the clearing cycle on as accepted and earlier ones as
-  refused. A paired ``COMMIT`` is repeated on each free cycle of the write side until the last
-  commit is surely clear, the first of the chain that finds the bit clear counts as the commit, no
-  T0 may fall inside the chain, and ``STATUS`` is masked over the chain.
+  write, whose channels may come together or any number of cycles apart. The model takes paired
+  writes from the clearing cycle on as accepted and earlier ones as refused. A read or commit of
+  a register whose value then depends on the clearing cycle is refused, so the cases write such a
+  register again once the bit is surely clear, and the data of a paired write that changes a
+  register is never compared. A paired ``COMMIT`` is repeated on each free cycle of the write side
+  until the last commit is surely clear, the first of the chain that finds the bit clear counts as
+  the commit, no T0 may fall inside the chain, and ``STATUS`` is masked over the chain.
 * A read beside a write of another address that changes it returns the value before the write.
 * A bit defined only after a window is read masked: ``SPY_STATUS.TRIGGERED`` and ``SPY_EVENT``
   before ``T0+2``, ``OUT_DROPPED`` up to ``T0+L+4``, ``READ_SEL`` outside a readout, ``PHASE``
@@ -417,7 +422,10 @@ instrumented large build with two workers. Its small twin, in CI, took 11 s and 
 
 ``long_leads`` and ``small_long_leads`` are in CI. Run alone with ``dv/tb/run_top.sh`` on the
 instrumented builds with two workers, expansion included, they took 17 s and 9 s of processor
-time on a machine shared with a synthesis run.
+time on a machine shared with a synthesis run. ``lead_resets``, ``small_lead_resets``,
+``lead_pairs`` and ``small_lead_pairs`` are in CI as well. Run in the same way on a machine
+shared with two layout runs, they took 6 s and 6 s, 4 s and 5 s, 6 s and 7 s, and 4 s and 5 s
+of processor time in two runs.
 
 Physics traffic
 ~~~~~~~~~~~~~~~
@@ -759,6 +767,26 @@ Registers, commits and reset
   act cycle, which the boundary check pins. ``rst_n`` falls 1,000 cycles after an AW taken alone
   before the lock and 300 cycles after a W taken alone in traffic, and the next write, with its
   channels in the other order, must act alone with its own address and data.
+* ``lead_resets`` and ``small_lead_resets`` take AW or W alone for a planned lead of 65, 300 or
+  1,000 cycles and pull ``rst_n`` low in the next cycle, halfway through the lead or three
+  cycles before the planned act cycle. Each order meets each of the three points once, and the
+  cut writes go to ``LANE_ENABLE`` (a lane off), ``SEED_THR``, a table entry, ``NBR_THR`` and
+  ``CTRL`` (``COMMIT`` and ``RESYNC``). ``STATUS`` and the cut register are read through the
+  lead. Every reset falls in traffic, 20 beats into the frame of the second slot after the last
+  lock, which it cuts. The first write after each reset is taken as the readies open, long
+  before the planned act cycle, with its channels in the other order, and the next one has them
+  in the order of the cut write. Reads show the cut register at its reset value and both writes
+  in place. The block locks again after every reset, and the first slot of each lock gives a
+  whole frame, as do the three slots after the last one.
+* ``lead_pairs`` and ``small_lead_pairs`` take the first channel of a shadow write or
+  ``COMMIT`` in the cycle after a commit's response, while its pending bit is set, and the
+  other 65 to 115 cycles later. The writes act from T0-1 to T0+31 around the commit's applying
+  T0, with AW first at T0-1 and every third cycle from T0+1, and with W first at T0, T0+30 and
+  every third cycle from T0+2. Each acts beside a ``STATUS`` read, and those in the clearing window are
+  ``p`` writes. Two of them head a ``COMMIT`` chain, one in each order, after which ``STATUS``
+  shows the bit set again and a shadow write is refused. Every commit flips the seed threshold,
+  which the boundary check pins. With seed 1 both builds read the bit clear from T0+18 or
+  T0+19 of these commits, so in each order some paired writes were refused and some accepted.
 * ``wraps`` wraps the event number and the 64-bit counters (deposits).
 * ``held_responses`` and ``small_held_responses`` hold responses with ``BREADY`` or ``RREADY`` low
   while what they report changes: ``SLVERR`` writes and reads, a shadow write refused while a
@@ -822,11 +850,11 @@ Registers, commits and reset
   lane, flagged and dropped frames and a resync frame.
 
 ``commits`` carries ``"boundary_check"``, and so do ``address_decode``, ``axi_port``,
-``commit_errors``, ``long_leads``, ``port_meets``, ``spy_commit``, ``mask_limits``,
-``calibration_table``, ``setting_extremes`` and ``settings_flip`` in both builds. Their
-expansion evaluates the events either side of each settings change under both sets and fails
-unless some change alters a frame both one slot early and one slot late. A swap at the wrong
-event then changes a compared frame.
+``commit_errors``, ``long_leads``, ``lead_pairs``, ``port_meets``, ``spy_commit``,
+``mask_limits``, ``calibration_table``, ``setting_extremes`` and ``settings_flip`` in both
+builds. Their expansion evaluates the events either side of each settings change under both
+sets and fails unless some change alters a frame both one slot early and one slot late. A swap
+at the wrong event then changes a compared frame.
 
 Output FIFO and spy
 ~~~~~~~~~~~~~~~~~~~
@@ -954,7 +982,8 @@ lane checks, ``LANE_SKEW``    ``links``, ``lanes_off``, ``small_lane_skew``, ``l
 crossing IDs                  every frame header, ``small_crossing_orbit``, ``small_crossing_wrap``,
                               ``small_resync_step``, ``setting_extremes``
 commit and shadow set         ``commits``, ``pending_pairs``, ``small_pending_writes``,
-                              ``verdict_access``, ``table_reads``, ``counter_edges``
+                              ``verdict_access``, ``table_reads``, ``counter_edges``,
+                              ``lead_pairs``
 register map and strobes      ``registers``, ``address_decode``, ``ctrl_bits``,
                               ``read_before_write``, ``setting_extremes``
 counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, ``lane_counters``,
@@ -962,11 +991,11 @@ counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, `
 ``STATUS``                    ``status``, ``ctrl_bits``, ``verdict_access``
 AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port``,
                               ``held_responses``, ``read_before_write``, ``port_meets``,
-                              ``long_leads``
+                              ``long_leads``, ``lead_resets``, ``lead_pairs``
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,
-                              ``reset_edges``, ``long_leads``
+                              ``reset_edges``, ``long_leads``, ``lead_resets``
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
                               ``release_held``, ``small_fifo_edges``, ``flag_drops``,
                               ``stream_stalls``, ``stall_chains``

@@ -1,5 +1,6 @@
 from . import registers as reg
 from .build import COMMIT_LATEST, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES
+from .spy import ADDR_SPY_MATCH
 from .stimulus import CUT, LaneMod, Reset, Write
 
 MODE_CRC = 1
@@ -269,7 +270,171 @@ def long_leads_case(sc, count):
     sc.finish(hcycles[-1] + 1)
 
 
+# RESETS INSIDE A LEAD
+# A reset frees the write side wherever it falls in a lead, so the next write comes as the
+# readies open, long before the act cycle planned for the cut one
+
+def lead_resets_case(sc, count):
+    """Writes with AW or W taken alone and rst_n falling in the cycle after, halfway through
+    the planned lead or three cycles before the planned act cycle, for leads of 65, 300 and
+    1,000 cycles. Every reset falls in traffic, 20 beats into a frame. The first write after it
+    is taken as the readies open with its channels in the other order, and the next one has
+    them in the order of the cut write. Reads show the cut register at its reset value, and the
+    block locks again and sends its frames."""
+    addr = reg.SETTING_ADDR
+    status = reg.ADDR_STATUS
+    length = 4
+    latency = sc.build.latency
+    gone = sc.build.lane_mask & ~(1 << 2)
+
+    # Cut register and data, planned lead, cycles from the taken channel to rst_n low, and the
+    # register of the first write after the reset
+    plan = (
+        (reg.ADDR_LANE_ENABLE, gone, 1000, 1, addr["nbr_thr"]),
+        (addr["seed_thr"], 4000, -1000, 500, addr["jet_thr"]),
+        (reg.ADDR_CTRL, reg.CTRL_COMMIT, 300, 298, addr["seed_thr"]),
+        (reg.cal_addr(3, 7), 0x7FFF0200, -65, 1, addr["pu_cut"]),
+        (addr["nbr_thr"], 4000, 65, 33, addr["ht_thr"]),
+        (reg.ADDR_CTRL, reg.CTRL_RESYNC, -300, 298, reg.ADDR_LANE_ENABLE),
+    )
+
+    first_h = sc.setup(sc.options)
+    bcid = sc.options.get("lock_bcid", 2900)
+    hcycles = [first_h + SLOT_CYCLES * i for i in range(count + 1)]
+    for i, h in enumerate(hcycles):
+        sc.frame(h, sc.next_bcid(bcid, i))
+        sc.intended[h + 1] = 0
+    locks = [first_h]
+
+    for number, (address, data, lead, hold, following) in enumerate(plan):
+        # The reset cuts the frame of the second slot after the lock, or a later one when the
+        # write side is still busy
+        slot = hcycles.index(locks[-1]) + 2
+        while slot < count and hcycles[slot] + 1 + latency + 20 - hold < sc.write_free - 1:
+            slot += 1
+        if slot >= count:
+            raise ValueError("the lead reset case needs more slots")
+        low = hcycles[slot] + 1 + latency + 20
+        first = low - hold
+        for turn, cycle in enumerate(range(max(first + 1, sc.read_free), low - 2, 41)):
+            sc.read((address, status)[turn % 2], at=cycle)
+        sc.records.append(Write(first + 1 + abs(lead), address, data, 0xF, CUT, lead=lead))
+        record = Reset(low, length)
+        sc.records.append(record)
+        ready = record.first_act
+        sc.write_free = max(sc.write_free, ready)
+        sc.read_free = max(sc.read_free, ready)
+
+        # AFTER THE RESET
+        # A design that kept the taken channel would pair it with the other channel of the
+        # first write, or hold off the same channel of the second
+        value = sc.build.lane_mask if following == reg.ADDR_LANE_ENABLE else 0x40 + number
+        other = 2 if lead < 0 else -2
+        sc.read(address, at=ready)
+        sc.write(following, value, at=ready + 2, lead=other)
+        sc.read(following, at=ready + 3)
+        sc.write(ADDR_SPY_MATCH, 0x100 * number + 0x21, at=ready + 7, lead=-other)
+        sc.read(status, at=ready + 6)
+        sc.read(ADDR_SPY_MATCH, at=ready + 9)
+        sc.read(address, at=ready + 12)
+
+        free = low + length + RESET_SYNC_CYCLES
+        relock = next((h for h in hcycles if h - free >= QUIET_CYCLES), None)
+        if relock is None:
+            raise ValueError("the lead reset case needs more slots")
+        locks.append(relock)
+
+    # The frames of the first three slots after the last lock are sent whole
+    if hcycles.index(locks[-1]) + 3 != count:
+        raise ValueError(f"the lead reset case takes {hcycles.index(locks[-1]) + 3} events")
+    sc.locks = locks
+    sc.finish(hcycles[-1] + 1)
+
+
+# LEADS INTO THE CLEARING OF A COMMIT
+# A write with one channel taken while the pending bit is set acts where the bit may be
+# clearing. Its answer is decided in its act cycle alone, so it pairs with the STATUS read
+# of that cycle like a write with both channels together.
+
+def lead_pairs_case(sc, count):
+    """Shadow writes whose first channel is taken right after a commit, while its pending bit
+    is set, and whose second comes 65 to 115 cycles later. They act from the cycle before the
+    applying T0 to the cycle after the latest end of the copy, with AW first at T0-1 and every
+    third cycle from T0+1, and with W first at T0, T0+30 and every third cycle from T0+2. Each
+    acts beside a STATUS read, and one acting where the bit may be clearing must be refused
+    exactly when that read shows it set. Two COMMIT chains start the same way, one for each
+    order, and STATUS after each shows the bit set again. The seed threshold flips at every
+    commit, and the boundary check pins each change."""
+    addr = reg.SETTING_ADDR
+    status = reg.ADDR_STATUS
+    seed = addr["seed_thr"]
+    table = reg.cal_addr(4, 9)
+    leads = (65, 80, 100, 115)
+
+    # Act cycle from the applying T0, order of the channels (AW first when positive) and
+    # kind of write
+    aw_first = [-1] + list(range(1, COMMIT_LATEST + 2, 3))
+    w_first = [0] + list(range(2, COMMIT_LATEST, 3)) + [COMMIT_LATEST]
+    plan = [(offset, 1, ("seed", "table")[n % 2]) for n, offset in enumerate(aw_first)]
+    plan += [(offset, -1, ("table", "seed")[n % 2]) for n, offset in enumerate(w_first)]
+    plan += [(3, 1, "commit"), (6, -1, "commit")]
+    plan.sort(key=lambda item: (item[0], -item[1]))
+
+    first_h = sc.setup(sc.options)
+    t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 700))
+    for t0 in t0s:
+        sc.intended[t0] = 0
+    value = SEED_HIGH
+    sc.setting("seed_thr", value, at=t0s[0] + 10)
+    k = 1
+    for number, (offset, sign, kind) in enumerate(plan):
+        lead = min(leads[number % len(leads)], offset + 86)
+
+        # The commit's response is taken in the cycle after it acts, and the first channel of
+        # the write in the next
+        while k < len(t0s) and t0s[k] + offset - 3 - lead < max(sc.write_free, t0s[k - 1] + 1):
+            k += 1
+        if k + 3 >= len(t0s):
+            raise ValueError("the lead pair case needs more slots")
+        act = t0s[k] + offset
+        commit = sc.commit(at=act - 3 - lead)
+        cycle = max(commit + 1, sc.read_free)
+        while cycle + 3 <= act:
+            sc.read(status, at=cycle)
+            cycle += 17
+        sc.read(status, at=act)
+        if kind == "commit":
+            sc.write(reg.ADDR_CTRL, reg.CTRL_COMMIT, at=act, lead=sign * lead)
+            cycle = act
+            while cycle <= t0s[k] + COMMIT_LATEST:
+                cycle += 3
+                sc.commit(at=cycle)
+                sc.read(status, at=cycle)
+
+            # One of the chain was taken, so its commit is pending up to the next T0 at least
+            # and a shadow write is refused
+            sc.read(status, at=cycle + 3)
+            sc.setting("nbr_thr", 4000, at=cycle + 3)
+            k += 1
+        else:
+            target = seed if kind == "seed" else table
+            sc.write(target, 4000 + offset if kind == "seed" else 0x00FF0000 | 0x200 + offset,
+                     at=act, lead=sign * lead)
+            cycle = max(act + 3, t0s[k] + COMMIT_LATEST + 1)
+            if kind == "table":
+                sc.write(table, 0x100, at=cycle)
+                sc.read(table, at=cycle + 1)
+                cycle += 3
+        value = 40 if value == SEED_HIGH else SEED_HIGH
+        cycle = sc.setting("seed_thr", value, at=max(cycle, t0s[k] + COMMIT_LATEST + 1))
+        sc.read(seed, at=cycle + 1)
+        k += 1
+    sc.finish(t0s[-1])
+
+
 AXI_PORT_CASES = {
     "axi_port": axi_port_case,
     "long_leads": long_leads_case,
+    "lead_resets": lead_resets_case,
+    "lead_pairs": lead_pairs_case,
 }

@@ -14,7 +14,7 @@ from .link import build_timelines, crc32_words, header_fields, towers_from_words
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, SpyAmbiguity, \
     SpyModel
 from .stimulus import (CUT, PAIRED, UNCHECKED, Backpressure, Deposit, End, ExpectedFrame, Read,
-                       Reset, Slot, SpyBackpressure, Write)
+                       Reset, Slot, SpyBackpressure, Write, opened_cycle)
 
 SEARCH = "search"
 ATTEMPT = "attempt"
@@ -195,12 +195,13 @@ class BlockModel:
     # the response is valid from the cycle after. The readies stay low from the cycle after
     # acceptance up to the cycle in which the response is taken, so the next access is accepted
     # at the earliest one cycle later. They are also low in the internal reset and the cycle
-    # after it.
+    # after it. A write cut after one channel frees its side when rst_n falls, which may be long
+    # before its act cycle, so accesses go in the order of their first accepted channel.
 
     def plan_channel(self, kind, table, rst_low):
         taken = None  # cycle in which the previous response is taken
         accepted = -1
-        for r in sorted(records_of(self.records, kind), key=lambda r: r.cycle):
+        for r in sorted(records_of(self.records, kind), key=opened_cycle):
             lead = abs(r.lead) if kind is Write else 0
             accept = r.cycle - 1
             opened = accept - lead  # the earlier channel is accepted here
@@ -231,7 +232,7 @@ class BlockModel:
             accepted = accept
             taken = r.cycle + 1 + r.stall
             if r.resp == CUT:
-                self.plan_cut(r, lead, first, opened)
+                accepted = self.plan_cut(r, lead, first, opened)
                 taken = None
                 continue
             if taken > self.end:
@@ -240,18 +241,24 @@ class BlockModel:
             self.presented.update(range(first, r.cycle + 1))
 
     def plan_cut(self, r, lead, first, opened):
+        """Checks a cut access and returns the last cycle that its side stays taken."""
         if r.stall or r.early:
             raise ValueError(f"access cut at {r.cycle} has a stall or is held")
         if lead:
             # Only the earlier channel is presented, and a reset must come before the other
-            if self.in_reset[opened] or not any(self.in_reset[opened + 1:r.cycle + 1]):
+            low = next((n for n in range(opened + 1, min(r.cycle, self.end) + 1)
+                        if self.in_reset[n]), None)
+            if self.in_reset[opened] or low is None:
                 raise ValueError(f"write cut at {r.cycle} needs one channel taken and a reset"
                                  " after it")
-        elif self.in_reset[opened] or not self.in_reset[r.cycle]:
+            self.presented.update(range(first, opened + 1))
+            return low - 1
+        if self.in_reset[opened] or not self.in_reset[r.cycle]:
             # Accepted whole, and rst_n is low in its act cycle
             raise ValueError(f"access cut at {r.cycle} needs acceptance before a reset that"
                              " starts in its act cycle")
         self.presented.update(range(first, opened + 1))
+        return opened
 
     # RESET
 
@@ -644,11 +651,12 @@ class BlockModel:
     # PAIRED WRITES
     # A shadow write or COMMIT in a cycle where the pending bit may be clearing is checked by
     # the testbench against the STATUS read of the same cycle. The bit clears once, so the
-    # paired writes from the clearing cycle on are accepted and those before it refused.
+    # paired writes from the clearing cycle on are accepted and those before it refused. Only
+    # the act cycle counts, so a write whose channels came far apart pairs like any other.
 
     def check_paired(self, n, w, what):
         r = self.reads.get(n)
-        if r is None or r.addr != reg.ADDR_STATUS or r.stall or w.stall or w.lead or w.early:
+        if r is None or r.addr != reg.ADDR_STATUS or r.stall or w.stall or w.early:
             raise AmbiguousStimulus(f"{what} at {n} while the commit may be clearing, with no"
                                     " STATUS read in the same cycle")
 

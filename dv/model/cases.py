@@ -27,7 +27,7 @@ from .slots import clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
                   FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT)
 from .stimulus import (CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot,
-                       SpyBackpressure, Write)
+                       SpyBackpressure, Write, opened_cycle)
 
 FIRST_ACCESS = 14  # act cycle of an access taken as soon as the readies open after the reset
 COMMIT_CLEAR = 31  # first cycle after an applying T0 with the pending bit surely clear
@@ -119,7 +119,7 @@ class Scenario:
                         r.cycle += last + 1 - opened
         for kind in (Write, Read):
             last = None
-            for r in sorted((r for r in self.records if type(r) is kind), key=lambda r: r.cycle):
+            for r in sorted((r for r in self.records if type(r) is kind), key=opened_cycle):
                 lead = abs(r.lead) if kind is Write else 0
                 if last is not None and last.resp != CUT:
                     self.push(r, last.cycle + 3 + last.stall + lead)

@@ -16,8 +16,8 @@ from .events import candidate_ladder, column_line, deadline_snake, overflow_ladd
 from .link import crc32_words, frame_words
 from .queue_cases import family_image, image_patterns
 from .sums import COSINES, SINES, polar
-from .stimulus import (CUT, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot, Write,
-                       sort_records)
+from .stimulus import (CUT, PAIRED, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot,
+                       Write, sort_records)
 
 NE = 40
 LARGE = BUILDS["large"]
@@ -1025,6 +1025,88 @@ def test_long_lead():
     assert refused([Reset(0, 10), Write(1014, seed_thr, 50, lead=-1000), Reset(500, 4)], 1100)
     run_block([Reset(0, 10), Write(1014, seed_thr, 50, resp=CUT, lead=-1000), Reset(500, 4)],
               1100)
+
+
+def test_reset_early_in_lead():
+    # AW or W is taken alone at 13 for a lead of 1,000 cycles, and rst_n falls in the cycle
+    # after it, halfway or three cycles before the act cycle. The next two writes, in the other
+    # order and then in the same one, are taken as the readies open after the reset, long
+    # before the act cycle of the cut write.
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    nbr_thr = reg.SETTING_ADDR["nbr_thr"]
+    jet_thr = reg.SETTING_ADDR["jet_thr"]
+    for lead, low in ((1000, 14), (-1000, 514), (1000, 1011)):
+        cut = [Reset(0, 10), Write(1014, seed_thr, 4000, resp=CUT, lead=lead), Reset(low, 4)]
+        ready = cut[-1].first_act
+        other = -2 if lead > 0 else 2
+        records = cut + [Write(ready + 2, nbr_thr, 11, lead=other),
+                         Write(ready + 7, jet_thr, 230, lead=-other), Read(ready, seed_thr),
+                         Read(ready + 3, nbr_thr), Read(ready + 8, jet_thr)]
+        if low > 14:
+            records.append(Read(low - 3, seed_thr))
+        run_block(records, 1100)
+        values = [r.data for r in records if isinstance(r, Read)]
+        assert values == [40, 11, 230] + [40] * (low > 14), (lead, low, values)
+        assert [r.resp for r in records if isinstance(r, Write)] == [CUT, reg.OKAY, reg.OKAY]
+
+        # A channel taken in the last cycle before rst_n falls, or in the cycle after the
+        # internal reset, is refused
+        for opened in (low - 1, ready - 2):
+            assert refused(cut + [Write(opened + 3, nbr_thr, 11, lead=other)], 1100)
+
+    # The spacing of a case keeps the cut write and the writes after its reset where they are
+    from .cases import Scenario
+    sc = Scenario(LARGE, 1, {})
+    sc.records += [Write(1014, seed_thr, 4000, resp=CUT, lead=-1000), Reset(514, 4)]
+    ready = Reset(514, 4).first_act
+    sc.write(nbr_thr, 11, at=ready + 2, lead=2)
+    sc.write(jet_thr, 230, at=ready + 7, lead=-2)
+    sc.settle_accesses()
+    assert sc.moved == [] and sc.after_reset == 0
+    assert [r.cycle for r in sc.records if isinstance(r, Write)] == [1014, ready + 2, ready + 7]
+
+
+def test_paired_write_with_lead():
+    # The commit acting at 200 applies at the T0 at 281, and its pending bit is clear from 312
+    # at the latest. A shadow write whose first channel is taken at 203, while the bit is set,
+    # is refused when it acts at 281, pairs with its STATUS read in the clearing window, and is
+    # accepted from 312. Another write at 312 or later settles the register.
+    hcycles = [100 + 90 * i for i in range(5)]
+    seed_thr = reg.SETTING_ADDR["seed_thr"]
+    for act, resp in ((281, reg.SLVERR), (282, PAIRED), (297, PAIRED), (311, PAIRED),
+                      (312, reg.OKAY)):
+        for sign in (1, -1):
+            records = [Reset(0, 10)] + lane_frames(hcycles, 0x200)
+            write = Write(act, seed_thr, 4000, lead=sign * (act - 204))
+            settle = Write(act + 3 if act > 308 else 312, seed_thr, 1000 + act)
+            records += [Write(200, reg.ADDR_CTRL, 1), write, Read(act, reg.ADDR_STATUS), settle,
+                        Read(settle.cycle + 1, seed_thr)]
+            model, _ = run_block(records, 900)
+            assert (write.resp, settle.resp, records[-1].data) == (resp, reg.OKAY, 1000 + act)
+            assert model.slots[1].settings.seed_thr == 40
+
+            # Without the STATUS read of its act cycle a write that may be clearing is refused
+            if resp == PAIRED:
+                lone = [r for r in records if not (isinstance(r, Read) and r.cycle == act)]
+                assert refused(lone, 900)
+
+    # The read after a paired write alone depends on when the bit cleared
+    records = [Reset(0, 10)] + lane_frames(hcycles, 0x200)
+    records += [Write(200, reg.ADDR_CTRL, 1), Write(290, seed_thr, 4000, lead=-86),
+                Read(290, reg.ADDR_STATUS), Read(293, seed_thr)]
+    assert refused(records, 900)
+
+    # A COMMIT chain whose first COMMIT comes 81 cycles after its other channel
+    records = [Reset(0, 10)] + lane_frames(hcycles, 0x200)
+    records += [Write(200, reg.ADDR_CTRL, 1), Write(285, reg.ADDR_CTRL, 1, lead=81)]
+    records += [Write(n, reg.ADDR_CTRL, 1) for n in range(288, 313, 3)]
+    records += [Read(n, reg.ADDR_STATUS) for n in range(285, 313, 3)]
+    records.append(Read(315, reg.ADDR_STATUS))
+    model, _ = run_block(records, 900)
+    assert (model.commit.accept, model.commit.accept_last, model.commit.apply_t0) == \
+        (285, 312, 371)
+    assert records[-1].data & 0x2
+    assert all(w.resp == PAIRED for w in records if isinstance(w, Write) and w.cycle > 280)
 
 
 def test_pinned_access_moves_fail():

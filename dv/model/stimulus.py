@@ -112,6 +112,11 @@ def first_shown(record):
     return record.cycle
 
 
+def opened_cycle(access):
+    """Cycle in which the earlier channel of an access is accepted."""
+    return access.cycle - 1 - (abs(access.lead) if isinstance(access, Write) else 0)
+
+
 # The testbench loads a fixed number of cycles ahead, so an access is filed under the cycle in
 # which it is first presented. Its cycle field stays the act cycle.
 def sort_records(records):

@@ -76,7 +76,7 @@ module tb_axil_master
       input longint at, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
       input logic [1:0] resp, input bit paired, input bit cut, input longint lead,
       input longint stall, input longint early, input int line);
-    longint aw_at, w_at, aw_from, w_from, done;
+    longint aw_at, w_at, aw_from, w_from, done, after;
     aw_at = (lead > 0) ? at - 1 - lead : at - 1;
     w_at = (lead < 0) ? at - 1 + lead : at - 1;
     aw_from = (aw_at <= w_at) ? aw_at - early : aw_at;
@@ -86,9 +86,17 @@ module tb_axil_master
       fail($sformatf("stim line %0d: a cut write has a stall or a wait", line));
     end
     if (writes.size() > 0) begin
-      done = writes[$].at + 1 + writes[$].stall;
+      done  = writes[$].at + 1 + writes[$].stall;
+      after = writes[$].at;
+      // A reset may end a cut write with a lead anywhere after its taken channel, so the next
+      // write may come before the cut one's act cycle. The driver fails it if the cut write is
+      // still open when the next one is due.
+      if (writes[$].cut && writes[$].aw_at != writes[$].w_at) begin
+        done  = writes[$].aw_at < writes[$].w_at ? writes[$].aw_at : writes[$].w_at;
+        after = done + 1;
+      end
       if ((aw_at < w_at ? aw_at : w_at) <= done
-          || (aw_from < w_from ? aw_from : w_from) < writes[$].at) begin
+          || (aw_from < w_from ? aw_from : w_from) < after) begin
         fail($sformatf("stim line %0d: write overlaps the previous one", line));
       end
     end
