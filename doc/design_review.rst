@@ -13,11 +13,12 @@ proposal, which gave rows 31, 35 and 41 to 43, and the notes of the jet key and 
 were then reviewed on their own, which gave rows 32 to 34 and 36 to 40. Rows 44 to 46 are RTL faults
 found by top-level cases written from the specification. Rows 47 to 49 come from a review of the RTL
 against the coding rules. Rows 50 to 52 come from a review of the seed tie rule by raster order
-across the phi seam, made from the requirements and the architecture notes alone. Rows 53 to 58 are RTL
-faults and sign-off gaps found in a review of the RTL and its checks. Rows 59 to 64 come from a
-review of the staged register port and the 15-bit centroid weights, made from the requirements and
-the architecture notes alone. Row 53 comes from
-a review of the output FIFO against the stream rule of the interface specification.
+across the phi seam, made from the requirements and the architecture notes alone. Row 53 comes from
+a review of the output FIFO against the stream rule of the interface specification. Rows 54 to 58
+are RTL faults and sign-off gaps found in a review of the RTL and its checks. Rows 59 to 64 come
+from a review of the staged register port and the 15-bit centroid weights, made from the
+requirements and the architecture notes alone. Row 65 is a gap in the stream rule of the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -48,14 +49,17 @@ a review of the output FIFO against the stream rule of the interface specificati
      - Lock only on an event in which every enabled lane shows one header within 17 cycles with the
        same crossing ID, its own lane number and a good CRC, with retry. Lock state and phase are
        readable.
-     - Ingest unit test (``make test-unit-ingest``): lock with a lane disabled, spurious start
-       strobe, reset released in the middle of an event's headers, T0 checked in each. In
-       ``disabled_first_lane`` the only lane at skew 0 is disabled for the lock, so T0 comes 4
-       cycles late. Enabled again, the lane fails on every event until a resync brings T0 back to
-       its header. The top-level ``small_late_lock`` case (``make test-top``) does the same in
-       the small build and checks L on every frame. The ``lock`` and ``lock_corners`` cases
-       check L after locks with a lane disabled and after a lane enabled in the cycle its window
-       opens.
+     - Ingest unit test (``make test-unit-ingest``), with T0 checked on every event: lock with a
+       lane disabled, a lone header and start strobes without valid words before the traffic
+       (``spurious_start``), and reset released in the middle of an event's headers
+       (``reset_mid_header``). In ``disabled_first_lane`` the only lane at skew 0 is disabled for
+       the lock, so T0 comes 4 cycles late. Enabled again, the lane fails on every event until a
+       resync brings T0 back to its header. The top-level ``late_lock`` and ``small_late_lock``
+       cases (``make test-top``) do the same in both builds and check L on every frame. The
+       ``lock`` and ``lock_corners`` cases check L after locks with a lane disabled and after a
+       lane enabled in the cycle its window opens. ``resync_corners`` and ``reset_tables`` put a
+       header in the first cycle after a reset, ``reset_mid_frame`` puts a header set in the last
+       cycle of the internal reset, and each checks L on the frames after the next lock.
    * - 3
      - A serpentine mask was reported converged with a raise still in the pop pipeline, and late
        pushes landed in the next event's FIFO.
@@ -64,16 +68,23 @@ a review of the output FIFO against the stream rule of the interface specificati
        state belongs to one event on one engine. The flag is the fixed-point test on the final
        labels (row 16).
      - Queue unit test (``make test-unit-queue``) with walks whose last raising pop issues in each
-       of the last four issue cycles, converged and not, and the assertion that compares every flag
-       with a fixed-point check of the whole frame copy.
+       of the last four issue cycles, converged and not, and walks that use the 80th pop with
+       raises still owed, each with its pop count and the entries left at the close. The assertion
+       in ``cct_queue`` that compares every flag with a fixed-point check of the whole frame copy
+       runs in the unit test and in every top-level case. Every top-level case expansion runs one
+       more sweep over each event that the model reports converged, forward and reverse from two
+       start rows, and fails if any of them changes a label. The ``serpentine`` case (``make
+       test-top``) takes serpentine masks through both checks.
    * - 4
      - A candidate in row 70 raised a row-71 tower whose neighbourhood needs row 0, written last,
        and the head waited about 65 cycles.
      - high
      - Pushes into pass 4's break row made before its last row is written go to a side buffer served
        from cycle 72.
-     - Queue unit test cases ``break_snake``, ``side_full`` and ``last_over_first``, and the
-       convergence run on the high-occupancy set (``make test-convergence``).
+     - The queue unit test (``make test-unit-queue``) with the ``break_snake`` cases (snakes across
+       rows 29 to 31), ``side_full`` and ``last_over_first``, each checked for its pop count and the
+       entries left at the close, and the convergence run on the high-occupancy set (``make
+       test-convergence``).
    * - 5
      - A resync with a 50-cycle phase shift put two events 50 cycles apart, so they met in the first
        sweep and shared the queue.
@@ -87,11 +98,15 @@ a review of the output FIFO against the stream rule of the interface specificati
      - Single copies of the seed table and pool accumulators let event n+1 overwrite seed positions
        and pools that event n still needed.
      - high
-     - No seed table is kept from seed time. Seed positions, ET and box sums are taken
-       from the final-label readout, and all per-event state of the split and properties is banked
-       by event parity.
+     - Seed positions, ET and box sums are taken from the final-label readout. Far towers can
+       need their seed's phi before the seed's row is read out, so the delay line carries a seed
+       phi table for each of the five events it holds, and it is copied into a bank by event
+       parity at the event's first final-label row. The pools, seed phi, leading seeds and seed
+       records of the split and properties are all banked by event parity.
      - Cluster unit test (``make test-unit-cluster``), back-to-back dense events with different
-       seeds under the same labels.
+       seeds under the same labels. ``far_banks`` and ``small_far_banks`` (``make test-top``) run
+       pairs of back-to-back events with the same columns whose leading seeds swap, and the
+       expansion fails if a pair keeps its leading seeds.
    * - 7
      - A commit at T0 of event n+1 changed the table while row 71 of event n was still in
        calibration.
@@ -105,7 +120,10 @@ a review of the output FIFO against the stream rule of the interface specificati
        flag, and the seam reversed the order.
      - medium
      - The delay line carries every seed's own label and ranking is by (ET, own label).
-     - Cluster unit test, equal-ET pairs on and across the seam.
+     - Cluster unit test (``make test-unit-cluster``), equal-ET seed pairs sharing towers in row
+       30 and across the seam in rows 71 and 1. ``split_ties`` and ``small_split_ties`` (``make
+       test-top``) put four equal seeds round a tower across the seam and four seeds whose higher
+       two are equal round a tower away from it, against the model.
    * - 9
      - Two parity copies of the queue frame left under ten cycles between the end of event n's
        readout and event n+2's first write.
@@ -145,7 +163,10 @@ a review of the output FIFO against the stream rule of the interface specificati
      - high
      - The readout is rows 68 to 71, 0 to 71 and 0 to 3 (80 rows), and shares are computed for rows
        70 to 1 with full context.
-     - Cluster unit test, seeds at rows 68 and 0 sharing a tower at row 70.
+     - Cluster unit test (``make test-unit-cluster``), clusters wrapping the seam and seeds in rows
+       0 to 2 and 69 to 71, in which seeds in row 69 share towers of rows 70 and 71 with seeds in
+       rows 70 and 0 of their component. Seeds in rows 68 and 0 share a tower of row 70 only in the
+       small build.
    * - 14
      - A commit made before the first lock never completed, since no T0 ever came.
      - medium
@@ -184,10 +205,11 @@ a review of the output FIFO against the stream rule of the interface specificati
      - high
      - The fractional weight sum is accumulated beside the moments and is the divider's denominator,
        zero case included. Integer ET stays for ET, shape and the balance.
-     - The centroid comparison with the float split, 0 of 289,561 high-occupancy and 0 of 52,942
-       shower clusters beyond 1/16 tower outside the exempt class of weight below 1600 units
-       (``make test-convergence``, ``make test-showers``), and the
-       cluster unit test (``make test-unit-cluster``) with the 99 and 100 seed pair.
+     - The centroid comparison with the float split, with 0 beyond 1/16 tower of the 289,561 and
+       289,146 clusters of the two high-occupancy sets and of 52,942 shower clusters, outside the
+       exempt class of weight below 1600 units (``make test-convergence``, ``make test-convergence
+       HOLDOUT=1``, ``make test-showers``), and the cluster unit test (``make test-unit-cluster``)
+       with the 99 and 100 seed pair.
    * - 19
      - The first overlapped schedule read each pass's start row and wrap row in or before the cycle
        in which they are written, so the break row read the previous event's data.
@@ -195,16 +217,22 @@ a review of the output FIFO against the stream rule of the interface specificati
      - A row is readable from the cycle after its write, the wrap row is captured from the
        predecessor's write port, and the reference model asserts that no row is read before it is
        written.
-     - The model's schedule check on every case, the ``convergence`` case, and the sweep unit test
-       (``make test-unit-sweep``), whose frame buffers assert that no row is read before it is
-       written.
+     - The model's schedule check, which derives every pass's read and write cycles from the break
+       rows and read starts and stops the model from loading if a row is read in or before the
+       cycle in which it is written, so it holds for every case. ``make test-model`` shows that it
+       rejects the read start of pass 2, 3 or 4 one cycle earlier. The ``convergence`` case (``make
+       test-top``) has components straddling each pass's seam, and the sweep frame buffers assert
+       in the sweep unit test (``make test-unit-sweep``) and in every top-level case that no row is
+       read back before it is written.
    * - 20
      - The pass offsets 37, 55 and 37 were compared with 76, which includes the pass's read-to-write
        delay. Taken as first-row-out offsets, passes 2 and 4 read rows 35 and 36 two cycles before
        they are written and use the previous event's rows.
      - high
-     - Offsets are counted from read to read and include the sweep's own read-to-write delay, and an
-       elaboration check on the sweep constants enforces read after write.
+     - Offsets are counted from read to read and include the sweep's own read-to-write delay. Each
+       buffered pass computes at elaboration, from its own break row and the next pass's, the
+       earliest read start at which every row of its frame buffer is read at least one cycle after
+       it is written.
      - Sweep unit test with back-to-back events (``make test-unit-sweep``), the read start computed
        at elaboration from the break rows, and the unread-row assertions of every frame buffer.
    * - 21
@@ -265,14 +293,19 @@ a review of the output FIFO against the stream rule of the interface specificati
        it in pass 4 without pops.
      - low
      - The example and the break rows are taken from the model's figures.
-     - The one-column lines of the ``convergence`` case converge in pass 4 with the chosen breaks.
+     - The ``convergence`` case (``make test-top``) runs the one-column line at eta 0, 20 and 39
+       against the model, which converges each of them in pass 4 without a pop. ``make
+       test-model`` asserts this for the line at eta 20.
    * - 29
      - A row loop with six registered prefix levels cannot keep one row per cycle, since each row
        needs the previous row's output.
      - medium
      - No change. The loop carries labels as thermometer codes and closes dilate, merge and the
-       six-level segmented scan in one cycle (877 ps in ``make synth-unit UNIT=cct_sweep``).
-     - Sweep unit test at one row per cycle, and ``make synth-unit UNIT=cct_sweep``.
+       six-level segmented scan in one cycle.
+     - Sweep unit test at one row per cycle (``make test-unit-sweep``), and the whole-design
+       synthesis at 2.5 ns, in which the four passes meet the period with +1,793 to +1,805 ps in
+       the small build and +1,720 to +1,763 ps in the large build (``make synth-small``, ``make
+       synth-large``, sign-off notes, Synthesis).
    * - 30
      - A lone tower gives 81 equal window sums, so a test on window sums alone put its jet four
        rows and four rings before the tower, and no centre within four rings of the upper eta edge
@@ -329,10 +362,14 @@ a review of the output FIFO against the stream rule of the interface specificati
        label slots that reach the pools at the rate of the rows, with the pools, seed phi banks and
        leading seeds banked by event parity. An elaboration check holds the pools, the seed records
        and the finalize against the output frame and against two event slots.
-     - ``far_worst`` and ``small_far_worst`` (every row at the most far runs the eta width allows,
-       with alternating and with distinct labels), ``far_banks`` and ``small_far_banks``
-       (back-to-back dense events on both banks), and the far-drop count of ``make
-       test-convergence``.
+     - ``far_worst`` and ``small_far_worst`` (back-to-back events with every row at the most far
+       runs the eta width allows, with alternating and with distinct labels), ``far_banks`` and
+       ``small_far_banks`` (back-to-back events on both banks whose leading seeds change), all in
+       ``make test-top``. The far-drop counts of the long runs are 0 in each 10,000-event
+       high-occupancy set, in the 20,000 shower events and in the 20,000 mixed events of each build
+       (``make test-convergence``, ``make test-convergence HOLDOUT=1``, ``make test-showers``,
+       ``make test-latency`` and ``make test-latency TOP_LATENCY_CASE=small_latency_20k``, sign-off
+       notes, Measured results).
    * - 36
      - Far towers of a component whose seed is read out after them (a mask line at eta 20, rows 0
        to 60, seed at row 60) need the seed's phi from seed time, five events back, and the notes
@@ -384,11 +421,11 @@ a review of the output FIFO against the stream rule of the interface specificati
        tower whose entry issues meanwhile writes the bit back, so the tower is never pushed again
        and the event ends unconverged where pops done one after another converge.
      - high
-     - No queued bit is built. The study of the queue model found one duplicate push in 19,301
-       pops of the high-occupancy set, and the queued bit, a drop of entries known to be useless
-       without a frame read, and serving higher labels first each leave the same 13 events
-       unconverged (Queue pushes in the architecture notes).
-     - The study is ``python3 -m dv.model.queue_study``. The pops of the failing case, without
+     - No queued bit is built. In the study of the queue model a queued bit suppresses 2 pushes in
+       the 10,000 events (19,301 pops) of the high-occupancy set, and the queued bit, a drop of
+       entries known to be useless without a frame read, and serving higher labels first each
+       leave the same 13 events unconverged (Queue pushes in the architecture notes).
+     - The study is ``make study-queue`` (outside CI). The pops of the failing case, without
        the bit, run in ``queue_repeats`` and ``small_queue_repeats`` (``make test-top``): in seven
        of their images a tower's own entry issues while the pop that raised it is in flight, and
        the expansion fails if an image no longer does so.
@@ -533,8 +570,8 @@ a review of the output FIFO against the stream rule of the interface specificati
        sign-off notes give both (Measured results). The queue study and the far-record study ran
        again under the new rule, and the architecture notes give their figures (a few pops and rows
        moved, no conclusion).
-     - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``,
-       ``python3 -m dv.model.queue_study`` and ``python3 -m dv.model.far_study``.
+     - ``make test-convergence`` and ``make test-convergence HOLDOUT=1``, ``make study-queue`` and
+       ``make study-far``.
    * - 53
      - A frame released into an empty output FIFO with ``TREADY`` low in one cycle s (s from T0 + L
        to the offer of beat 38) showed ``TVALID`` low in cycle s + 2 with ``TREADY`` high, and the
@@ -564,9 +601,11 @@ a review of the output FIFO against the stream rule of the interface specificati
        boundary, whatever that boundary loaded. A failed window one cycle earlier was already
        right, and the takeover and the deskew have no such race. Two assertions check that a
        normal slot's period starts at T0-1 and that no window opens while a takeover is due.
-     - ``lock_retry``, ``lock_retry_partial``, ``lock_retry_crc`` and the seven ``small_lock_retry``
-       cases (``make test-top``), with a disabled lane, after a resync, after a reset and one
-       cycle earlier. The ``lock_fail`` cases of ``make test-unit-ingest``.
+     - ``lock_retry``, ``lock_retry_partial``, ``lock_retry_crc`` and the nine ``small_lock_retry``
+       cases of CI (``make test-top``), among them a disabled lane, after a resync, after a reset
+       and one cycle earlier. The seven lock retry cases outside CI (``make test-release``) move
+       the failed window by one or two cycles of phase or change its fault. The ``lock_fail``
+       cases of ``make test-unit-ingest``.
    * - 55
      - A write response waits and the master raises ``bready``. ``awready`` and ``wready`` rose in
        the same cycle, and ``arready`` likewise with ``rready``, a combinational path from input
@@ -619,8 +658,9 @@ a review of the output FIFO against the stream rule of the interface specificati
      - medium
      - The copy is removed. A flop cleared by the ordinary reset opens the readies at the first edge
        after the release, so they are high from the second cycle after the internal reset ends.
-     - ``axi_port`` and ``small_axi_port``, ``registers`` and ``small_registers`` from start-up seed 3
-       (``make test``), and the monitor's check of the readies in the first cycles after a reset.
+     - ``axi_port`` and ``small_axi_port`` (``make test-top``), ``registers`` and
+       ``small_registers`` also from start-up seed 3 (``make test-startup``, part of ``make
+       test``), and the monitor's check of the readies in the first cycles after a reset.
    * - 60
      - The exempt class of the centroid target was every cluster below one count of weight, but such
        a cluster holds no whole tower and no pool, so its centroid lies in its seed's 5x5 window and
