@@ -68,13 +68,14 @@ specification.
        state belongs to one event on one engine. The flag is the fixed-point test on the final
        labels (row 16).
      - Queue unit test (``make test-unit-queue``) with walks whose last raising pop issues in each
-       of the last four issue cycles, converged and not, and walks that use the 80th pop with
-       raises still owed, each with its pop count and the entries left at the close. The assertion
-       in ``cct_queue`` that compares every flag with a fixed-point check of the whole frame copy
-       runs in the unit test and in every top-level case. Every top-level case expansion runs one
-       more sweep over each event that the model reports converged, forward and reverse from two
-       start rows, and fails if any of them changes a label. The ``serpentine`` case (``make
-       test-top``) takes serpentine masks through both checks.
+       of the last four issue cycles, converged and not, and parallel walks that converge with
+       exactly 80 pops or need an 81st, each with its pop count and the entries left at the close.
+       The assertion in ``cct_queue`` that compares every flag with a fixed-point check of the
+       whole frame copy runs in the unit test and in every top-level case. Every top-level case
+       expansion runs four single extra sweeps, forward and reverse from two start rows each, over
+       each event that the model reports converged, and fails if any of them changes a label
+       (verification notes, Independent checks). The ``serpentine`` case (``make test-top``) takes
+       serpentine masks through both checks.
    * - 4
      - A candidate in row 70 raised a row-71 tower whose neighbourhood needs row 0, written last,
        and the head waited about 65 cycles.
@@ -444,8 +445,10 @@ specification.
      - medium
      - No queued bit is built (row 41).
      - The random masks and several boundary cases of the queue unit test (``make
-       test-unit-queue``) raise towers whose earlier push was dropped by a full FIFO or side
-       buffer. The overflow cases of ``make test-top`` raise no dropped tower again.
+       test-unit-queue``) raise towers whose earlier push a full FIFO dropped, in both builds, and
+       two random masks of the large build raise towers whose push a full side buffer dropped. The
+       generator stops if its list loses either kind. The overflow cases of ``make test-top`` raise
+       no dropped tower again.
    * - 44
      - A resync accepted in the cycle before an old T0 left that slot a normal slot with every lane
        failed instead of a resync frame, and a header in the cycle of the write did not open the

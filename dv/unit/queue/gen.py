@@ -42,7 +42,9 @@ def run_queue(rows, ne, deadline=DEADLINE, budget=BUDGET, brk=BREAKS[3], side_sh
     landing = {}  # cycle -> towers pushed by a pop at the end of that cycle
     entering = {}  # cycle -> candidate row entering staging at the end of that cycle
     st = dict(pops=0, last_issue=-1, last_raise_issue=-1, fifo_drops=0, side_drops=0,
-              stage_drops=0, side_pushes=0, side_pops=0, break_pops=0, candidates=0, raises=0)
+              stage_drops=0, side_pushes=0, side_pops=0, break_pops=0, candidates=0, raises=0,
+              fifo_drop_raises=0, side_drop_raises=0)
+    dropped = {}  # tower -> buffer that dropped its push
 
     def below(tower_label, other):
         return other == NONE or other < tower_label
@@ -60,10 +62,12 @@ def run_queue(rows, ne, deadline=DEADLINE, budget=BUDGET, brk=BREAKS[3], side_sh
                 side.append(tower)
             else:
                 st["side_drops"] += 1
+                dropped[tower] = "side"
         elif len(fifo) < FIFO_DEPTH:
             fifo.append(tower)
         else:
             st["fifo_drops"] += 1
+            dropped[tower] = "fifo"
 
     def enter(cycle):
         if cycle in entering:
@@ -111,6 +115,8 @@ def run_queue(rows, ne, deadline=DEADLINE, budget=BUDGET, brk=BREAKS[3], side_sh
                         continue
                     assert other[0] in written
                     if other in masked and below(top, labels[other]):
+                        if other in dropped:
+                            st[dropped[other] + "_drop_raises"] += 1
                         labels[other] = top
                         raised.append(other)
                 if raised:
@@ -689,7 +695,12 @@ def build_cases(ne, rng, full):
         "converged with entries left": lambda u, s: not u and left(s) > 0,
         "unconverged with entries left": lambda u, s: u and left(s) > 0,
         "unconverged with nothing left": lambda u, s: u and left(s) == 0,
+        "a raise of a tower whose push a full FIFO dropped": lambda u, s: s["fifo_drop_raises"] > 0,
     }
+    # The small build's random masks fill the side buffer too rarely
+    if full:
+        classes["a raise of a tower whose push a full side buffer dropped"] = (
+            lambda u, s: s["side_drop_raises"] > 0)
     results = [run_queue(case.rows, ne)[1:] for case in cases]
     for name, test in classes.items():
         if not any(test(u, s) for u, s in results):

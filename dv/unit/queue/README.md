@@ -46,7 +46,9 @@ that the frame copy does not follow the event number.
 The eight deadline cases come back to back, so each engine runs to its deadline while the other
 does the same. The generator stops with an error if it cannot find a case for one of the groups
 above, or if the list lacks a converged event with entries left, an unconverged event with
-entries left or an unconverged event with nothing left. It writes a table of per-event
+entries left, an unconverged event with nothing left or a pop that raises a tower whose earlier
+push a full FIFO dropped. The large build's list must also raise a tower whose push a full side
+buffer dropped. It writes a table of per-event
 statistics to `queue_cases.txt`.
 
 The boundary cases come from a search. For each candidate input the model is run once as
