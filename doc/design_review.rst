@@ -439,6 +439,7 @@ specification.
      - Events that leave entries at the deadline and whose third successor, on the same frame
        copy, pushes at those towers occur in ``queue_repeats``, ``queue_overflow``,
        ``serpentine``, ``small_queue_repeats`` and ``small_queue_overflow`` (``make test-top``).
+       The expansion of the four queue cases fails if such a pair is lost.
    * - 43
      - With a queued bit, a push dropped for lack of room has already set the bit, so a later raise
        of that tower is never pushed.

@@ -564,6 +564,9 @@ Sweeps and queue
   candidates in the staging buffer or the FIFO, and issue all 80 pops, each image on both engines.
 * ``queue_overflow`` and ``small_queue_overflow`` overflow the FIFO with candidate ladders (and in
   the large build the staging and side buffer), each pair followed by a probe event.
+* In each of these four cases an event leaves FIFO or side-buffer entries at the deadline on
+  towers that the event three later, on the same frame copy, pushes again. The expansion fails if
+  no such pair is left.
 
 The overflow ladders stack turn units of two rows, each giving NE - 3 candidates that the label
 reaches only in pass 4 and raises only through pops, up to 24 units three rows apart. The expansion

@@ -21,7 +21,7 @@ from .stall_cases import STALL_CASES
 from .axi_port_cases import AXI_PORT_CASES
 from .port_meet_cases import PORT_MEET_CASES
 from .jet_cases import JET_CASES
-from .queue_cases import queue_repeat_images
+from .queue_cases import copy_reuse_pushes, queue_repeat_images
 from .jet_events import JET_GENERATORS
 from .slots import clean_slots, takeover_t0
 from .spy import (ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM,
@@ -275,7 +275,10 @@ def queue_repeats_case(sc, count):
     that use the whole pop budget, then the same images in reverse order on the other engine."""
     images = queue_repeat_images(sc.build.num_eta)
     images = images + images[::-1]
-    directed_case(sc, [images[i % len(images)] for i in range(count)])
+    words = [images[i % len(images)] for i in range(count)]
+    if not copy_reuse_pushes(words):
+        raise ValueError("no event pushes at the towers left at the deadline three events before")
+    directed_case(sc, words)
 
 
 # QUEUE OVERFLOW
@@ -318,6 +321,9 @@ def queue_overflow_case(sc, count):
         else:
             images.append(named[OVERFLOW_PROBES[int(sc.rng.integers(len(OVERFLOW_PROBES)))]])
     words = [tower_words(sc.rng, image) for image in images]
+    # Entries left at a deadline on towers that the next event on the same frame copy pushes
+    if not copy_reuse_pushes(words):
+        raise ValueError("no event pushes at the towers left at the deadline three events before")
     first_h = sc.setup(sc.options)
     t0s, _ = sc.stream(first_h, count, sc.options.get("lock_bcid", 3500), images=words)
     for i, t0 in enumerate(t0s):

@@ -95,6 +95,24 @@ def image_patterns(words):
     return queue_patterns(trace), unconverged, trace
 
 
+def copy_reuse_pushes(images):
+    """Indices of the events, taken one per slot, that leave FIFO or side-buffer entries at the
+    deadline on towers that the event three later, on the same frame copy, pushes again."""
+    left = []
+    pushed = []
+    for words in images:
+        _, _, trace = image_patterns(words)
+        waiting = {}
+        for what, _, tower, _ in trace.log:
+            if what == "push":
+                waiting[tower] = waiting.get(tower, 0) + 1
+            elif what == "issue":
+                waiting[tower] -= 1
+        left.append({tower for tower, count in waiting.items() if count > 0})
+        pushed.append({tower for what, _, tower, _ in trace.log if what == "push"})
+    return [i for i in range(len(images) - 3) if left[i] & pushed[i + 3]]
+
+
 # Images found by the search below, as (family, number, situations), for the large and small
 # builds.
 QUEUE_REPEAT_IMAGES = {
