@@ -390,7 +390,8 @@ specification.
        matches at most one slot and that slot ET plus dropped ET equals far ET in each row.
      - ``make test-unit-cluster`` (label orders with label 0 and nine or more labels) and
        ``far_slots`` and ``small_far_slots``. The test bug "slots without valid bits" in a copy of
-       the model's far stage changes frames of ``far_worst`` and ``far_slots`` in both builds.
+       the model's far stage changes frames of ``far_worst`` and ``far_slots`` in both builds
+       (``python3 -m dv.model.far_variants``, which has no make target and is not in CI).
        Mutant rows 91 (the count saturating at eight) and 92 (no valid bit in the member
        compare) apply both faults to the RTL, and ``make test-unit-cluster`` catches each of them
        by the assertion that a far tower matches at most one slot (``IDS="91 92" make mutants``).
