@@ -321,7 +321,6 @@ def queue_overflow_case(sc, count):
         else:
             images.append(named[OVERFLOW_PROBES[int(sc.rng.integers(len(OVERFLOW_PROBES)))]])
     words = [tower_words(sc.rng, image) for image in images]
-    # Entries left at a deadline on towers that the next event on the same frame copy pushes
     if not copy_reuse_pushes(words):
         raise ValueError("no event pushes at the towers left at the deadline three events before")
     first_h = sc.setup(sc.options)

@@ -107,7 +107,7 @@ def copy_reuse_pushes(images):
             if what == "push":
                 waiting[tower] = waiting.get(tower, 0) + 1
             elif what == "issue":
-                waiting[tower] -= 1
+                waiting[tower] = waiting.get(tower, 0) - 1
         left.append({tower for tower, count in waiting.items() if count > 0})
         pushed.append({tower for what, _, tower, _ in trace.log if what == "push"})
     return [i for i in range(len(images) - 3) if left[i] & pushed[i + 3]]

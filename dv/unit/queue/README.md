@@ -48,8 +48,7 @@ does the same. The generator stops with an error if it cannot find a case for on
 above, or if the list lacks a converged event with entries left, an unconverged event with
 entries left, an unconverged event with nothing left or a pop that raises a tower whose earlier
 push a full FIFO dropped. The large build's list must also raise a tower whose push a full side
-buffer dropped. It writes a table of per-event
-statistics to `queue_cases.txt`.
+buffer dropped. It writes a table of per-event statistics to `queue_cases.txt`.
 
 The boundary cases come from a search. For each candidate input the model is run once as
 specified and once with one rule moved by a step: the last cycle that sends the break row aside
