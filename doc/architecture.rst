@@ -664,8 +664,8 @@ Six choices shape the design. Each makes it simpler or closes a fault found in r
 
 * The readout of the final labels covers rows 68 to 71, 0 to 71 and 0 to 3. Shares at the seam
   then see every competing seed, and the 3x3, 5x5 and 9x9 box sums for the shape and isolation
-  are taken from this readout. No seed table has to live from seed time to finalize, so no
-  per-event seed banks are needed.
+  are taken from this readout. Only the row of each seed (the seed phi table) and the seed
+  records are kept from seed time, because the sharing and the box sums need nothing else.
 * A row's far towers are merged by label and up to eight labels per row are accumulated as the
   row passes ("Far-tower energy"). Towers of a further label are dropped and flagged. The result
   then depends only on the event's labels and never on a queue's or a drain's timing.

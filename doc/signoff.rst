@@ -1257,10 +1257,10 @@ Known issues
   ``PYTHONOPTIMIZE``, and a mutant counts as caught on the first log line with a failure word
   (``expected``, ``mismatch``, ``FAIL``), so the unit testbenches' failure messages must keep those
   words (verification notes, Mutants).
-* Write channels come up to 1,000 cycles apart in ``long_leads``, but a reset falls only in the
-  cycle in which the cut write would have acted, never earlier in a lead, and no lead ends inside
-  a commit's clearing window, because the model refuses a lead on a write paired with a
-  ``STATUS`` read (verification notes, Top-level cases).
+* A shadow write that acts while a commit's pending bit may be clearing is checked only for its
+  answer against the ``STATUS`` read of its act cycle. The model cannot know the clearing cycle, so
+  the cases write such a register again once the bit is surely clear, and the data of a paired
+  write that changes a register is never compared (verification notes, Open behaviour).
 * A cluster that spans more than half the phi ring gets its centroid from phi differences wrapped
   into -36 to 35, so the centroid can lie away from the centre of its energy (interface
   specification, Cluster properties).

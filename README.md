@@ -80,9 +80,9 @@ gate-level runs are outside CI and need OpenROAD-flow-scripts in `$FLOW_HOME`.
 ## Measured results
 
 Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
-figures. No release is marked, and the reasons are listed under Known issues in the sign-off notes
-(`doc/signoff.rst`). The sign-off notes also give the full result of each row with the conditions
-of its run, and the synthesis, layout, gate-level and CI time figures.
+figures. No release is marked, and the reasons are listed under Known issues in the sign-off notes,
+which also give the full result of each row with the conditions of its run, and the synthesis,
+layout, gate-level and CI time figures.
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
