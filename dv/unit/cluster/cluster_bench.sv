@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module cluster_bench
   import cct_pkg::*;
 #(
@@ -261,25 +263,33 @@ module cluster_bench
       @(negedge clk);
       if (rst_n && flag_valid) begin
         expect_t item;
-        if (flags_seen >= num_events) $fatal(1, "%s: unexpected flag report", Name);
+        if (flags_seen >= num_events) `UNIT_FAIL($sformatf("%s: unexpected flag report", Name));
         item = expected[flags_seen];
         if (cycle < item.readout_cycle || cycle > item.deadline) begin
-          $fatal(1, "%s: flag report of event %0d at cycle %0d", Name, flags_seen, cycle);
+          `UNIT_FAIL($sformatf("%s: flag report of event %0d at cycle %0d", Name, flags_seen, cycle
+                     ));
         end
         if (flag.slot != item.tag[$bits(cct_tag_t)-SeqWidth+:SlotIndexWidth]) begin
-          $fatal(1, "%s: flag slot %0d for event %0d", Name, flag.slot, flags_seen);
+          `UNIT_FAIL($sformatf("%s: flag slot %0d for event %0d", Name, flag.slot, flags_seen));
         end
         if (flag.flags.far_drop != item.far_drop || flag.flags.lane_fail != '0 ||
             flag.flags.seed_overflow || flag.flags.unconverged || flag.flags.sat) begin
-          $fatal(1, "%s: event %0d (%s) flags %b, far drop expected %b", Name, flags_seen,
-                 item.name, flag.flags, item.far_drop);
+          `UNIT_FAIL($sformatf(
+                     "%s: event %0d (%s) flags %b, far drop expected %b",
+                     Name,
+                     flags_seen,
+                     item.name,
+                     flag.flags,
+                     item.far_drop
+                     ));
         end
         flags_seen++;
       end
       if (rst_n && clusters_valid) begin
         expect_t item;
         int unsigned errors;
-        if (checked >= num_events) $fatal(1, "%s: unexpected clusters at cycle %0d", Name, cycle);
+        if (checked >= num_events)
+          `UNIT_FAIL($sformatf("%s: unexpected clusters at cycle %0d", Name, cycle));
         item   = expected[checked];
         errors = 0;
         if (cycle > item.deadline) begin
@@ -334,8 +344,9 @@ module cluster_bench
           end
         end
         if (errors != 0) begin
-          $fatal(1, "%s: event %0d (%s) failed with %0d mismatches", Name, checked, item.name,
-                 errors);
+          `UNIT_FAIL(
+              $sformatf(
+              "%s: event %0d (%s) failed with %0d mismatches", Name, checked, item.name, errors));
         end
         if (cycle - item.readout_cycle > max_latency) begin
           max_latency = cycle - item.readout_cycle;
@@ -346,8 +357,13 @@ module cluster_bench
       end
       if (loaded && cycle >= end_cycle) begin
         if (checked != num_events || flags_seen != num_events) begin
-          $fatal(1, "%s: %0d of %0d events checked, %0d flag reports", Name, checked, num_events,
-                 flags_seen);
+          `UNIT_FAIL($sformatf(
+                     "%s: %0d of %0d events checked, %0d flag reports",
+                     Name,
+                     checked,
+                     num_events,
+                     flags_seen
+                     ));
         end
         if (!done) begin
           $display("%s: %0d events, longest latency %0d cycles", Name, num_events, max_latency);

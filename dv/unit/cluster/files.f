@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/cct_pkg.sv
 rtl/cct_ram_1r1w.sv
 rtl/cct_div.sv

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_cluster;
 
   localparam int unsigned ResetCycles = 10;
@@ -63,11 +65,16 @@ module tb_cluster;
     wait (large_done === 1'b1 && small_done === 1'b1);
     if (u_large.num_events == 0 || u_large.checked != u_large.num_events ||
         u_small.num_events == 0 || u_small.checked != u_small.num_events) begin
-      $fatal(1, "events checked: large %0d of %0d, small %0d of %0d", u_large.checked,
-             u_large.num_events, u_small.checked, u_small.num_events);
+      `UNIT_FAIL($sformatf(
+                 "events checked: large %0d of %0d, small %0d of %0d",
+                 u_large.checked,
+                 u_large.num_events,
+                 u_small.checked,
+                 u_small.num_events
+                 ));
     end
     if (u_large.float_checked == 0 || u_small.float_checked == 0) begin
-      $fatal(1, "no centroid compared with exact shares");
+      `UNIT_FAIL("no centroid compared with exact shares");
     end
     $display("TEST PASSED");
     $finish;
@@ -75,7 +82,7 @@ module tb_cluster;
 
   initial begin
     wait (cycle == Watchdog);
-    $fatal(1, "watchdog at cycle %0d", cycle);
+    `UNIT_FAIL($sformatf("watchdog at cycle %0d", cycle));
   end
 
 endmodule

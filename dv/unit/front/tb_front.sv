@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Front-end unit testbench: the large and the small build side by side.
 module tb_front;
   import cct_pkg::*;
@@ -57,7 +59,7 @@ module tb_front;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > MaxCycles)
-      $fatal(1, "watchdog: benches still running after %0d cycles", MaxCycles);
+      `UNIT_FAIL($sformatf("watchdog: benches still running after %0d cycles", MaxCycles));
   end
 
   initial begin

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Front-end bench for one build: registers, calibration and pile-up against a behavioural model.
 module tb_front_bench
   import cct_pkg::*;
@@ -434,8 +436,7 @@ module tb_front_bench
 
     // TIMING AND FAILURE
     function void fail(string msg);
-      $display("[%s] cycle %0d: FAIL %s", Name, cyc, msg);
-      $fatal(1, "front-end test failed");
+      `UNIT_FAIL($sformatf("[%s] cycle %0d: %s", Name, cyc, msg));
     endfunction
 
     task at_cycle(int n);

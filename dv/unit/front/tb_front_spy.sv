@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Spy bench for one build: arming, captures and readout of the register unit against the Spy section.
 module tb_front_spy
   import cct_pkg::*;
@@ -157,8 +159,7 @@ module tb_front_spy
   always @(posedge clk) cyc <= cyc + 1;
 
   task automatic fail(string msg);
-    $display("[%s spy] cycle %0d: FAIL %s", Name, cyc, msg);
-    $fatal(1, "spy test failed");
+    `UNIT_FAIL($sformatf("[%s spy] cycle %0d: %s", Name, cyc, msg));
   endtask
 
   task automatic at_cycle(int n);

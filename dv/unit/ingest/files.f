@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/cct_pkg.sv
 rtl/cct_ingest_lane.sv
 rtl/cct_ingest.sv

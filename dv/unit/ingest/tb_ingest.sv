@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_ingest;
   import cct_pkg::*;
 
@@ -56,17 +58,18 @@ module tb_ingest;
       end
     end
     if (!(large_done && small_done && lane_done)) begin
-      $fatal(1, "watchdog: benches still running after %0d cycles", WatchdogCycles);
+      `UNIT_FAIL($sformatf("watchdog: benches still running after %0d cycles", WatchdogCycles));
     end
     if (large_cycles == 0 || small_cycles == 0 || lane_cycles == 0) begin
-      $fatal(1, "no vectors were checked");
+      `UNIT_FAIL("no vectors were checked");
     end
     if (large_errors != 0 || small_errors != 0) begin
-      $fatal(1, "%0d mismatches in the large build, %0d in the small build", large_errors,
-             small_errors);
+      `UNIT_FAIL(
+          $sformatf(
+          "%0d mismatches in the large build, %0d in the small build", large_errors, small_errors));
     end
     if (lane_errors != 0) begin
-      $fatal(1, "%0d mismatches in the lane check after reset", lane_errors);
+      `UNIT_FAIL($sformatf("%0d mismatches in the lane check after reset", lane_errors));
     end
     $display("checked %0d large and %0d small cycles", large_cycles, small_cycles);
     $display("TEST PASSED");

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module jet_bench
   import cct_pkg::*;
 #(
@@ -229,13 +231,14 @@ module jet_bench
     forever begin
       @(negedge clk);
       if (!dut_rst_n && jets_valid !== 1'b0) begin
-        $fatal(1, "%s: jets valid during reset at cycle %0d", Name, cycle);
+        `UNIT_FAIL($sformatf("%s: jets valid during reset at cycle %0d", Name, cycle));
       end
       if (dut_rst_n && jets_valid) begin
         expect_t     item;
         int unsigned errors;
         int unsigned last_row;
-        if (checked >= num_events) $fatal(1, "%s: unexpected jets at cycle %0d", Name, cycle);
+        if (checked >= num_events)
+          `UNIT_FAIL($sformatf("%s: unexpected jets at cycle %0d", Name, cycle));
         item     = expected[checked];
         errors   = 0;
         last_row = item.first_row + ReplayRows - 1;
@@ -270,8 +273,9 @@ module jet_bench
           errors++;
         end
         if (errors != 0) begin
-          $fatal(1, "%s: event %0d (%s) failed with %0d mismatches", Name, checked, item.name,
-                 errors);
+          `UNIT_FAIL(
+              $sformatf(
+              "%s: event %0d (%s) failed with %0d mismatches", Name, checked, item.name, errors));
         end
         $display("%s: event %0d (%s) passed, %0d jets of %0d candidates", Name, checked, item.name,
                  item.count, item.candidates);
@@ -281,10 +285,10 @@ module jet_bench
       end
       if (loaded && cycle >= end_cycle) begin
         if (checked != num_events) begin
-          $fatal(1, "%s: %0d of %0d events checked", Name, checked, num_events);
+          `UNIT_FAIL($sformatf("%s: %0d of %0d events checked", Name, checked, num_events));
         end
         if (full_lists == 0) begin
-          $fatal(1, "%s: no event with more than %0d candidates", Name, NumJets);
+          `UNIT_FAIL($sformatf("%s: no event with more than %0d candidates", Name, NumJets));
         end
         if (!done) begin
           $display("%s: %0d events, %0d jets, jets valid %0d cycles after the last replay row",

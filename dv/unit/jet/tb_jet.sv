@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_jet;
 
   localparam int unsigned ResetCycles = 10;
@@ -62,8 +64,13 @@ module tb_jet;
     wait (large_done === 1'b1 && small_done === 1'b1);
     if (u_large.num_events == 0 || u_large.checked != u_large.num_events ||
         u_small.num_events == 0 || u_small.checked != u_small.num_events) begin
-      $fatal(1, "events checked: large %0d of %0d, small %0d of %0d", u_large.checked,
-             u_large.num_events, u_small.checked, u_small.num_events);
+      `UNIT_FAIL($sformatf(
+                 "events checked: large %0d of %0d, small %0d of %0d",
+                 u_large.checked,
+                 u_large.num_events,
+                 u_small.checked,
+                 u_small.num_events
+                 ));
     end
     $display("TEST PASSED");
     $finish;
@@ -71,7 +78,7 @@ module tb_jet;
 
   initial begin
     wait (cycle == Watchdog);
-    $fatal(1, "watchdog at cycle %0d", cycle);
+    `UNIT_FAIL($sformatf("watchdog at cycle %0d", cycle));
   end
 
 endmodule

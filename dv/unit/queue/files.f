@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/cct_pkg.sv
 rtl/cct_queue_fifo.sv
 rtl/cct_queue_stage.sv

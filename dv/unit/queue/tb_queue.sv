@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Unit testbench of the queue, large and small builds side by side.
 module tb_queue;
   import cct_pkg::*;
@@ -58,7 +60,7 @@ module tb_queue;
       $finish;
     end
     if (rst_n && cycle > Watchdog) begin
-      $fatal(1, "watchdog: no result after %0d cycles", Watchdog);
+      `UNIT_FAIL($sformatf("watchdog: no result after %0d cycles", Watchdog));
     end
   end
 

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Drives one build of the queue with the model's events and checks its readout and flags.
 module tb_queue_run
   import cct_pkg::*;
@@ -261,9 +263,12 @@ module tb_queue_run
   int close_event;
 
   task automatic fail(string what);
-    $display("%s: FAIL case %s (event %0d): %s", Build,
-             name[read_event<count?read_event : count-1], read_event, what);
-    $fatal(1, "%s: %s", Build, what);
+    `UNIT_FAIL($sformatf(
+               "%s: case %s (event %0d): %s",
+               Build,
+               name[read_event<count?read_event : count-1],
+               read_event,
+               what));
   endtask
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_sort_out;
   import cct_pkg::*;
 
@@ -532,8 +534,7 @@ module tb_sort_out;
   int stall_ends;  // cycles with TREADY high after a stall inside a frame
 
   task automatic fail(string message);
-    $display("FAIL at cycle %0d: %s", cycle_count, message);
-    $fatal(1, "TEST FAILED");
+    `UNIT_FAIL($sformatf("cycle %0d: %s", cycle_count, message));
   endtask
 
   task automatic check_cycle(int cycle);
@@ -756,8 +757,7 @@ module tb_sort_out;
   // WATCHDOG
   initial begin
     #(10 * 200000);
-    $display("watchdog expired at cycle %0d", cycle_count);
-    $fatal(1, "TEST FAILED");
+    `UNIT_FAIL($sformatf("watchdog expired at cycle %0d", cycle_count));
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/cct_pkg.sv
 rtl/cct_sums_trig.sv
 rtl/cct_sums_cordic.sv

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Unit testbench of the energy sums, large and small builds side by side.
 module tb_sums;
   import cct_pkg::*;
@@ -46,7 +48,7 @@ module tb_sums;
       $finish;
     end
     if (cycle > Watchdog) begin
-      $fatal(1, "watchdog: no result after %0d cycles", Watchdog);
+      `UNIT_FAIL($sformatf("watchdog: no result after %0d cycles", Watchdog));
     end
   end
 

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 // Drives one build of the energy sums with the generated events and checks every result.
 module tb_sums_run
   import cct_pkg::*;
@@ -263,12 +265,10 @@ module tb_sums_run
 
   // CHECKS
   int next_out;
-  int errors;
   int checked;
 
   initial begin
     next_out = 0;
-    errors   = 0;
     checked  = 0;
     done     = 1'b0;
   end
@@ -282,38 +282,41 @@ module tb_sums_run
     end
     if (rst_n && sums_valid) begin
       if (next_out >= count) begin
-        $error("%s: cycle %0d: sums of event %0d with none expected", Build, c, sums_tag.seq);
-        errors++;
+        `UNIT_FAIL($sformatf(
+                   "%s: cycle %0d: sums of event %0d with none expected", Build, c, sums_tag.seq));
       end else begin
         deadline = jets_at[next_out] + int'(JetsToSums);
         if (start[next_out] + int'(ReplayToSums) > deadline) begin
           deadline = start[next_out] + int'(ReplayToSums);
         end
         if (sums_tag != tag[next_out] || sums_out != sums[next_out]) begin
-          $error(
-              "%s: event %0d (%s): sums ht %0d met %0d angle %0d seq %0d, expected ht %0d met %0d angle %0d seq %0d",
-              Build, next_out, group[next_out], sums_out.ht, sums_out.met, sums_out.met_angle,
-              sums_tag.seq, sums[next_out].ht, sums[next_out].met, sums[next_out].met_angle,
-              tag[next_out].seq);
-          errors++;
+          `UNIT_FAIL($sformatf(
+                     "%s: event %0d (%s): sums ht %0d met %0d angle %0d seq %0d, expected ht %0d met %0d angle %0d seq %0d",
+                     Build,
+                     next_out,
+                     group[next_out],
+                     sums_out.ht,
+                     sums_out.met,
+                     sums_out.met_angle,
+                     sums_tag.seq,
+                     sums[next_out].ht,
+                     sums[next_out].met,
+                     sums[next_out].met_angle,
+                     tag[next_out].seq
+                     ));
         end
         if (c > deadline) begin
-          $error("%s: event %0d: sums at cycle %0d, due by %0d", Build, next_out, c, deadline);
-          errors++;
+          `UNIT_FAIL($sformatf(
+                     "%s: event %0d: sums at cycle %0d, due by %0d", Build, next_out, c, deadline));
         end
         checked++;
         next_out++;
       end
     end
     if (next_out < count && expected[next_out] && c > jets_at[next_out] + int'(Drain)) begin
-      $error("%s: event %0d: no sums", Build, next_out);
-      errors++;
-      next_out++;
+      `UNIT_FAIL($sformatf("%s: event %0d: no sums", Build, next_out));
     end
     if (!done && next_out >= count && c > start[count-1] + int'(Drain)) begin
-      if (errors != 0) begin
-        $fatal(1, "%s: %0d errors in %0d events", Build, errors, checked);
-      end
       $display("%s: %0d events checked", Build, checked);
       done <= 1'b1;
     end

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_sweep;
   import cct_pkg::*;
 
@@ -28,7 +30,7 @@ module tb_sweep;
     cycle <= cycle + 1;
     if (cycle > CycleLimit) begin
       $display("done %b at cycle %0d", done, cycle);
-      $fatal(1, "watchdog expired");
+      `UNIT_FAIL("watchdog expired");
     end
   end
 

@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_sweep_chain
   import cct_pkg::*;
 #(
@@ -138,7 +140,7 @@ module tb_sweep_chain
       if (got[e] !== want[e]) begin
         $display("%0d x %0d %s event %0d phi %0d eta %0d: got %s, expected %s (mask/valid/id)",
                  NumPhi, NumEta, what, ev, phi, e, label_text(got[e]), label_text(want[e]));
-        $fatal(1, "%s mismatch", what);
+        `UNIT_FAIL($sformatf("%s mismatch", what));
       end
     end
   endtask
@@ -285,38 +287,43 @@ module tb_sweep_chain
 '{seed_overflow: 1'b1, default: '0}
           ) begin
         $display("%0d x %0d flag report %p after event %0d", NumPhi, NumEta, flag, ev);
-        $fatal(1, "bad seed flag report");
+        `UNIT_FAIL("bad seed flag report");
       end
       flag_count[ev]++;
     end
     if (rst_n && seed_valid) begin
-      if (seed_event >= num_events) $fatal(1, "label row beyond the last event");
+      if (seed_event >= num_events) `UNIT_FAIL("label row beyond the last event");
       if (seed_row.phi !== phi_t'(seed_phi) || seed_row.first !== (seed_phi == 0) ||
           seed_row.last !== (seed_phi == NumPhi - 1)) begin
         $display("%0d x %0d seed event %0d: row %0d came as phi %0d first %0d last %0d", NumPhi,
                  NumEta, seed_event, seed_phi, seed_row.phi, seed_row.first, seed_row.last);
-        $fatal(1, "label row order");
+        `UNIT_FAIL("label row order");
       end
       if (cycle - start_cycle[seed_event] - seed_phi > seed_worst) begin
         seed_worst = cycle - start_cycle[seed_event] - seed_phi;
       end
       if (cycle - start_cycle[seed_event] - seed_phi > SeedBudget) begin
-        $fatal(1, "label row %0d of event %0d late by %0d cycles", seed_phi, seed_event,
-               cycle - start_cycle[seed_event] - seed_phi - SeedBudget);
+        `UNIT_FAIL($sformatf(
+                   "label row %0d of event %0d late by %0d cycles",
+                   seed_phi,
+                   seed_event,
+                   cycle - start_cycle[seed_event] - seed_phi - SeedBudget
+                   ));
       end
       if (seed_phi == 0 && seed_tag !== tag[seed_event]) begin
-        $fatal(1, "seed tag of event %0d", seed_event);
+        `UNIT_FAIL($sformatf("seed tag of event %0d", seed_event));
       end
       compare_labels("seed", seed_event, seed_phi, seed_row.tower, seeds[seed_event][seed_phi]);
       if (!delay_valid || delay_row.phi !== seed_row.phi || delay_row.first !== seed_row.first ||
           delay_row.last !== seed_row.last ||
           delay_row.tower !== image[seed_event][seed_phi]) begin
-        $fatal(1, "delay row %0d of event %0d", seed_phi, seed_event);
+        `UNIT_FAIL($sformatf("delay row %0d of event %0d", seed_phi, seed_event));
       end
       for (int e = 0; e < NumEta; e++) begin
         if (delay_row.own[e].valid !== seeds[seed_event][seed_phi][e].valid ||
             delay_row.own[e].id !== seeds[seed_event][seed_phi][e].id) begin
-          $fatal(1, "own label at phi %0d eta %0d of event %0d", seed_phi, e, seed_event);
+          `UNIT_FAIL($sformatf("own label at phi %0d eta %0d of event %0d", seed_phi, e, seed_event
+                     ));
         end
       end
       if (seed_phi == NumPhi - 1) begin
@@ -326,7 +333,7 @@ module tb_sweep_chain
         seed_phi++;
       end
     end else if (rst_n && delay_valid) begin
-      $fatal(1, "delay row without a label row");
+      `UNIT_FAIL("delay row without a label row");
     end
   end
 
@@ -362,23 +369,26 @@ module tb_sweep_chain
         ev = out_event;
         phi = Ascending ? (FirstRow + out_count) % NumPhi :
             (FirstRow + NumPhi - out_count) % NumPhi;
-        if (ev >= num_events) $fatal(1, "pass %0d row beyond the last event", pass);
+        if (ev >= num_events) `UNIT_FAIL($sformatf("pass %0d row beyond the last event", pass));
         if (pass_row[pass].phi !== phi_t'(phi) || pass_row[pass].first !== (out_count == 0) ||
             pass_row[pass].last !== (out_count == NumPhi - 1)) begin
           $display("%0d x %0d pass %0d event %0d: row %0d came as phi %0d first %0d last %0d",
                    NumPhi, NumEta, pass, ev, phi, pass_row[pass].phi, pass_row[pass].first,
                    pass_row[pass].last);
-          $fatal(1, "pass row order");
+          `UNIT_FAIL("pass row order");
         end
         if (out_count == 0) begin
           if (cycle - in_first[ev] > pass_worst[pass-1]) begin
             pass_worst[pass-1] = cycle - in_first[ev];
           end
           if (cycle - in_first[ev] > Budget) begin
-            $fatal(1, "pass %0d first row of event %0d after %0d cycles", pass, ev,
-                   cycle - in_first[ev]);
+            `UNIT_FAIL(
+                $sformatf(
+                "pass %0d first row of event %0d after %0d cycles", pass, ev, cycle - in_first[ev]
+                ));
           end
-          if (pass_tag[pass] !== tag[ev]) $fatal(1, "pass %0d tag of event %0d", pass, ev);
+          if (pass_tag[pass] !== tag[ev])
+            `UNIT_FAIL($sformatf("pass %0d tag of event %0d", pass, ev));
           if (Buffered) begin
             compare_labels($sformatf("pass %0d seam", pass), ev, SeamRow, pass_seam[pass].tower,
                            expected[ev][pass-1][SeamRow]);
@@ -411,13 +421,14 @@ module tb_sweep_chain
     repeat (4) @(posedge clk);
     for (int ev = 0; ev < num_events; ev++) begin
       if (flag_count[ev] != int'(overflow[ev])) begin
-        $fatal(1, "event %0d: %0d overflow reports, expected %0d", ev, flag_count[ev],
-               overflow[ev]);
+        `UNIT_FAIL($sformatf(
+                   "event %0d: %0d overflow reports, expected %0d", ev, flag_count[ev], overflow[ev]
+                   ));
       end
     end
     for (int p = 0; p < NumPasses; p++) begin
       if (pass_done[p] != num_events)
-        $fatal(1, "pass %0d finished %0d events", p + 1, pass_done[p]);
+        `UNIT_FAIL($sformatf("pass %0d finished %0d events", p + 1, pass_done[p]));
     end
     $display("%0d x %0d chain: %0d events, label row r at replay start + %0d + r", NumPhi, NumEta,
              num_events, seed_worst);

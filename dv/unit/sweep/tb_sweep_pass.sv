@@ -1,3 +1,5 @@
+`include "unit_check.svh"
+
 module tb_sweep_pass
   import cct_pkg::*;
 #(
@@ -102,7 +104,7 @@ module tb_sweep_pass
         $display("%0d x %0d %s %s event %0d phi %0d eta %0d: got %s, expected %s (mask/valid/id)",
                  NumPhi, NumEta, Variant, what, ev, phi, e, label_text(got[e]), label_text(want[e]
                  ));
-        $fatal(1, "%s mismatch", what);
+        `UNIT_FAIL($sformatf("%s mismatch", what));
       end
     end
   endtask
@@ -187,20 +189,21 @@ module tb_sweep_pass
       int ev;
       ev  = out_event;
       phi = Ascending ? (FirstRow + out_count) % NumPhi : (FirstRow + NumPhi - out_count) % NumPhi;
-      if (ev >= num_events) $fatal(1, "%s row beyond the last event", Variant);
+      if (ev >= num_events) `UNIT_FAIL($sformatf("%s row beyond the last event", Variant));
       if (out_row.phi !== phi_t'(phi) || out_row.first !== (out_count == 0) ||
           out_row.last !== (out_count == NumPhi - 1)) begin
         $display("%0d x %0d %s event %0d: row %0d came as phi %0d first %0d last %0d", NumPhi,
                  NumEta, Variant, ev, phi, out_row.phi, out_row.first, out_row.last);
-        $fatal(1, "pass row order");
+        `UNIT_FAIL("pass row order");
       end
       if (out_count == 0) begin
         if (cycle - start_cycle[ev] > worst) worst = cycle - start_cycle[ev];
         if (cycle - start_cycle[ev] > SweepBudget) begin
-          $fatal(1, "%s first row of event %0d after %0d cycles", Variant, ev,
-                 cycle - start_cycle[ev]);
+          `UNIT_FAIL(
+              $sformatf(
+              "%s first row of event %0d after %0d cycles", Variant, ev, cycle - start_cycle[ev]));
         end
-        if (out_tag !== tag[ev]) $fatal(1, "%s tag of event %0d", Variant, ev);
+        if (out_tag !== tag[ev]) `UNIT_FAIL($sformatf("%s tag of event %0d", Variant, ev));
         if (Buffered) begin
           compare_labels("seam", ev, SeamRow, out_seam.tower, out_rows[ev][SeamRow]);
         end
