@@ -4,6 +4,10 @@ import random
 import sys
 from fractions import Fraction
 
+if not __debug__:
+    sys.exit("gen.py: assertions are disabled (python3 -O or PYTHONOPTIMIZE), and the "
+             "generator's checks rely on them")
+
 NUM_PHI = 72
 MAX_SEEDS = 64
 ET_MAX = 8191

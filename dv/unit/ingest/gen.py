@@ -4,6 +4,10 @@ import random
 import sys
 import zlib
 
+if not __debug__:
+    sys.exit("gen.py: assertions are disabled (python3 -O or PYTHONOPTIMIZE), and the "
+             "generator's checks rely on them")
+
 PERIOD = 90
 WINDOW_LAST = 16
 ROWS = 72

@@ -4,6 +4,10 @@ import random
 import sys
 from collections import deque
 
+if not __debug__:
+    sys.exit("gen.py: assertions are disabled (python3 -O or PYTHONOPTIMIZE), and the "
+             "generator's checks rely on them")
+
 NUM_PHI = 72
 BREAKS = (0, 30, 66, 30)  # break rows of passes 1 to 4
 DEADLINE = 180

@@ -5,6 +5,10 @@ import sys
 
 import numpy as np
 
+if not __debug__:
+    sys.exit("gen.py: assertions are disabled (python3 -O or PYTHONOPTIMIZE), and the "
+             "generator's checks rely on them")
+
 NUM_PHI = 72
 HALO = 8
 REPLAY_ROWS = NUM_PHI + 2 * HALO
