@@ -7,7 +7,9 @@ import re
 import sys
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:\n\s*)?cover\s+property\b", re.M)
+COVER = re.compile(r"\bcover\s*(?:property\b|sequence\b|final\b|#\s*0\b|\()")
+LABEL = re.compile(r"(\w+)\s*:\s*$")
+CODE_NOISE = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:[^"\\\n]|\\.)*"', re.S)
 
 
 def fail(message):
@@ -84,6 +86,17 @@ def excluded_lines(rule, source):
     return lines
 
 
+def cover_statements(text):
+    """Line and label (None if it has none) of every cover statement outside comments and strings."""
+    code = CODE_NOISE.sub(lambda match: re.sub(r"[^\n]", " ", match.group(0)), text)
+    found = []
+    for match in COVER.finditer(code):
+        line = code.count("\n", 0, match.start()) + 1
+        label = LABEL.search(code, 0, match.start())
+        found.append((line, label.group(1) if label else None))
+    return found
+
+
 def ranges(numbers):
     numbers = sorted(numbers)
     spans = []
@@ -116,7 +129,8 @@ def main():
             sources[path] = source.read()
 
     # Instances of one module share their source points, so a point counts as hit when any
-    # instance in any test hit it.
+    # instance in any test hit it. Cover points count by file and line, because every unlabelled
+    # cover of a file has the same name in the data.
     merged = {}
     outside = 0
     for fields, count in points:
@@ -140,7 +154,8 @@ def main():
     uncovered = []
     for (path, line, column, kind, name), count in sorted(merged.items()):
         if kind == "user":
-            covers[(path, name)] = covers.get((path, name), 0) + count
+            hits, names = covers.get((path, line), (0, set()))
+            covers[(path, line)] = (hits + count, names | {name})
             continue
         rule = next((r for r in rules if (path, line) in r["lines"]), None)
         if rule:
@@ -203,19 +218,37 @@ def main():
     print(f"  {outside:5d}  points outside {args.rtl}/ (testbench code), not counted")
 
     # COVER POINTS
-    print("\ncover points (hits, file, name):")
-    declared = {(path, name) for path, text in sources.items()
-                for name in COVER_LABEL.findall(text)}
-    for key in sorted(declared | set(covers)):
-        hits = covers.get(key)
+    # Every cover statement in the RTL must carry a label, appear in the data and be hit, and every
+    # cover point in the data must stand on a cover statement.
+    print("\ncover points (hits, file, line, name):")
+    declared = {}
+    for path, text in sources.items():
+        for line, label in cover_statements(text):
+            if (path, line) in declared:
+                problems.append(f"two cover statements on {path}:{line}")
+            declared[(path, line)] = label
+            if label is None:
+                problems.append(f"cover statement at {path}:{line} has no label")
+    for key in sorted(set(declared) | set(covers)):
+        path, line = key
+        hits, names = covers.get(key, (None, set()))
+        label = declared.get(key)
         shown = "absent" if hits is None else str(hits)
-        print(f"  {shown:>8}  {os.path.basename(key[0])}  {key[1]}")
-        if hits is None:
-            problems.append(f"cover point {key[1]} in {key[0]} is not in the data")
+        print(f"  {shown:>8}  {os.path.basename(path)}:{line}  {label or ', '.join(sorted(names))}")
+        if key not in declared:
+            problems.append(f"cover point {', '.join(sorted(names))} at {path}:{line} in the data "
+                            "has no cover statement in the source")
+        elif hits is None:
+            problems.append(f"cover point {label or 'without a label'} at {path}:{line} is not in "
+                            "the data")
+        elif label is not None and names != {label}:
+            problems.append(f"cover point at {path}:{line} is {', '.join(sorted(names))} in the "
+                            f"data but {label} in the source")
         elif hits == 0:
-            problems.append(f"cover point {key[1]} in {key[0]} was never hit")
+            problems.append(f"cover point {label or 'without a label'} at {path}:{line} was never "
+                            "hit")
     if not declared:
-        problems.append(f"no cover property found in {args.rtl}/")
+        problems.append(f"no cover statement found in {args.rtl}/")
 
     if args.uncovered:
         with open(args.uncovered, "w", encoding="utf-8") as listing:
