@@ -294,6 +294,11 @@ through all stages of the model and the timing layer. It also checks that a corr
 unconverged flag, a reordered jet list, a corrupted window sum and a shifted ``met`` make the checks
 fail.
 
+The self-tests, the model's own checks and those of the unit generators are Python ``assert``
+statements, which ``python3 -O`` and ``PYTHONOPTIMIZE`` remove. The ``dv.model`` package and every
+``gen.py`` with such statements therefore exit with an error when assertions are disabled, so
+``make test-model``, the case expansion and the unit tests fail instead of passing unchecked.
+
 Unit testbenches
 ----------------
 
@@ -342,6 +347,13 @@ stop the build, because ``make lint`` is the warning check. The C++ is compiled 
 ``TEST_OPT`` (``-O1``) for the units in ``UNIT_OPTIMIZED`` (jet, queue). A unit passes when its run
 exits 0, prints ``TEST PASSED`` and leaves its coverage file, and ``make test`` fails on a folder
 that ``UNITS`` does not list.
+
+Every failed check of a unit bench, its cycle watchdog included, goes through the ``UNIT_FAIL``
+macro of ``dv/unit/unit_check.svh``. It prints ``UNIT CHECK FAILED:`` and the message at the start
+of a line and ends the run with ``$fatal``, so a bench stops at its first failed check. Errors in
+reading the stimulus, vectors or plusargs stay plain ``$fatal`` calls, because no check has run.
+Lines that describe a mismatch before the check fails are plain ``$display`` output and carry no
+weight. The mutant runner counts a kill on the tag alone (Mutants).
 
 The unit and top-level builds start side by side and compile the same Verilator runtime files.
 Where ccache is installed, ``runtime-test`` first builds a one-line model with their flags, so that
@@ -1010,12 +1022,17 @@ its sources, and the top-level files count only with a stamp written after all C
 
 * A line point is a block of statements, and each arm of an ``if`` or ``case`` is a point.
 * A branch point is one side of a ``?:``. Toggle coverage is off.
-* A cover point is a ``cover property``, hit when it holds at an edge outside reset.
+* A cover point is a cover statement (``cover property``, ``cover sequence`` or an immediate
+  ``cover``), hit when it holds at an edge outside reset.
 
-A point counts as hit when any instance hit it in any test, and only files in ``rtl/`` count. The
-target fails below 90 % of lines or of branches in total (``COV_MIN``), on a cover point not hit or
-missing, on an instantiated file with ``always`` blocks and no points, and on a missing or
-unreadable build, run or file. The release of a frame without its sums is not counted, because the
+A point counts as hit when any instance hit it in any test, and only files in ``rtl/`` count. Cover
+points count by file and line, because Verilator names every unlabelled cover of a file ``cover``
+and their counts would otherwise be pooled. The report finds every cover statement in the RTL
+outside comments and strings. The target fails below 90 % of lines or of branches in total
+(``COV_MIN``), on a cover statement without a label, on a cover point not hit or missing from the
+data, on a cover point of the data without a statement in the source or with another name, on an
+instantiated file with ``always`` blocks and no points, and on a missing or unreadable build, run
+or file. The release of a frame without its sums is not counted, because the
 sort and output stop case leaves no data.
 
 Exclusions in ``dv/coverage/exclusions.txt`` give kind, files, pattern and reason, and one that
@@ -1141,12 +1158,17 @@ instantiates it.
   with ``TEST PASSED``. A pass newer than the RTL, the bench and the Makefile is reused, so in CI
   the runs of ``make test`` serve. The rows of a unit whose test fails are not run.
 * For each unit an unchanged copy is built as the faulted copies are (``unit-bin-<unit>``, ``-O0``,
-  one job) and run, and kills in that unit count only if it passes and prints no line that would
-  count as a kill.
+  one job) and run, and kills in that unit count only if it passes and prints no kill mark.
 * Each row is applied to a copy of the tree, never to the product, and the named bench runs until
-  its first failed check.
-* A failed check, an assertion or the bench's cycle watchdog is a kill. A build error, unreadable
-  stimulus or wall-clock time-out (``MUTANT_TIMEOUT``, 900 s) is an error, and a run stopped by
+  it ends, which its first failed check does at once.
+* A run is a kill only if it ends with a nonzero status and its log holds a kill mark. There are
+  two: a line that starts with ``UNIT CHECK FAILED:``, which the benches print for a failed check
+  or their cycle watchdog (Unit testbenches), and Verilator's
+  ``%Error: rtl/<file>:<line>: Verilog $stop`` after a failed assertion or ``$fatal`` in the RTL.
+  No other line counts, whatever words it holds, and the runner stops before any row if a file of
+  ``rtl/`` or ``dv/unit`` other than ``unit_check.svh`` holds the tag.
+* A build error, a plain ``$fatal`` of a bench (stimulus it could not read), any other nonzero end
+  without a mark and a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s) are errors. A run stopped by
   Verilator's ``DIDNOTCONVERGE`` before any check is a survivor.
 * The target fails on a survivor without a waiver, an error, more than two waived rows, or fewer
   results than rows selected (``IDS`` selects rows).

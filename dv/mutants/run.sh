@@ -19,13 +19,23 @@ for tool in verilator python3 timeout make tar eqy yosys; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found" >&2; exit 1; }
 done
 
-# A line that reports a failed check, from an assertion, the watchdog or the bench. Lines about
-# unreadable stimulus and a simulation that does not settle are no kill, because no check ran.
-# Only Verilator's own settle message counts as the latter, so that an assertion about the
-# queue's unconverged flag is still a failed check.
-fail_lines='%Error|%Fatal|FAIL|[Mm]ismatch|expected|[Ww]atchdog'
-setup_lines='cannot open|outdir|stimulus|vector file|unreadable|unknown .*record|bad .* (line|header|count)|bad (delay|readout) row|short .* rows|missing seam|too many (events|cases)|end(s)? early'
-settle_lines='DIDNOTCONVERGE|did not converge'
+# KILL MARKS
+# A run is a kill only if it ends with a nonzero status and its log holds one of two marks: the
+# tag that UNIT_FAIL (dv/unit/unit_check.svh) prints for a failed check of the bench or its cycle
+# watchdog, or Verilator's stop on a failed assertion or $fatal of an RTL file. No other line of a
+# log counts, whatever words it holds. A plain $fatal of a bench reports stimulus it could not
+# read, and Verilator's settle message a model stopped before any check, so neither is a kill.
+fail_tag='^UNIT CHECK FAILED: '
+rtl_stop='^%Error: rtl/[^:]+:[0-9]+: Verilog \$stop'
+kill_marks="$fail_tag|$rtl_stop"
+settle_lines='DIDNOTCONVERGE: .* region did not converge'
+
+# Only the macro may print the tag, so that no ordinary line of a bench or the RTL can carry it.
+tagged=$(grep -rlF "${fail_tag#^}" rtl dv/unit | sort | tr '\n' ' ')
+if [ "$tagged" != "dv/unit/unit_check.svh " ]; then
+  echo "mutants: the failure tag must appear in dv/unit/unit_check.svh alone, found in: $tagged" >&2
+  exit 1
+fi
 
 # Standalone runs share the tree's compiler cache.
 if command -v ccache >/dev/null; then
@@ -120,9 +130,9 @@ warm_one() {
     built=$SECONDS
     timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +outdir="$(pwd)/$build/unit/$unit/out" >"$log" 2>&1 || status=$?
-    first=$(grep -E -m1 "$fail_lines" "$log" || true)
+    first=$(grep -E -m1 "$kill_marks" "$log" || true)
     if [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && [ -n "$first" ]; then
-      echo "passed, but printed a line that counts as a kill: $first" >"$work/warm-$unit.result"
+      echo "passed, but printed a kill mark: $first" >"$work/warm-$unit.result"
     elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
       echo passed >"$work/warm-$unit.result"
     else
@@ -236,40 +246,35 @@ run_one() {
   built=$SECONDS
 
   # RUN
-  # The simulation is stopped at the first failed check. A wall-clock time-out is not a kill,
-  # while the testbench's own cycle watchdog is. The log is created before the run, so that tail
-  # never opens it too early, and read again in full once the run has ended.
-  : >"$log"
+  # A failed check ends the run at once, through $fatal or Verilator's stop on an assertion. A
+  # wall-clock time-out is not a kill, while the testbench's own cycle watchdog is.
+  local status=0 mark
   timeout "$limit" "$copy/build/unit/$unit/obj/Vtb_$unit" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" +outdir="$stimulus" >"$log" 2>&1 &
-  local pid=$!
-  local first
-  first=$(grep -E -m1 "$fail_lines" < <(tail -n +1 -f --pid="$pid" "$log") || true)
-  [ -n "$first" ] && kill "$pid" 2>/dev/null || true
-  local status=0
-  wait "$pid" || status=$?
-  [ -n "$first" ] || first=$(grep -E -m1 "$fail_lines" "$log" || true)
+    +verilator+seed+"$seed" +outdir="$stimulus" >"$log" 2>&1 || status=$?
+  mark=$(grep -E -m1 "$kill_marks" "$log" || true)
+  if [[ "$mark" =~ $rtl_stop ]]; then
+    mark=$(grep -E -m1 "%(Error|Fatal): .*Assertion failed" "$log" || echo "$mark")
+  fi
 
-  if [ -n "$first" ]; then
-    if grep -Eq "$settle_lines" <<<"$first"; then
-      verdict=survived detail="the simulation stopped before any check: $first"
-    elif grep -Eq "$setup_lines" <<<"$first"; then
-      verdict=error detail="stimulus not read: $first"
-    else
-      verdict=killed detail=$first
-    fi
-  elif [ "$status" -eq 124 ]; then
+  if [ "$status" -eq 124 ]; then
     verdict=error detail="wall-clock time-out after $limit s"
+  elif [ -n "$mark" ] && [ "$status" -ne 0 ]; then
+    verdict=killed detail=$mark
+  elif [ -n "$mark" ]; then
+    verdict=error detail="exited 0 after a kill mark: $mark"
+  elif grep -Eq "$settle_lines" "$log"; then
+    verdict=survived detail="the simulation stopped before any check: $(grep -E -m1 "$settle_lines" "$log")"
   elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     verdict=survived detail=""
   else
-    verdict=error detail="simulation ended with status $status and no failed check"
+    verdict=error
+    detail="ended with status $status and no failed check: $(grep -E -m1 "%(Error|Fatal)" "$log" || true)"
   fi
   report
   rm -rf "$copy"
 }
 export -f run_one make_copy prove_one warm_one
-export build work results times limit eqy_limit eqy_memory seed fail_lines setup_lines settle_lines apply_fault
+export build work results times limit eqy_limit eqy_memory seed kill_marks rtl_stop settle_lines apply_fault
 export passed_dir
 
 # The table's comment lines and header are skipped; the line comes from the relocation step.
