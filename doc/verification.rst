@@ -1032,8 +1032,8 @@ outside comments and strings. The target fails below 90 % of lines or of branche
 (``COV_MIN``), on a cover statement without a label, on a cover point not hit or missing from the
 data, on a cover point of the data without a statement in the source or with another name, on an
 instantiated file with ``always`` blocks and no points, and on a missing or unreadable build, run
-or file. The release of a frame without its sums is not counted, because the
-sort and output stop case leaves no data.
+or file. The release of a frame without its sums is not counted, because the sort and output stop
+case leaves no data.
 
 Exclusions in ``dv/coverage/exclusions.txt`` give kind, files, pattern and reason, and one that
 removes no point fails the target. They remove the ```ifndef SYNTHESIS`` blocks of ``rtl/*.sv``
