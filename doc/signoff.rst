@@ -1252,11 +1252,9 @@ Known issues
   two sides of such an edge in different slots or cases (verification notes, Top-level cases). The
   case expansion fails when the port spacing would move an access placed at a given cycle, and no
   case does.
-* Three checks rest on conventions that no script enforces. The coverage report requires only
-  labelled cover points, the model's self-tests use Python ``assert`` and would check nothing under
-  ``PYTHONOPTIMIZE``, and a mutant counts as caught on the first log line with a failure word
-  (``expected``, ``mismatch``, ``FAIL``), so the unit testbenches' failure messages must keep those
-  words (verification notes, Mutants).
+* A unit testbench check written as a plain ``$fatal`` rather than through the shared failure
+  macro would make a mutant it catches an error rather than a kill, which fails ``make mutants``
+  (verification notes, Unit testbenches).
 * A shadow write that acts while a commit's pending bit may be clearing is checked only for its
   answer against the ``STATUS`` read of its act cycle. The model cannot know the clearing cycle, so
   the cases write such a register again once the bit is surely clear, and the data of a paired
