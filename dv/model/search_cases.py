@@ -1,6 +1,7 @@
 from . import registers as reg
 from .build import FRAME_WORDS, QUIET_CYCLES, RESET_SYNC_CYCLES, SLOT_CYCLES, WINDOW_CYCLES
-from .link import MODE_BCID, MODE_DROP, MODE_EXTRA_HEADER, MODE_INNER_HEADER, MODE_SILENT
+from .link import (MODE_BCID, MODE_CRC, MODE_DROP, MODE_EXTRA_HEADER, MODE_GAP,
+                   MODE_INNER_HEADER, MODE_LANE_NUMBER, MODE_SILENT)
 from .slots import takeover_t0
 from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_STATUS, ARM, FIRST_WORD_LATEST, READ_IN, \
     READ_OUT
@@ -175,7 +176,205 @@ def first_commit_case(sc, count):
     sc.finish(last_t0)
 
 
+# LOCK SEARCH AT RANDOM PHASES
+
+SOAK_FAULTS = ("cut", "lone", "crc", "crossing", "number", "missing", "late", "extra", "inner",
+               "gap", "quiet")
+
+
+class Search:
+    """Frame sets of a lock search, each failing in a known cycle if it opens a window, timed
+    against the end of the lanes' words, the failing cycle and the quiet count."""
+
+    def __init__(self, sc, free, last_header):
+        self.sc = sc
+        self.rng = sc.rng
+        self.nl = sc.build.num_lanes
+        self.busy = [free] * self.nl  # first cycle each lane is free
+        self.last_header = last_header
+        self.fail = None
+
+    def start(self):
+        """Header cycle of the next set: at the failing cycle of the set before or one or two
+        cycles after it, or 30 to 33 cycles after the last header, or once the lanes are free."""
+        rng = self.rng
+        free = max(self.busy)
+        choice = rng.integers(4)
+        if choice == 0 and self.fail is not None:
+            h = self.fail + int(rng.integers(0, 3))
+        elif choice in (1, 2):
+            h = self.last_header + QUIET_CYCLES - 1 + int(rng.integers(0, 4))
+        else:
+            h = free + int(rng.integers(0, 4))
+        return max(h, min(self.busy))
+
+    def skews(self, h):
+        """Each lane as early as its words allow, and up to three cycles later."""
+        return [max(0, b - h) + int(self.rng.integers(0, 4)) if b > h else
+                int(self.rng.integers(0, 3)) for b in self.busy]
+
+    def attempt(self, h, crossing):
+        rng = self.rng
+        nl = self.nl
+        skews = self.skews(h)
+        if max(skews) > WINDOW_CYCLES - 1:
+            h = max(self.busy)
+            skews = [int(rng.integers(0, 3)) for _ in range(nl)]
+        ready = [k for k in range(nl) if self.busy[k] <= h]
+        skews[ready[int(rng.integers(len(ready)))]] = 0
+        quiet = h - self.last_header - 1
+        kinds = [k for k in SOAK_FAULTS if k != "quiet" or quiet < QUIET_CYCLES]
+        kind = kinds[int(rng.integers(len(kinds)))]
+        lane = int(rng.integers(nl))
+        mods = {k: LaneMod(k, skews[k], 0, 0) for k in range(nl)}
+        ends = [h + skews[k] + FRAME_WORDS for k in range(nl)]
+        headers = [h + skews[k] for k in range(nl)]
+        s = skews[lane]
+        fail = None
+        if kind == "cut":
+            word = int(rng.integers(1, FRAME_WORDS))
+            for k in range(nl):
+                cut = max(1, word - skews[k] + (0 if k == lane else int(rng.integers(1, 4))))
+                mods[k] = LaneMod(k, skews[k], MODE_DROP, min(cut, FRAME_WORDS - 1))
+                ends[k] = h + skews[k] + mods[k].arg
+            fail = min(ends)
+        elif kind == "lone":
+            for k in range(nl):
+                mods[k] = LaneMod(k, s, MODE_DROP, 1) if k == lane else LaneMod(k, 0, MODE_SILENT, 0)
+                ends[k] = h + s + 1 if k == lane else self.busy[k]
+                headers[k] = h + s if k == lane else None
+            fail = h + s + WINDOW_CYCLES - 1
+        elif kind == "crc":
+            mods[lane] = LaneMod(lane, s, MODE_CRC, 1 << int(rng.integers(32)))
+            fail = h + s + FRAME_WORDS - 1
+        elif kind == "crossing":
+            mods[lane] = LaneMod(lane, s, MODE_BCID, 1 << int(rng.integers(12)))
+            fail = h + s
+        elif kind == "number":
+            mods[lane] = LaneMod(lane, s, MODE_LANE_NUMBER, (lane + 1 + int(rng.integers(15))) % 16)
+            fail = h + s
+        elif kind == "missing":
+            mods[lane] = LaneMod(lane, 0, MODE_SILENT, 0)
+            ends[lane] = self.busy[lane]
+            headers[lane] = None
+            fail = h + WINDOW_CYCLES - 1
+        elif kind == "late":
+            late = min(skews[k] for k in range(nl) if k != lane) + WINDOW_CYCLES \
+                + int(rng.integers(0, 3))
+            mods[lane] = LaneMod(lane, late, 0, 0)
+            ends[lane] = h + late + FRAME_WORDS
+            headers[lane] = h + late
+            fail = h + WINDOW_CYCLES - 1
+        elif kind == "extra":
+            s = max(s, 2)
+            mods[lane] = LaneMod(lane, s, MODE_EXTRA_HEADER, int(rng.integers(1, s)))
+            if h + mods[lane].arg < self.busy[lane]:
+                mods[lane] = LaneMod(lane, s, MODE_SILENT, 0)
+                ends[lane] = self.busy[lane]
+                headers[lane] = None
+                fail = h + WINDOW_CYCLES - 1
+            else:
+                ends[lane] = h + s + FRAME_WORDS
+                headers[lane] = h + s
+                fail = h + s
+        elif kind == "inner":
+            word = int(rng.integers(1, FRAME_WORDS))
+            mods[lane] = LaneMod(lane, s, MODE_INNER_HEADER, word)
+            headers.append(h + s + word)
+            fail = h + s + word
+        elif kind == "gap":
+            word = int(rng.integers(1, FRAME_WORDS))
+            mods[lane] = LaneMod(lane, s, MODE_GAP, word)
+            ends[lane] = h + s + FRAME_WORDS + 1
+            fail = h + s + word
+        self.sc.frame(h, crossing, mods=list(mods.values()))
+        self.busy = ends
+        self.last_header = max(c for c in headers if c is not None)
+        opened = quiet >= QUIET_CYCLES and (self.fail is None or h > self.fail)
+        self.fail = fail if opened else None
+        return h
+
+    def lock(self, crossing):
+        """A good set that surely opens a window, with lanes up to 16 cycles late. Where the
+        quiet count allows, it comes in the cycle after the failure of the attempt before."""
+        rng = self.rng
+        after = None if self.fail is None else self.fail + 1
+        if (after is not None and rng.random() < 0.6 and min(self.busy) <= after
+                and after - self.last_header - 1 >= QUIET_CYCLES
+                and max(self.busy) - after < WINDOW_CYCLES - 4):
+            h = after
+        else:
+            h = max(max(self.busy), self.last_header + QUIET_CYCLES + 1) + int(rng.integers(0, 3))
+        skews = [max(0, b - h) for b in self.busy]
+        skews = [s + int(rng.integers(0, WINDOW_CYCLES - s)) if rng.random() < 0.3 else s
+                 for s in skews]
+        ready = [k for k in range(self.nl) if self.busy[k] <= h]
+        skews[ready[int(rng.integers(len(ready)))]] = 0
+        self.sc.frame(h, crossing, mods=[LaneMod(k, skews[k], 0, 0) for k in range(self.nl)])
+        return h, max(skews)
+
+
+def lock_soak_case(sc, count):
+    """Lock searches of two to five failing frame sets each, timed at the failing cycle of the
+    set before and round the 32 quiet cycles, then a good set that locks. Each lock is followed
+    by a few slots and then a resync or a reset."""
+    rng = sc.rng
+    latency = sc.build.latency
+    sc.read(reg.ADDR_ID)
+    sc.commit()
+    reset = next(r for r in sc.records if isinstance(r, Reset))
+    free = reset.cycle + reset.length + RESET_SYNC_CYCLES
+    search = Search(sc, free, free - 1)
+    locks = []
+    t0s = []
+    old_t0 = None  # T0 of the last slot of the timer before a resync
+    while len(t0s) < count:
+        h = search.start()
+        for _ in range(int(rng.integers(2, 6))):
+            h = search.attempt(h, int(rng.integers(4096)))
+            h = search.start()
+        crossing = int(rng.integers(4096))
+        lock_h, late = search.lock(crossing)
+        locks.append(lock_h)
+        verdict = lock_h + late + FRAME_WORDS
+        first = lock_h + 1 + SLOT_CYCLES
+        if old_t0 is not None:
+            last_old = old_t0 + (verdict - old_t0) // SLOT_CYCLES * SLOT_CYCLES
+            while first < last_old + SLOT_CYCLES:
+                first += SLOT_CYCLES
+        slots = int(rng.integers(3, 6))
+        h = lock_h
+        while True:
+            h += SLOT_CYCLES
+            crossing = sc.next_bcid(crossing)
+            sc.frame(h, crossing)
+            if h + 1 >= first:
+                t0s.append(h + 1)
+                sc.intended[h + 1] = 0
+                slots -= 1
+            if slots == 0 or len(t0s) >= count:
+                break
+        if len(t0s) >= count:
+            break
+        if len(locks) % 2:
+            # Resync in the last slot, after its headers. The search sends nothing in that
+            # slot's period, whose lanes are still checked.
+            command = h + int(rng.integers(20, 80))
+            sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=command)
+            old_t0 = h + 1
+            search = Search(sc, max(command + 1, h + SLOT_CYCLES), h)
+        else:
+            cut = Reset(h + 1 + latency + 60, int(rng.integers(1, 6)))
+            sc.records.append(cut)
+            free = cut.cycle + cut.length + RESET_SYNC_CYCLES
+            search = Search(sc, free, free - 1)
+            old_t0 = None
+    sc.locks = locks
+    sc.finish(t0s[-1])
+
+
 SEARCH_CASES = {
+    "lock_soak": lock_soak_case,
     "lock_quiet": lock_quiet_case,
     "first_commit": first_commit_case,
 }
