@@ -176,6 +176,60 @@ def first_commit_case(sc, count):
     sc.finish(last_t0)
 
 
+# RESYNC ROUND THE FIRST LOCK
+
+def first_resync_case(sc, count):
+    """CTRL.RESYNC round the first lock after a reset, one command per lock. In the search (the
+    window's first cycle, the cycle before the verdict) it has no effect. From the verdict to the
+    cycle before the first slot's T0 it acts at that T0, so the first slot is already a resync
+    frame and the header in the cycle before it locks again. In the first slot's T0 it acts at
+    once, so the slot after is the resync frame. Two locks have a lane 16 cycles late, so that
+    the verdict falls in the cycle before the first T0."""
+    latency = sc.build.latency
+    nl = sc.build.num_lanes
+    status = reg.ADDR_STATUS
+    slots = max(6, count // 8)
+    # Whether a lane is late, the command's cycle from the verdict or from the first slot's T0,
+    # and the slot whose header locks again (None where the command has no effect)
+    plan = [(False, ("open", 0), None), (False, ("verdict", -1), None),
+            (False, ("verdict", 0), 1), (False, ("verdict", 1), 1), (False, ("first", -1), 1),
+            (False, ("first", 0), 2), (True, ("verdict", 0), 1), (True, ("first", 0), 2)]
+    sc.read(reg.ADDR_ID)
+    reset = next(r for r in sc.records if isinstance(r, Reset))
+    h = reset.cycle + reset.length + RESET_SYNC_CYCLES + 60
+    locks = []
+    resync_frames = []
+    crossing = 400
+    for number, (late, (base, offset), again) in enumerate(plan):
+        verdict = h + FRAME_WORDS + (WINDOW_CYCLES - 1 if late else 0)
+        first_t0 = h + 1 + SLOT_CYCLES
+        command = {"open": h, "verdict": verdict, "first": first_t0}[base] + offset
+        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=command)
+        sc.read(status, at=verdict + 3)
+        sc.read(status, at=first_t0 + 40)
+        locks.append(h)
+        if again is not None:
+            locks.append(h + again * SLOT_CYCLES)
+            resync_frames.append(h + 1 + again * SLOT_CYCLES)
+        sc.frame(h, crossing, mods=[LaneMod(nl - 1, WINDOW_CYCLES - 1, 0, 0)] if late else [])
+        for k in range(slots):
+            h += SLOT_CYCLES
+            crossing = sc.next_bcid(crossing)
+            sc.frame(h, crossing)
+            if again is None or k + 1 > again:
+                sc.intended[h + 1] = 0
+        last_t0 = h + 1
+        sc.read(status, at=last_t0 + 30)
+        if number + 1 < len(plan):
+            cut = Reset(last_t0 + latency + 60, 2)
+            sc.records.append(cut)
+            h = cut.cycle + cut.length + RESET_SYNC_CYCLES + 60
+            crossing = sc.next_bcid(crossing, 7)
+    sc.locks = locks
+    sc.resync_frames = resync_frames
+    sc.finish(last_t0)
+
+
 # LOCK SEARCH AT RANDOM PHASES
 
 SOAK_FAULTS = ("cut", "lone", "crc", "crossing", "number", "missing", "late", "extra", "inner",
@@ -377,4 +431,5 @@ SEARCH_CASES = {
     "lock_soak": lock_soak_case,
     "lock_quiet": lock_quiet_case,
     "first_commit": first_commit_case,
+    "first_resync": first_resync_case,
 }
