@@ -792,7 +792,7 @@ class BlockModel:
             self.fifo[0][0] -= 1
             if self.fifo[0][0] == 0:
                 _, slot, beats, exact = self.fifo.pop(0)
-                self.spy.frame_sent(slot, n, beats, exact)
+                self.spy.frame_sent(slot, n, beats)
 
     # MAIN LOOP
 

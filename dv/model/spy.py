@@ -18,7 +18,7 @@ OUT_WORDS = 1 + 2 * FRAME_BEATS
 FIRST_WORD_LATEST = 4  # cycles from the command to the first valid word, at most
 DROP_FLAG_LATEST = 4  # OUT_DROPPED is set by T0+L+4
 MATCH_BITS = 0x00010FFF
-UNSURE_OUT = 2 * FRAME_BEATS  # spread of a capture end that follows backpressure
+UNSURE_OUT = 2 * FRAME_BEATS  # margin some builders leave after the capture end of a held frame
 
 OKAY = 0
 SLVERR = 2
@@ -122,12 +122,12 @@ class SpyModel:
         self.event_value = (slot.seq & 0xFFFF) | (slot.bcid << 16)
         self.event_at = n
 
-    def frame_sent(self, slot, n, beats, exact):
+    def frame_sent(self, slot, n, beats):
         c = self.capture
         if c is None or c.slot is not slot:
             return
         c.out_beats = beats
-        c.out_set = Window(n + 1) if exact else Window(n + 1, n + 1 + UNSURE_OUT)
+        c.out_set = Window(n + 1)
 
     def frame_dropped(self, slot, n):
         c = self.capture
