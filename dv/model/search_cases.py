@@ -230,6 +230,68 @@ def first_resync_case(sc, count):
     sc.finish(last_t0)
 
 
+# CROSSING ID OF A TAKEOVER SLOT
+
+def takeover_steps_case(sc, count):
+    """Resyncs whose takeover comes one or two periods after the new lock event, under a step
+    and orbit that wrap on every prediction (BCID_STEP 4000, ORBIT_LEN 100), so the takeover
+    slot's crossing ID is right only if the orbit and the 12 bits are taken off at each step.
+    A commit of another step applies at the first resync slot of the second resync and sets
+    both steps of its takeover."""
+    nl = sc.build.num_lanes
+    sc.options.setdefault("settings", {}).update({"bcid_step": 4000, "orbit_len": 100})
+    first_h = sc.setup(sc.options)
+    run = max(4, count // 4)
+    # Phase of the new lock after the last old header (plus a slot), a lane 16 cycles late,
+    # and the step that a commit in the last old slot sets
+    plan = [(40, False, None), (89, True, 4001), (1, False, None)]
+    locks = [first_h]
+    resync_frames = []
+    crossing = 50
+    sc.frame(first_h, crossing)
+    h = first_h
+    t0s = []
+    lock_h = first_h
+    takeover = first_h + 1 + SLOT_CYCLES
+    for shift, late, step in plan + [(None, False, None)]:
+        while True:
+            h += SLOT_CYCLES
+            # The takeover slot applies the step once for each period since the lock event
+            crossing = sc.next_bcid(crossing, (h - lock_h) // SLOT_CYCLES if h + 1 == takeover
+                                    else 1)
+            sc.frame(h, crossing)
+            t0s.append(h + 1)
+            sc.intended[h + 1] = 0
+            if len(t0s) % run == 0 or len(t0s) >= count:
+                break
+        if shift is None or len(t0s) >= count:
+            break
+        command = h + 1 + 20
+        sc.write(reg.ADDR_CTRL, reg.CTRL_RESYNC, at=command)
+        if step is not None:
+            sc.setting("bcid_step", step, at=command + 5)
+            sc.commit(at=command + 8)
+        h_new = h + SLOT_CYCLES + shift
+        verdict = h_new + FRAME_WORDS + (WINDOW_CYCLES - 1 if late else 0)
+        old = list(range(h + 1 + SLOT_CYCLES, verdict + 1, SLOT_CYCLES))
+        resync_frames += old
+        if step is not None:
+            sc.step = step
+        takeover = h_new + 1 + SLOT_CYCLES
+        while takeover <= verdict or takeover < old[-1] + SLOT_CYCLES:
+            takeover += SLOT_CYCLES
+        crossing = int(sc.rng.integers(4096))
+        sc.frame(h_new, crossing, mods=[LaneMod(nl - 1, WINDOW_CYCLES - 1, 0, 0)] if late else [])
+        locks.append(h_new)
+        lock_h = h = h_new
+        while h + SLOT_CYCLES + 1 < takeover:
+            h += SLOT_CYCLES
+            sc.frame(h, int(sc.rng.integers(4096)))
+    sc.locks = locks
+    sc.resync_frames = resync_frames
+    sc.finish(t0s[-1])
+
+
 # LOCK SEARCH AT RANDOM PHASES
 
 SOAK_FAULTS = ("cut", "lone", "crc", "crossing", "number", "missing", "late", "extra", "inner",
@@ -432,4 +494,5 @@ SEARCH_CASES = {
     "lock_quiet": lock_quiet_case,
     "first_commit": first_commit_case,
     "first_resync": first_resync_case,
+    "takeover_steps": takeover_steps_case,
 }
