@@ -430,10 +430,29 @@ class Search:
         return h, max(skews)
 
 
+RESET_STEP = (9, 3564)  # BCID_STEP and ORBIT_LEN after reset
+STEPS = (0, 1, 9, 4000, 4095)
+ORBITS = (0, 1, 100, 3564, 4095)
+
+
+def commit_step(sc, t0):
+    """BCID_STEP and ORBIT_LEN committed in the slot of t0, for the slot after it."""
+    rng = sc.rng
+    step = int(rng.choice(STEPS)) if rng.random() < 0.7 else int(rng.integers(4096))
+    orbit = int(rng.choice(ORBITS)) if rng.random() < 0.7 else int(rng.integers(4096))
+    at = t0 + int(rng.integers(1, 60))
+    sc.setting("bcid_step", step, at=at)
+    sc.setting("orbit_len", orbit, at=at + 3)
+    sc.commit(at=at + 6)
+    return step, orbit
+
+
 def lock_soak_case(sc, count):
     """Lock searches of two to five failing frame sets each, timed at the failing cycle of the
     set before and round the 32 quiet cycles, then a good set that locks. Each lock is followed
-    by a few slots and then a resync or a reset."""
+    by a few slots and then a resync or a reset. In about half the runs a commit sets another
+    BCID_STEP and ORBIT_LEN, many of which wrap, and a takeover two periods after its lock event
+    applies the step twice."""
     rng = sc.rng
     latency = sc.build.latency
     sc.read(reg.ADDR_ID)
@@ -459,15 +478,23 @@ def lock_soak_case(sc, count):
             while first < last_old + SLOT_CYCLES:
                 first += SLOT_CYCLES
         slots = int(rng.integers(3, 6))
+        change = int(rng.integers(0, 2 * (slots - 1)))  # slot of a commit, none from slots - 1
         h = lock_h
+        pending = None
         while True:
             h += SLOT_CYCLES
+            if pending is not None:
+                sc.step, sc.orbit = pending
+                pending = None
             crossing = sc.next_bcid(crossing)
             sc.frame(h, crossing)
             if h + 1 >= first:
                 t0s.append(h + 1)
                 sc.intended[h + 1] = 0
                 slots -= 1
+                change -= 1
+                if change == -1 and slots:
+                    pending = commit_step(sc, h + 1)
             if slots == 0 or len(t0s) >= count:
                 break
         if len(t0s) >= count:
@@ -485,6 +512,7 @@ def lock_soak_case(sc, count):
             free = cut.cycle + cut.length + RESET_SYNC_CYCLES
             search = Search(sc, free, free - 1)
             old_t0 = None
+            sc.step, sc.orbit = RESET_STEP
     sc.locks = locks
     sc.finish(t0s[-1])
 
