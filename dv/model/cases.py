@@ -22,6 +22,7 @@ from .axi_port_cases import AXI_PORT_CASES
 from .port_meet_cases import PORT_MEET_CASES
 from .search_cases import SEARCH_CASES
 from .capture_cases import CAPTURE_CASES
+from .reset_soak_cases import RESET_SOAK_CASES
 from .jet_cases import JET_CASES
 from .queue_cases import queue_repeat_images
 from .jet_events import JET_GENERATORS
@@ -1330,6 +1331,7 @@ CASES = {
     **PORT_MEET_CASES,
     **SEARCH_CASES,
     **CAPTURE_CASES,
+    **RESET_SOAK_CASES,
     "axi": axi_case,
     "lock_corners": lock_corners_case,
     "resync_corners": resync_corners_case,
