@@ -1,9 +1,9 @@
-from . import registers as reg
-from .build import FRAME_BEATS, SLOT_CYCLES
+from .build import FRAME_BEATS, FRAME_WORDS, SLOT_CYCLES
+from .link import MODE_CRC
 from .slots import clean_slots
-from .spy import ADDR_SPY_CTRL, ADDR_SPY_STATUS, ARM, DISARM, FIRST_WORD_LATEST, OUT_WORDS, \
-    READ_OUT
-from .stimulus import Backpressure
+from .spy import ADDR_SPY_CTRL, ADDR_SPY_EVENT, ADDR_SPY_MATCH, ADDR_SPY_STATUS, ARM, DISARM, \
+    DROP_FLAG_LATEST, FIRST_WORD_LATEST, OUT_WORDS, READ_IN, READ_OUT
+from .stimulus import Backpressure, LaneMod, SpyBackpressure
 
 
 # OUTPUT CAPTURE OF A HELD FRAME AT ITS LAST BEAT
@@ -66,6 +66,108 @@ def held_capture_case(sc, count):
     sc.finish(t0s[-1])
 
 
+# SPY COMMANDS AT RANDOM CYCLES
+
+def spy_soak_case(sc, count):
+    """Spy commands at random cycles over slots with late lanes and bad CRCs, bursts of output
+    backpressure that hold and drop frames, and random spy TREADY: ARM with and without a
+    crossing-ID match, DISARM, READ_IN, READ_OUT and refused pairs of command bits, with
+    SPY_STATUS and SPY_EVENT reads. Commands stay clear of the cycles in which a readout may end
+    and of those in which OUT_DROPPED may rise, which the specification leaves open."""
+    rng = sc.rng
+    nl = sc.build.num_lanes
+    latency = sc.build.latency
+    first_h = sc.setup(sc.options)
+    crossing = sc.options.get("lock_bcid", 1700)
+    sc.frame(first_h, crossing)
+    t0s = []
+    bcids = {}
+    h = first_h
+    for _ in range(count):
+        h += SLOT_CYCLES
+        crossing = sc.next_bcid(crossing)
+        mods = []
+        failed = 0
+        for k in range(nl):
+            draw = rng.random()
+            if draw < 0.15:
+                mods.append(LaneMod(k, int(rng.integers(0, 17)), 0, 0))
+            elif draw < 0.2:
+                mods.append(LaneMod(k, int(rng.integers(0, 17)), MODE_CRC, 0x10))
+                failed |= 1 << k
+        sc.frame(h, crossing, mods=mods)
+        t0s.append(h + 1)
+        bcids[h + 1] = crossing
+        sc.intended[h + 1] = failed
+    last = t0s[-1] + latency - 3 * SLOT_CYCLES
+    end = t0s[-1] + latency  # the case ends some cycles after this release
+    for t0 in t0s[::3]:
+        if rng.random() < 0.5 and t0 + latency < last:
+            sc.records.append(Backpressure(t0 + latency + int(rng.integers(-10, 40)),
+                                           int(rng.integers(1, 200))))
+
+    # Spy TREADY low for 1 to 15 cycles every 2 to 40 cycles
+    low = set()
+    n = t0s[0]
+    while n < end - 40:
+        n += int(rng.integers(2, 40))
+        length = int(rng.integers(1, 16))
+        sc.records.append(SpyBackpressure(n, length))
+        low.update(range(n, n + length))
+        n += length
+
+    def packet_end(first, words):
+        n = first
+        while True:
+            if n not in low:
+                words -= 1
+                if words == 0:
+                    return n
+            n += 1
+
+    # A readout may end anywhere from its end with the first word one cycle after the command
+    # to its end with the first word four cycles after it
+    ends = []
+    drops = [(t + latency + 1, t + latency + DROP_FLAG_LATEST) for t in t0s]
+
+    def clear(at, windows):
+        return all(not lo <= at <= hi for lo, hi in windows)
+
+    n = t0s[0] - 60
+    while n < last:
+        n = max(n + int(rng.integers(3, 400)), sc.write_free)
+        action = rng.choice(["arm", "match", "disarm", "in", "out", "pair", "read"],
+                            p=[0.1, 0.08, 0.06, 0.28, 0.28, 0.08, 0.12])
+        if action == "read":
+            for addr in (ADDR_SPY_STATUS, ADDR_SPY_EVENT):
+                sc.read(addr, at=max(n, sc.read_free))
+            continue
+        if action == "match":
+            target = [t for t in t0s if t > n + 3]
+            crossing = bcids[target[int(rng.integers(min(4, len(target))))]] \
+                if target and rng.random() < 0.8 else int(rng.integers(4096))
+            sc.write(ADDR_SPY_MATCH, (1 << 16) | crossing, at=n)
+            n += 3
+        bits = {"arm": ARM, "match": ARM, "disarm": DISARM, "in": READ_IN, "out": READ_OUT,
+                "pair": [ARM | DISARM, READ_IN | READ_OUT, ARM | READ_IN][int(rng.integers(3))]}
+        bits = bits[action]
+        if action in ("in", "out"):
+            words = 1 + FRAME_WORDS * nl if action == "in" else OUT_WORDS
+            if packet_end(n + FIRST_WORD_LATEST, words) + 10 > end:
+                continue
+        while not (clear(n, ends) and (bits & DISARM or clear(n, drops))
+                   and (bits & ~DISARM or clear(n, drops))):
+            n += 1
+        sc.write(ADDR_SPY_CTRL, bits, at=n)
+        if action in ("in", "out"):
+            ends.append((packet_end(n + 1, words) - 1,
+                         packet_end(n + FIRST_WORD_LATEST, words) + 1))
+        if action == "match" and rng.random() < 0.5:
+            sc.write(ADDR_SPY_MATCH, int(rng.integers(1 << 17)), at=n + 3)
+    sc.finish(t0s[-1])
+
+
 CAPTURE_CASES = {
     "held_capture": held_capture_case,
+    "spy_soak": spy_soak_case,
 }
