@@ -133,37 +133,68 @@ def spy_soak_case(sc, count):
     def clear(at, windows):
         return all(not lo <= at <= hi for lo, hi in windows)
 
+    def command(bits, at):
+        """A spy command at the first cycle from at that is clear of the open cycles, and of
+        the end of the case for a readout. Returns its cycle, or None where it is left out."""
+        at = max(at, sc.write_free)
+        while not (clear(at, ends) and clear(at, drops)):
+            at += 1
+        words = {READ_IN: 1 + FRAME_WORDS * nl, READ_OUT: OUT_WORDS}.get(bits)
+        if words and packet_end(at + FIRST_WORD_LATEST, words) + 10 > end:
+            return None
+        sc.write(ADDR_SPY_CTRL, bits, at=at)
+        if words:
+            ends.append((packet_end(at + 1, words) - 1,
+                         packet_end(at + FIRST_WORD_LATEST, words) + 1))
+        return at
+
+    def status(at):
+        for addr in (ADDR_SPY_STATUS, ADDR_SPY_EVENT):
+            sc.read(addr, at=max(at, sc.read_free))
+
+    # Episodes: an ARM, perhaps on a crossing ID, an upset now and then, and readouts round the
+    # ends of the two captures
     n = t0s[0] - 60
+    pairs = (ARM | DISARM, READ_IN | READ_OUT, ARM | READ_IN, DISARM | READ_OUT)
     while n < last:
-        n = max(n + int(rng.integers(3, 400)), sc.write_free)
-        action = rng.choice(["arm", "match", "disarm", "in", "out", "pair", "read"],
-                            p=[0.1, 0.08, 0.06, 0.28, 0.28, 0.08, 0.12])
-        if action == "read":
-            for addr in (ADDR_SPY_STATUS, ADDR_SPY_EVENT):
-                sc.read(addr, at=max(n, sc.read_free))
-            continue
-        if action == "match":
-            target = [t for t in t0s if t > n + 3]
-            crossing = bcids[target[int(rng.integers(min(4, len(target))))]] \
-                if target and rng.random() < 0.8 else int(rng.integers(4096))
+        n = max(n + int(rng.integers(3, 100)), sc.write_free)
+        target = [t for t in t0s if t > n + 3]
+        if not target:
+            break
+        wanted = None
+        if rng.random() < 0.4:
+            pick = target[int(rng.integers(min(3, len(target))))]
+            crossing = bcids[pick] if rng.random() < 0.85 else int(rng.integers(4096))
+            wanted = crossing
             sc.write(ADDR_SPY_MATCH, (1 << 16) | crossing, at=n)
             n += 3
-        bits = {"arm": ARM, "match": ARM, "disarm": DISARM, "in": READ_IN, "out": READ_OUT,
-                "pair": [ARM | DISARM, READ_IN | READ_OUT, ARM | READ_IN][int(rng.integers(3))]}
-        bits = bits[action]
-        if action in ("in", "out"):
-            words = 1 + FRAME_WORDS * nl if action == "in" else OUT_WORDS
-            if packet_end(n + FIRST_WORD_LATEST, words) + 10 > end:
-                continue
-        while not (clear(n, ends) and (bits & DISARM or clear(n, drops))
-                   and (bits & ~DISARM or clear(n, drops))):
-            n += 1
-        sc.write(ADDR_SPY_CTRL, bits, at=n)
-        if action in ("in", "out"):
-            ends.append((packet_end(n + 1, words) - 1,
-                         packet_end(n + FIRST_WORD_LATEST, words) + 1))
-        if action == "match" and rng.random() < 0.5:
-            sc.write(ADDR_SPY_MATCH, int(rng.integers(1 << 17)), at=n + 3)
+        else:
+            sc.write(ADDR_SPY_MATCH, int(rng.integers(1 << 16)), at=n)
+            n += 3
+        armed = command(ARM, n)
+        if armed is None:
+            break
+        event = next((t for t in t0s if t > armed and wanted in (None, bcids[t])), None)
+        if event is None:
+            command(DISARM, armed + int(rng.integers(3, 300)))
+            n = sc.write_free
+            continue
+        status(armed + int(rng.integers(1, 60)))
+        if rng.random() < 0.25:
+            upset = armed + int(rng.integers(1, latency + 120))
+            command([DISARM, ARM, pairs[int(rng.integers(len(pairs)))]][int(rng.integers(3))],
+                    upset)
+        at = command(READ_IN, event + SLOT_CYCLES + int(rng.choice([-1, 0, 1, 2, 40, 300])))
+        if at is None:
+            break
+        status(at + int(rng.integers(1, 200)))
+        if rng.random() < 0.3:
+            command(pairs[int(rng.integers(len(pairs)))], at + int(rng.integers(3, 100)))
+        at = command(READ_OUT, event + latency + FRAME_BEATS + int(rng.choice([-1, 0, 1, 5, 200])))
+        if at is None:
+            break
+        status(at + int(rng.integers(1, 60)))
+        n = at + int(rng.integers(3, 200))
     sc.finish(t0s[-1])
 
 
