@@ -722,6 +722,29 @@ Lanes, lock and resync
   ``BCID_STEP`` where one lane still carries the crossing ID of the old step, new gains and
   ``PU_CUT`` where a lane of those rings has a bad CRC, and the old step with a mask row where one
   lane is silent and another carries a wrong lane number.
+* ``lock_quiet`` and ``small_lock_quiet`` send good frame sets 31 quiet cycles after the reset and
+  after a header, which open no window, and lock on a set 32 quiet cycles after a start strobe on
+  a trailer, which failed the attempt before it. A disabled lane shows a header in the cycle
+  before that window and another crossing ID in its first cycle, and is enabled in the cycle
+  after it. In the window one lane is 16 cycles late, so the verdict falls in the cycle before
+  the first slot's window, and two lanes show headers after their frames, the last in the cycle
+  before that window. The spy, armed in the search, captures the first slot. The 31-cycle edge
+  is then repeated in a resync search.
+* ``lock_soak`` and ``small_lock_soak`` draw lock searches of two to five failing frame sets (cut
+  frames, lone headers, bad CRCs, crossing IDs, lane numbers, missing and late lanes, extra and
+  inner headers, gaps), each timed at the failing cycle of the set before, one or two cycles
+  after it, 30 to 33 quiet cycles after the last header or when the lanes are free. The set that
+  locks comes in the cycle after a failure where the quiet count allows. Each lock is followed by
+  a resync or a reset, and about half the runs commit a ``BCID_STEP`` and ``ORBIT_LEN`` that wrap.
+  The expansion fails unless the model locks on the planned sets only.
+* ``first_resync`` and ``small_first_resync`` write ``CTRL.RESYNC`` round the first lock after
+  eight resets: in the window's first cycle and in the cycle before the verdict (no effect), in
+  the verdict cycle, the cycle after it and the cycle before the first T0 (the first slot is a
+  resync frame), and in the first T0 (the slot after it is). Two locks have a lane 16 cycles late,
+  so the verdict falls in the cycle before the first T0.
+* ``takeover_steps`` and ``small_takeover_steps`` take over one and two periods after the new lock
+  event under ``BCID_STEP`` 4000 and ``ORBIT_LEN`` 100, where every prediction wraps, and with a
+  step committed at the first resync slot.
 
 Registers, commits and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -791,6 +814,16 @@ Registers, commits and reset
 * ``reset_cut_write`` and ``small_reset_cut_write`` reset after one write channel, with accesses
   right after the reset.
 * ``small_reset_pending`` resets while a commit waits and while it is copied.
+* ``first_commit`` and ``small_first_commit`` commit a new ``BCID_STEP`` and ``SEED_THR`` round
+  the first lock after each of four resets: in the verdict cycle and the cycle after it where the
+  verdict falls in the cycle before the first T0, and one and two cycles after a verdict 16 cycles
+  before it. Only the commit in the verdict cycle acts at once, and ``STATUS`` reads and a shadow
+  write six cycles after each commit show its pending bit.
+* ``reset_soak`` and ``small_reset_soak`` end runs of one to nine slots with a reset at a random
+  cycle, in a lock attempt, inside lane frames, with frames waiting in or leaving the output FIFO,
+  in a spy capture or readout, and after a commit of settings, calibration entries and a mask row.
+  Each run first reads reset values of a setting, a table entry, ``LANE_ENABLE``, the spy and a
+  counter.
 * ``port_meets`` and ``small_port_meets`` write and read in one act cycle one table entry, an entry
   and its neighbour, a mask word, ``SPY_MATCH``, ``LANE_ENABLE`` at a T0 and a setting whose write
   and read were both presented while the responses before them waited. A commit follows a table
@@ -878,6 +911,20 @@ Output FIFO and spy
 * ``spy_commit`` and ``small_spy_commit`` arm the spy on the crossing ID that a new
   ``BCID_STEP`` predicts at the slot where its commit applies, then arm it with a commit pending
   and commit again after the spy event's T0, which must leave the spy frame on the set before.
+* ``held_capture`` and ``small_held_capture`` hold the spy frame by ``TREADY`` at its release,
+  inside it or behind the frame before, and read ``SPY_STATUS``, send ``READ_OUT`` or ``DISARM`` in
+  the cycle of its last beat and in the cycle after it, and ``ARM`` in the cycle of that beat.
+  The model takes the output capture as ended with the transfer of beat 39, held or not.
+* ``spy_soak`` and ``small_spy_soak`` (120 slots) arm the spy at random cycles, half of the times
+  on a crossing ID, upset some captures with ``DISARM``, ``ARM`` or refused pairs of command bits,
+  and read both buffers round the ends of their captures, over late lanes, bad CRCs, bursts of
+  output backpressure and random spy ``TREADY``. Commands stay clear of the cycles in which a
+  readout may end and in which ``OUT_DROPPED`` may rise.
+
+The sixteen lock, commit, resync, reset and spy cases above from ``lock_quiet`` on are in CI. Each
+took 1.5 to 4.2 s of processor time to expand and 0.5 to 9.1 s to simulate on the builds of
+``make tb-build``, one at a time, about 90 s in all. They have not been timed on the instrumented
+builds.
 
 Long runs
 ---------
@@ -942,19 +989,22 @@ live recalibration            ``commits``, ``address_decode``, ``commit_errors``
                               check),
                               ``table_reads``, ``small_resync_tables``
 spy frames                    ``spy``, ``spy_corners``, ``spy_event_commands``, the ``small_spy_``
-                              cases, ``lane_soak`` (outside CI)
+                              cases, ``held_capture``, ``spy_soak``, ``lane_soak`` (outside CI)
 lane words and strobes        BFM noise and idle strobes in every case, ``small_inner_header``,
                               ``stray_words``
 lock and resync               ``lock``, ``lock_corners``, ``lock_crossing``, ``lock_discard``,
                               ``lock_retry``, ``late_lock``, ``resync``, ``resync_corners``,
-                              ``resync_takeover`` and the ``small_resync_`` cases
+                              ``resync_takeover``, the ``small_resync_`` cases, ``lock_quiet``,
+                              ``lock_soak``, ``first_resync``, ``takeover_steps``
 lane checks, ``LANE_SKEW``    ``links``, ``lanes_off``, ``small_lane_skew``, ``lane_counters``,
                               ``stray_words``, ``small_lane_period``, ``lock_retry``,
                               ``lane_enable_walk``
 crossing IDs                  every frame header, ``small_crossing_orbit``, ``small_crossing_wrap``,
-                              ``small_resync_step``, ``setting_extremes``
+                              ``small_resync_step``, ``setting_extremes``, ``takeover_steps``,
+                              ``lock_soak``
 commit and shadow set         ``commits``, ``pending_pairs``, ``small_pending_writes``,
-                              ``verdict_access``, ``table_reads``, ``counter_edges``
+                              ``verdict_access``, ``table_reads``, ``counter_edges``,
+                              ``first_commit``
 register map and strobes      ``registers``, ``address_decode``, ``ctrl_bits``,
                               ``read_before_write``, ``setting_extremes``
 counters and snapshot         ``counter_edges``, ``counter_wraps``, ``wraps``, ``lane_counters``,
@@ -966,12 +1016,13 @@ AXI4-Lite rules               the AXI monitor in every case, ``axi``, ``axi_port
 reset of the block            reset check in every case, ``reset``, ``reset_mid_frame``,
                               ``reset_cut_write``, ``reset_tail``, ``small_reset_transfer``,
                               ``reset_tables``, ``small_reset_pending``, ``small_reset_drop``,
-                              ``reset_edges``, ``long_leads``
+                              ``reset_edges``, ``long_leads``, ``reset_soak``
 output stream and FIFO        stream sink and scoreboard in every case, ``backpressure``,
                               ``release_held``, ``small_fifo_edges``, ``flag_drops``,
                               ``stream_stalls``, ``stall_chains``
 spy commands and readout      ``spy``, ``spy_disarm_bits``, ``small_spy_readout``,
-                              ``small_spy_disarm``, ``small_cycle_edges``, ``small_spy_queue``
+                              ``small_spy_disarm``, ``small_cycle_edges``, ``small_spy_queue``,
+                              ``held_capture``, ``spy_soak``
 calibration and pile-up       ``calibration_limits``, ``calibration_table``, ``mask_limits``,
                               ``pileup_edges``, ``pileup_ceiling``, ``small_settings_limits``,
                               ``density_soak`` (outside CI)

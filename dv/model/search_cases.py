@@ -356,7 +356,8 @@ class Search:
             fail = min(ends)
         elif kind == "lone":
             for k in range(nl):
-                mods[k] = LaneMod(k, s, MODE_DROP, 1) if k == lane else LaneMod(k, 0, MODE_SILENT, 0)
+                mods[k] = (LaneMod(k, s, MODE_DROP, 1) if k == lane
+                           else LaneMod(k, 0, MODE_SILENT, 0))
                 ends[k] = h + s + 1 if k == lane else self.busy[k]
                 headers[k] = h + s if k == lane else None
             fail = h + s + WINDOW_CYCLES - 1
