@@ -832,15 +832,6 @@ time is the sum of the stage times. A passing row has all nets routed.
      - +61 / +49 ps
      - 0
      - 195 min, 10.4 GB
-   * - ``cct_props_gather``
-     - 4 eta, 1 lane, RTL before the 15-bit weights
-     - 27,746
-     - 9,198 um\ :sup:`2`
-     - 45 %
-     - +467 / +1,464 ps
-     - +54 / +23 ps
-     - 0
-     - 116 min, 8.8 GB
    * - ``cct_sums``
      - small build
      - 31,568
@@ -869,14 +860,23 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 0
      - 37 min, 10.7 GB
    * - ``cct_props_far``
-     - 8 eta, 2 lanes, 8 labels, RTL before the 15-bit weights
-     - 35,372
+     - 8 eta, 2 lanes, 8 labels
+     - 35,335
      - 11,397 um\ :sup:`2`
      - 43 %
-     - +743 / +1,622 ps
-     - +53 / +25 ps
+     - +762 / +1,642 ps
+     - +49 / +22 ps
      - 0
-     - 40 min, 11.2 GB
+     - 68 min, 11.2 GB
+   * - ``cct_props_gather``
+     - 4 eta, 1 lane
+     - 35,507
+     - 11,577 um\ :sup:`2`
+     - 45 %
+     - +170 / +1,341 ps
+     - +57 / +25 ps
+     - 0
+     - 57 min, 11.1 GB
    * - ``cct_calib``
      - 4 eta, 1 lane
      - 38,164
