@@ -1105,6 +1105,32 @@ proof               depth  properties
 build (L = 630) on Bitwuzla, because Yices did not close that induction in time, and its cluster
 beats are a Yosys cut point on the frame RAM's read data, because they do not steer the release.
 
+The three ``queue_copies`` proofs cut their model down to the cone of the checks before ``prep``.
+No property reads the labels, but Yosys keeps a multi-bit register or mux whole while any of its
+bits is read, which kept the frame copies and the engines' label logic in the model.
+``splitcells`` cuts such cells into the slices that are read, and ``opt_clean`` then removes every
+bit that no assertion or assumption depends on. The removed logic cannot reach a check, so each
+proof is unchanged. A fault planted in a copy of the harness (the reference copy counter starting
+at 1 after reset) fails ``queue_copies_large`` on the same assertion with and without the cut. The
+same step gave no gain on ``sums``, ``jet``, ``sort_out`` and the three ``queue_engine`` proofs,
+which keep their scripts. The cells are those of the model that the solvers read, and the times are
+those of ``make formal-<proof>`` alone on a shared machine.
+
+======================  ============  ===========  ===============  ==============
+proof                   cells before  cells after  wall time (s)    processor
+                                                   before, after    time (s)
+                                                                    before, after
+======================  ============  ===========  ===============  ==============
+``queue_copies``        11,969        516          11, 6            13, 5
+``queue_copies_small``  26,701        552          29, 14           38, 15
+``queue_copies_large``  56,241        624          66, 34           93, 38
+======================  ============  ===========  ===============  ==============
+
+Before the cut, ``queue_copies_large`` spent about 50 s building its model in Yosys (the read and
+``prep`` of about 143,000 cells, then the model passes of SymbiYosys) and about 20 s in its two
+solver processes. With it, the read, ``proc`` and ``splitcells`` of the whole netlist take about
+30 s and everything after them about 4 s.
+
 Each property also exists as concurrent SVA in its unit, run by the unit test and by
 ``make test-top``. The ingest's SVA take each T0's number as the previous plus one, because the wrap
 tests deposit a start value, and the sums' SVA drop the offset, because the unit test drives jets

@@ -1,6 +1,7 @@
 # Queue stage of the large build (eta 40, 256-entry FIFO): engine and copy ownership and
 # the order of the final labels, as in queue_copies.sby. Unbounded proof by k-induction of
 # depth 4.
+# The model is cut down to the cone of the checks as in queue_copies.sby.
 [options]
 mode prove
 depth 4
@@ -11,6 +12,11 @@ smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -G NumEta=40 -G Depth=256 cct_pkg.sv cct_formal_pkg.sv cct_queue_fifo.sv cct_queue_stage.sv cct_queue_frame.sv cct_queue_engine.sv cct_queue_readout.sv cct_queue.sv cct_queue_formal.sv --top cct_queue_formal
+hierarchy -top cct_queue_formal
+proc
+opt_clean
+splitcells t:$dff t:$aldff t:$mux t:$bmux t:$pmux
+opt_clean
 prep -top cct_queue_formal
 
 [files]
