@@ -53,3 +53,11 @@ export PLACE_DENSITY = 0.60
 # detailed routes add a few picoseconds to some paths. At no margin, a RAM tile's write data in
 # cct_pileup ended 5.9 ps short at the fast corner.
 export HOLD_SLACK_MARGIN = 20
+
+# The finalize part's 5,909 input bits need more hold buffers than the flow's cap of 20 % of the
+# instances, which stopped its repair at 8,991 buffers, so the cap is 40 % for that unit. The output
+# unit stopped at its cap in the same way.
+ifneq ($(filter cct_props_final cct_sort_out,$(PNR_UNIT)),)
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/hold_buffers.tcl
+endif

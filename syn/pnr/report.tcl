@@ -23,6 +23,7 @@ puts "pnr cells $cells"
 puts "pnr macros $macros"
 puts "pnr flops [llength [all_registers -edge_triggered -cells]]"
 puts "pnr latches [llength [all_registers -level_sensitive -cells]]"
+puts "pnr reset pins [llength [all_registers -async_pins]]"
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]

@@ -74,7 +74,7 @@ def sections(report):
         if line.startswith("[ERROR") or line.startswith("Error"):
             raise Missing(f"report error: {line}")
         if line.startswith("pnr "):
-            count = re.fullmatch(r"pnr (cells|macros|flops|latches|unrouted) (\d+)", line)
+            count = re.fullmatch(r"pnr (cells|macros|flops|latches|reset pins|unrouted) (\d+)", line)
             core = re.fullmatch(r"pnr core (\d+\.\d)", line)
             path = re.fullmatch(r"pnr path (\w+) (max|min|recovery|removal)", line)
             if count and count.group(1) not in counts:
@@ -90,13 +90,13 @@ def sections(report):
                 raise Missing(f"unparsed line: {line}")
         elif current:
             bodies[current].append(line)
-    for name in ("cells", "macros", "flops", "latches", "core", "unrouted"):
+    for name in ("cells", "macros", "flops", "latches", "reset pins", "core", "unrouted"):
         if name not in counts:
             raise Missing(f"no {name} count")
     return counts, {key: "\n".join(lines) for key, lines in bodies.items()}
 
 
-def paths(bodies):
+def paths(bodies, reset_pins):
     """Worst path per corner and check."""
     found = {}
     for (corner, check), body in bodies.items():
@@ -122,9 +122,14 @@ def paths(bodies):
             result = (float(slack.group(1)), start.group(1), end.group(1))
             if (corner, check) not in found or result[0] < found[(corner, check)][0]:
                 found[(corner, check)] = result
+    # A unit whose rst_ni only qualifies its assertions has no reset pin, so no recovery or removal
+    # path, and one with reset pins must have both.
     for corner in CORNERS:
         for check in CHECKS:
-            if (corner, check) not in found:
+            unreset = reset_pins == 0 and check in ("recovery", "removal")
+            if (corner, check) in found and unreset:
+                raise Missing(f"a {check} path at {corner} without reset pins")
+            if (corner, check) not in found and not unreset:
                 raise Missing(f"no {check} path at {corner}")
     return found
 
@@ -162,7 +167,7 @@ def unit_result(work):
         "area": float(area.group(1)),
         "utilisation": float(area.group(2)),
         "drc": int(metrics["detailedroute__route__drc_errors"]),
-        "paths": paths(bodies),
+        "paths": paths(bodies, counts["reset pins"]),
         "minutes": minutes,
         "peak_gb": peak_gb,
     }
@@ -206,7 +211,8 @@ def main():
             str(result["macros"]),
             f"{result['core']:,.0f}", f"{result['utilisation']:.0f}",
             str(result["unrouted"]), str(result["drc"]),
-            *(f"{slacks[(corner, check)]:+.1f}" for corner in CORNERS for check in CHECKS),
+            *(f"{slacks[(corner, check)]:+.1f}" if (corner, check) in slacks else "none"
+              for corner in CORNERS for check in CHECKS),
             f"{result['minutes']:.0f}", f"{result['peak_gb']:.1f}",
             "fails: " + ", ".join(problems) if problems else "pass",
         ))
