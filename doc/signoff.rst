@@ -805,15 +805,6 @@ time is the sum of the stage times. A passing row has all nets routed.
      - +46 / +18 ps
      - 0
      - 196 min, 10.6 GB
-   * - ``cct_split``
-     - 4 eta, 1 lane, RTL before the 15-bit weights
-     - 25,589
-     - 9,905 um\ :sup:`2`
-     - 43 %
-     - +895 / +1,497 ps
-     - +51 / +20 ps
-     - 0
-     - 114 min, 9.3 GB
    * - ``cct_pileup``
      - 8 eta, 2 lanes, 20 ps hold margin
      - 25,922
@@ -841,6 +832,15 @@ time is the sum of the stage times. A passing row has all nets routed.
      - +47 / +20 ps
      - 0
      - 126 min, 9.6 GB
+   * - ``cct_split``
+     - 4 eta, 1 lane
+     - 32,357
+     - 12,219 um\ :sup:`2`
+     - 42 %
+     - +603 / +1,378 ps
+     - +53 / +24 ps
+     - 0
+     - 39 min, 10.7 GB
    * - ``cct_ingest``
      - small build
      - 32,448
@@ -886,6 +886,15 @@ time is the sum of the stage times. A passing row has all nets routed.
      - +75 / +29 ps
      - 0
      - 37 min, 11.5 GB
+   * - ``cct_queue_frame``
+     - 4 eta, 1 lane, 2 copies, 1 engine
+     - 39,140
+     - 12,398 um\ :sup:`2`
+     - 41 %
+     - +494 / +948 ps
+     - +71 / +52 ps
+     - 0
+     - 65 min, 11.6 GB
    * - ``cct_sort_out_bitonic``
      - 32 inputs, 16-bit keys, 2 layers per stage
      - 40,043
@@ -916,15 +925,6 @@ time is the sum of the stage times. A passing row has all nets routed.
    * - ``cct_props_seeds``
      - small build
      - fails in the floorplan, the power grid cannot close a channel between its 48 RAM tiles
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``cct_queue_frame``
-     - 4 eta, 1 lane, 2 copies, 1 engine
-     - not run, floorplan only
      -
      -
      -

@@ -48,6 +48,11 @@ foreach pin [all_registers -clock_pins] {
   }
 }
 foreach group {all reset} {
+  # A unit whose rst_ni only qualifies its assertions has no reset flops
+  if {$group eq "reset" && $count(reset) == 0 && [llength [all_registers -async_pins]] == 0} {
+    puts "clock $corner reset pins 0"
+    continue
+  }
   if {$count($group) == 0} {
     puts "Error: no $group clock pins"
     exit 1
