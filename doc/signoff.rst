@@ -7,12 +7,11 @@ Measured results
 Every figure comes from the make target beside it, run with seed 1. Targets are the requirements'
 figures. No release is marked (Known issues). The ``make test-top``, coverage, formal, mutant and CI
 time figures come from one ``.ci/run`` on a clean clone with the RTL, testbenches and test scripts
-of this commit. The five long runs ran on this RTL, one after another with ``JOBS=2`` beside other
-work on the machine. They took 37 and 23 min of wall time for ``make test-latency`` in the large and
-the small build, 35 min for ``make test-showers`` and 17 and 19 min for the two
-``make test-convergence`` sets, with no process above 0.8 GB. Both ``make test-latency`` runs were
-repeated on the register accesses as now placed, with the same figures, in 68 and 25 min beside
-other work.
+of this commit. The five long runs ran on this RTL, before the last changes to the reference
+model's write leads and spy capture flag, and have not been repeated since. They ran one after
+another with ``JOBS=2`` beside other work on the machine. They took 37 and 23 min of wall time for
+``make test-latency`` in the large and the small build, 35 min for ``make test-showers`` and 17 and
+19 min for the two ``make test-convergence`` sets, with no process above 0.8 GB.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +79,7 @@ other work.
        builds)
    * - centroids
      - within 1/16 tower of a float model
-     - 15-bit weights: 0 beyond 1/16 tower of the 4,729 and 4,485 clusters of ``centroid_mix`` and
+     - 0 beyond 1/16 tower of the 4,729 and 4,485 clusters of ``centroid_mix`` and
        ``small_centroid_mix`` (largest 0.0312), checked strictly, with 22 and 27 exempt clusters of
        weight below 1600 units (all of weight 0), and the review event of ``small_seed_centroid``
        within target in both builds
@@ -106,9 +105,9 @@ other work.
        builds)
    * - cases outside CI
      - a test that has passed keeps passing
-     - 21 of 21 pass: the soaks of seeds, ties, density, lanes, register accesses and FIFO stalls,
-       the lock retry phases, the reset edges and the stall chains, 11 min of wall time with
-       ``JOBS=3``
+     - 22 of 22 pass: the soaks of seeds, ties, density, lanes, register accesses and FIFO stalls,
+       the lock retry phases, the reset edges, the stall chains and tails, and the calibration table
+       at its extremes, 30 min of wall time with ``JOBS=2`` beside two layouts
      - ``make test-release``
    * - coverage
      - 90 % of lines and branches, every cover point hit
@@ -390,17 +389,8 @@ unit's endpoints.
   Recovery is worst into the calibration active table and removal into the sweep pass 1 lead flag.
   The removal margin of 69.0 ps at the slow corner is what is left for clock skew between the
   synchronizer and a flop (Port timing).
-* The large build missed by 263 ps in its previous synthesis, on register writes that passed the
-  AND gate of ``aw_ready`` with the synchronized reset. The register block's readies now come from
-  flops only and its writes from the register stage, and ``cct_csr_spy`` has +1,206 ps in the large
-  build.
 * ``make synth-unit UNIT=<module>`` maps one unit alone with its RAMs as flops, for the layout's
-  sizes and quick checks. Its figures are not repeated here, except for ``cct_props_gather``, whose
-  weight sums grew after its layout. On this RTL ``make synth-unit UNIT=cct_props_gather`` maps
-  359,532 cells with 46,728 flops and meets 2.5 ns with +437.6 ps, on a path from
-  ``window_q[22937]`` to ``row_weight1_q[2013]``. About 1.56 ns of that path is a chain of 31
-  ``BUFx2`` that ABC puts on the fanout of the window bit, and the logic behind it takes 0.4 ns.
-  Yosys took 13 minutes and 1.4 GB.
+  sizes and quick checks, and its figures are not repeated here.
 
 Port timing
 ~~~~~~~~~~~
@@ -417,8 +407,8 @@ missing report section or an unparsed line. A unit whose ``rst_ni`` reaches no f
 ``SYNTH_FILES="rtl/cct_queue_stage.sv rtl/cct_queue_fifo.sv"``, as in ``make synth-unit``. Most
 units ran in 1 to 10 minutes with OpenSTA under 2 GB. OpenSTA took 64 minutes and 1.5 GB on
 ``cct_sort_out``, and 15 minutes and 2.7 GB on the large build of ``cct_queue_frame`` (495,425
-cells). The large builds of ``cct_queue_readout``, ``cct_seed`` and ``cct_sums`` ran before the
-register stage, which changed none of their sources.
+cells). The large builds of ``cct_queue_readout``, ``cct_seed`` and ``cct_sums`` were mapped from
+sources identical to this RTL's.
 
 .. list-table::
    :header-rows: 1
@@ -749,13 +739,14 @@ the ``SYNTH_FILES`` of ``cct_queue_engine`` above.
 Layout
 ------
 
-``make pnr`` lays out each unit of ``PNR_UNITS`` with the stock OpenROAD flow from one config and
-one SDC (``syn/pnr``), at 2.5 ns with external delays of 500 ps maximum and 125 ps minimum on the
-ports. A unit goes in the small build's configuration up to about 30,000 cells after the flow's
-synthesis, the size that routes in about an hour, and reduced beyond that. Reduced configurations
-are not simulated. Each row was measured by ``make pnr-unit UNIT=<unit>`` after detailed routing, on
-extracted parasitics at the slow and fast corners. Utilization is cell area over core area, and run
-time is the sum of the stage times. A passing row has all nets routed.
+``make pnr`` lays out the design unit by unit with the stock OpenROAD flow, from one config and one
+SDC (``syn/pnr``), at 2.5 ns with external delays of 500 ps maximum and 125 ps minimum on the
+ports. A unit goes at the small build's size unless it is more than about a quarter past 30,000
+cells after the flow's synthesis, and then at the reduced size that the Makefile's layout section
+gives with its reason. Reduced configurations are not simulated. Each row was measured by
+``make pnr-unit UNIT=<unit>`` after detailed routing, on extracted parasitics at the slow and fast
+corners. Utilization is cell area over core area, and run time is the sum of the stage times. A
+passing row has all nets routed.
 
 .. list-table::
    :header-rows: 1
@@ -767,6 +758,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - utilization
      - setup slack, slow / fast
      - hold slack, slow / fast
+     - recovery slack, slow / fast
+     - removal slack, slow / fast
      - DRC
      - run time, peak memory
    * - ``cct_queue_readout``
@@ -776,6 +769,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 46 %
      - +1,153 / +1,339 ps
      - +14 / +43 ps
+     - not reported
+     - not reported
      - 0
      - 13 min, 1.8 GB
    * - ``cct_sort_out_fifo``
@@ -785,6 +780,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 22 %
      - +1,182 / +1,350 ps
      - +42 / +28 ps
+     - +2,003 / +2,019 ps
+     - +46 / +67 ps
      - 0
      - 71 min, 3.1 GB
    * - ``cct_seed``
@@ -794,6 +791,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 43 %
      - +1,352 / +1,685 ps
      - +38 / +45 ps
+     - not reported
+     - not reported
      - 0
      - 85 min, 4.7 GB
    * - ``cct_sweep``
@@ -803,6 +802,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 43 %
      - +1,228 / +1,633 ps
      - +46 / +18 ps
+     - not reported
+     - not reported
      - 0
      - 196 min, 10.6 GB
    * - ``cct_pileup``
@@ -812,6 +813,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 42 %
      - +1,027 / +1,779 ps
      - +62 / +15 ps
+     - not reported
+     - not reported
      - 0
      - 65 min, 9.4 GB
    * - ``cct_split_delay``
@@ -821,6 +824,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 44 %
      - +882 / +1,373 ps
      - +61 / +49 ps
+     - not reported
+     - not reported
      - 0
      - 195 min, 10.4 GB
    * - ``cct_sums``
@@ -830,6 +835,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 43 %
      - +335 / +1,420 ps
      - +47 / +20 ps
+     - not reported
+     - not reported
      - 0
      - 126 min, 9.6 GB
    * - ``cct_split``
@@ -839,6 +846,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 42 %
      - +603 / +1,378 ps
      - +53 / +24 ps
+     - +1,932 / +1,994 ps
+     - +137 / +99 ps
      - 0
      - 39 min, 10.7 GB
    * - ``cct_ingest``
@@ -848,6 +857,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 43 %
      - +382 / +932 ps
      - +77 / +37 ps
+     - +1,552 / +1,814 ps
+     - +109 / +89 ps
      - 0
      - 126 min, 11.1 GB
    * - ``cct_queue_engine``
@@ -857,6 +868,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 41 %
      - +620 / +1,330 ps
      - +56 / +26 ps
+     - not reported
+     - not reported
      - 0
      - 37 min, 10.7 GB
    * - ``cct_props_far``
@@ -866,6 +879,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 43 %
      - +762 / +1,642 ps
      - +49 / +22 ps
+     - +1,969 / +2,012 ps
+     - +114 / +88 ps
      - 0
      - 68 min, 11.2 GB
    * - ``cct_props_gather``
@@ -875,6 +890,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 45 %
      - +170 / +1,341 ps
      - +57 / +25 ps
+     - +1,898 / +1,982 ps
+     - +189 / +118 ps
      - 0
      - 57 min, 11.1 GB
    * - ``cct_calib``
@@ -884,6 +901,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 44 %
      - +574 / +1,495 ps
      - +75 / +29 ps
+     - not reported
+     - not reported
      - 0
      - 37 min, 11.5 GB
    * - ``cct_queue_frame``
@@ -893,6 +912,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 41 %
      - +494 / +948 ps
      - +71 / +52 ps
+     - no reset flops
+     - no reset flops
      - 0
      - 65 min, 11.6 GB
    * - ``cct_sort_out_bitonic``
@@ -902,6 +923,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 44 %
      - +827 / +1,466 ps
      - +68 / +31 ps
+     - +1,963 / +2,008 ps
+     - +124 / +94 ps
      - 0
      - 170 min, 11.9 GB
    * - ``cct_jet``
@@ -911,6 +934,8 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 42 %
      - +863 / +1,593 ps
      - +79 / +35 ps
+     - not reported
+     - not reported
      - 0
      - 46 min, 12.7 GB
    * - ``cct_csr_spy``
@@ -920,11 +945,15 @@ time is the sum of the stage times. A passing row has all nets routed.
      - 44 %
      - +1,068 / +1,444 ps
      - +64 / +28 ps
+     - +1,317 / +1,657 ps
+     - +147 / +101 ps
      - 0
      - 129 min, 13.6 GB
    * - ``cct_props_seeds``
      - small build
      - fails in the floorplan, the power grid cannot close a channel between its 48 RAM tiles
+     -
+     -
      -
      -
      -
@@ -940,9 +969,13 @@ time is the sum of the stage times. A passing row has all nets routed.
      -
      -
      -
+     -
+     -
    * - ``cct_sort_out``
      - small build, 8 clusters
-     - fails in clock tree synthesis, hold repair stops at its buffer limit with -199 ps left
+     - fails in clock tree synthesis, hold repair stops at its buffer cap with -112 ps left
+     -
+     -
      -
      -
      -
@@ -950,22 +983,35 @@ time is the sum of the stage times. A passing row has all nets routed.
      -
      -
 
+* The rows of ``cct_split``, ``cct_props_gather``, ``cct_props_far``, ``cct_queue_frame``,
+  ``cct_props_final``, ``cct_sort_out_fifo``, ``cct_sort_out_bitonic``, ``cct_ingest`` and
+  ``cct_csr_spy`` come from this RTL. The first five ran two at a time, on four of eight cores each,
+  beside other work.
+* The other rows come from layouts of sources identical to this RTL's, reported before the summary
+  gave recovery and removal apart. Their setup and hold columns then took the worst path of every
+  path group, the asynchronous one included, so their recovery and removal slacks are at least
+  their setup and hold figures.
 * ``cct_sweep`` is pass 2 (``Forward 0 BreakRow 30 NextBreak 66``). The config gives a 5 um macro
   halo, because the RAM tiles have their pins on one long side and 2 um leaves no placement rows
   there for the clock buffers of the macros.
 * ``cct_sort_out_fifo`` goes at 20 % utilization, because at 40 % its tile halos fill the core.
+  ``cct_props_final`` goes at 25 %, because its 5,909 port bits need a die edge of 567 um and 40 %
+  gives 481 um.
 * Hold is repaired with a 20 ps margin, because routing left ``cct_pileup`` at -5.9 ps at the fast
-  corner with none. ``cct_queue_readout``, ``cct_sort_out_fifo``, ``cct_split``, ``cct_split_delay``
-  and ``cct_sums`` were laid out without it.
-* ``cct_pileup``, ``cct_sums`` and ``cct_split`` were continued with ``PNR_KEEP=1``, and their run
-  times add the stages of both runs.
-* Units well past 30,000 cells in the small build go reduced (``cct_pileup`` is 49,205), and the
-  Makefile's layout section gives the reason beside each one.
+  corner with none. ``cct_queue_readout``, ``cct_sort_out_fifo``, ``cct_split_delay`` and
+  ``cct_sums`` were laid out without it.
+* ``cct_props_final`` and ``cct_sort_out`` may insert hold buffers up to 40 % of their instances,
+  against the flow's 20 %, because each of their input bits needs a chain of them (Units without a
+  layout). ``syn/pnr/hold_buffers.tcl`` passes the cap to the flow's repair.
+* ``cct_props_final`` took 9,126 hold buffers in clock tree synthesis. It was continued from its
+  placement with ``PNR_KEEP=1`` after its first run stopped at the flow's cap, and its run time adds
+  the stages of both runs.
+* ``cct_pileup`` and ``cct_sums`` were continued with ``PNR_KEEP=1``, and their run times add the
+  stages of both runs.
 * 4 eta and 1 lane is the smallest configuration the package allows. ``cct_jet`` has no other size
   parameter, ``cct_csr_spy`` is mostly registers that do not scale with the lanes, and
   ``cct_queue_frame`` is also at its fewest copies and engines, so all three stay above 30,000
-  cells. ``cct_jet`` and ``cct_csr_spy`` routed at 40,090 and 41,563 cells. A smaller layout of any
-  of them needs an RTL change.
+  cells. A smaller layout of any of them needs an RTL change.
 * ``cct_props`` goes as four parts, because its gather, far and finalize parts alone are 112,211,
   148,687 and 201,997 cells in the small build. Its event banks (1,146 flops) are in no part.
 * ``cct_sort_out`` goes at 8 clusters, because its 64-input network alone is 203,712 cells and 16
@@ -973,26 +1019,20 @@ time is the sum of the stage times. A passing row has all nets routed.
   ``cct_sort_out_bitonic``.
 * ``cct_cluster``, the whole ``cct_queue`` and the top level are not laid out.
 * The flow times recovery and removal from each unit's ``rst_ni`` through the reset tree that it
-  buffers, with the SDC's 500 and 125 ps on the port, because OpenROAD checks them by default. The
-  summary now gives them per corner in columns of their own, from the asynchronous path group, and
-  fails when either section is missing. The rows above were measured before those columns, when the
-  setup and hold columns took the worst path of every path group, the asynchronous one included.
-  Each such row's recovery and removal slack is therefore at least its setup and hold figure, but
-  neither was reported on its own. The rows of ``cct_sort_out_fifo``, ``cct_sort_out_bitonic``,
-  ``cct_ingest`` and ``cct_csr_spy`` were measured on this RTL with the new report. Recovery and
-  removal, slow / fast: +2,003 / +2,019 ps and +46 / +67 ps (fifo), +1,963 / +2,008 ps and +124 /
-  +94 ps (bitonic), +1,552 / +1,814 ps and +109 / +89 ps (ingest), +1,317 / +1,657 ps and +147 /
-  +101 ps (csr_spy).
+  buffers, with the SDC's 500 and 125 ps on the port. The summary takes them from the asynchronous
+  path group and fails when either is missing, unless the unit has no reset pin
+  (``cct_queue_frame``, whose ``rst_ni`` only qualifies the assertions).
 * Hold repair also delays the reset to meet removal, because the port's 125 ps is counted from the
-  ideal clock edge while the flops see the clock tree's latency. The new report, run on the global
-  route of a ``make pnr-unit UNIT=cct_sort_out_bitonic`` run with estimated parasitics, shows a
-  chain of hold buffers between ``rst_ni`` and the reset pins. In the whole design the synchronizer
-  sees the same clock latency, so that delay would not be needed there.
+  ideal clock edge while the flops see the clock tree's latency. A report on the global route of
+  ``cct_sort_out_bitonic`` with estimated parasitics shows a chain of hold buffers between
+  ``rst_ni`` and the reset pins. In the whole design the synchronizer sees the same clock latency,
+  so that delay would not be needed there.
 
 ``make pnr`` runs the units on ``PNR_JOBS`` lanes side by side, sized from the available memory at
 ``PNR_UNIT_GB`` (14 GB) a unit and from the core count, and the lanes share the cores. A lane takes
-the next unit of ``PNR_UNITS`` as it frees up, so the list starts with the units still to be laid
-out, largest first. The summary fails on any missing report, section, stage log or unparsed line.
+the next unit of ``PNR_UNITS`` as it frees up. The list starts with the units without a passing
+layout and puts the longer runs first, so that the lanes end close together. The summary fails on
+any missing report, section, stage log or unparsed line.
 
 Clock arrival
 ~~~~~~~~~~~~~
@@ -1046,11 +1086,45 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
      - 252.8 to 282.9 ps
      - 155.5 to 176.9 ps
      - 34.6 / 32.7 ps
+   * - ``cct_split``
+     - 5,644
+     - 204.6 to 237.8 ps
+     - 126.5 to 150.0 ps
+     - 15
+     - 206.3 to 225.5 ps
+     - 128.5 to 143.1 ps
+     - 27.8 / 19.4 ps
+   * - ``cct_props_gather``
+     - 4,674
+     - 209.2 to 239.7 ps
+     - 130.6 to 153.7 ps
+     - 7
+     - 215.2 to 232.3 ps
+     - 135.9 to 147.9 ps
+     - 27.7 / 20.9 ps
+   * - ``cct_props_far``
+     - 3,266
+     - 203.8 to 244.4 ps
+     - 123.9 to 153.8 ps
+     - 6
+     - 207.7 to 224.4 ps
+     - 129.5 to 141.0 ps
+     - 28.2 / 19.8 ps
+   * - ``cct_queue_frame``
+     - 4,608
+     - 213.3 to 238.8 ps
+     - 132.5 to 151.7 ps
+     - 0
+     - none
+     - none
+     - 0.0 / 0.0 ps
 
 * Within each of these units the reset flops see at most 30.1 ps of spread at the slow corner and
   all clock pins at most 42.6 ps, so a synchronizer on the same tree would keep at least 26.4 ps of
-  the 69 ps removal margin. The rows are from ``make pnr-clock`` on the layouts of the table above.
-  The other routed units have not been read.
+  the 69 ps removal margin (Port timing). The rows are from ``make pnr-clock`` on the layouts of
+  the table above. The other routed units have not been read.
+* The worst skew that ``report_clock_skew`` finds in ``cct_queue_frame`` is on a path from a flop to
+  itself, 0.0 ps after the common path is removed.
 * The skew between the synchronizer and a flop of another unit is not known. Each unit's tree is
   built alone, so their clock arrivals range from 116.8 to 285.2 ps at the slow corner, and the
   whole-design clock and reset trees have not been laid out. The removal check across units waits
@@ -1059,23 +1133,18 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
 Units without a layout
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``cct_sort_out`` stops in clock tree synthesis, where hold repair reaches the flow's buffer limit
-with -199 ps left after 5,663 buffers (-257 ps before repair). ``cct_props_seeds`` now stops in the
-floorplan, where the power grid cannot close a channel between its 48 RAM tiles (PDN-0179), because
-the 15-bit centroid weights widened its seed row FIFO from 27 to 32 tiles. Before that it stopped in
-clock tree synthesis with -165 ps left. Both were run with
-``make pnr-unit UNIT=<unit> PNR_TARGET=cts``.
+``cct_sort_out`` stops in clock tree synthesis, where hold repair reaches its buffer cap. At the
+flow's cap of 20 % of the instances it stopped with -199 ps left after 5,663 buffers (-257 ps
+before repair), and at 40 % with -112 ps left after 11,327 buffers. ``cct_props_seeds`` stops in
+the floorplan, where the power grid cannot close a channel between its 48 RAM tiles (PDN-0179), 32
+of which hold its seed row FIFO. Both were run with ``make pnr-unit UNIT=<unit> PNR_TARGET=cts``.
 
-The failing hold paths of both units start at input ports. The layout SDC lets an input change 125
-ps after the ideal clock edge, while the clock tree puts the flops and tiles 270 to 480 ps after it,
-so every input bit that the unit captures needs a chain of hold buffers, and these two units capture
-many bits against few cells. Writing their RAMs from flops only moves that need onto the flops (a
-copy so built still stopped with -198 and -122 ps left), so the cure lies in input delays that
-follow the clock latency of the driving flops in the whole design, which the layout SDC does not
-model.
-
-``cct_queue_frame`` and ``cct_props_final`` have not been run, because a unit takes about 40 minutes
-to three hours and up to 13.6 GB, and only one such run fits the memory beside other work.
+The failing hold paths start at input ports. The layout SDC lets an input change 125 ps after the
+ideal clock edge, while the clock tree puts the flops and tiles 270 to 480 ps after it. Every input
+bit that a unit captures therefore needs a chain of hold buffers, and ``cct_sort_out`` captures
+many bits against few cells. Writing its RAMs from flops only moves that need onto the flops, and a
+copy so built stopped with -198 ps left. The cure lies in input delays that follow the clock latency
+of the driving flops in the whole design, which the layout SDC does not model.
 
 Gate level
 ----------
@@ -1209,32 +1278,24 @@ Known issues
 
 * No release is marked, because the layouts and the gate-level checks are not complete and
   convergence misses its target.
-* ``cct_sort_out`` and ``cct_props_seeds`` have no passing layout. ``cct_sort_out`` stops in clock
-  tree synthesis, because hold repair on its input ports reaches the flow's buffer limit, and
-  ``cct_props_seeds`` stops in the floorplan, because the power grid cannot close a channel between
-  its 48 RAM tiles. ``cct_queue_frame`` and ``cct_props_final`` have not been run, because only one
-  such run fits the memory beside other work (Units without a layout).
-* Three laid-out units changed after their layout: ``cct_split``, ``cct_props_gather`` and
-  ``cct_props_far`` carry the wider centroid weights, and their rows are from the earlier RTL. On
-  this RTL ``make synth-unit`` meets 2.5 ns on all three, with +883, +438 and +691 ps of setup
-  slack.
+* ``cct_sort_out`` and ``cct_props_seeds`` have no passing layout, and ``make pnr`` has not run as
+  one target. ``cct_sort_out`` stops in clock tree synthesis at its hold buffer cap with -112 ps
+  left, and ``cct_props_seeds`` stops in the floorplan at PDN-0179 (Units without a layout).
 * ``make gate`` has not been run on this RTL as one target. The flop chains, ``make gate-self``,
   ``make gate-units``, ``make gate-small-units`` and ``make gate-small`` pass on it.
   ``make gate-top-units`` and ``make gate-top`` have not run on it, because the Verilator builds
   of the netlist take up to 14 GB and 2.5 hours and did not fit beside the whole-design synthesis
-  (Gate level).
+  or the layouts (Gate level).
 * The paths across unit boundaries close in the sums of Synthesis, but those sums leave out the glue
   of ``cct_queue`` on the readout start. The removal margin (69 ps at the slow corner) covers the
   clock skew inside the routed units read by ``make pnr-clock``, but the skew between the reset
   synchronizer and the flops of other units is not known, because the whole-design clock and reset
-  trees are not laid out (Layout).
+  trees are not laid out (Clock arrival).
 * Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set that
   chose nothing, against 99.9 %, because every unconverged event uses all 80 pops (architecture
   notes, Queue pushes). ``make test-convergence`` fails on both sets while the target is missed.
 * CI meets its half-hour aim on eight cores (1,077 s), but its 5,388 s of processor time would take
   about 45 minutes on two, where it has not been run (CI time).
-* ``queue_copies_large`` has taken up to 467 s of its 600 s limit on two loaded cores (78 s in the
-  last CI run), so a heavily loaded machine can time it out.
 * Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
   ``CNT_FAR_DROP``, because a row has eight label slots.
 * A plateau of three or more rows that crosses the phi seam without closing gives a second seed in
@@ -1269,8 +1330,6 @@ Known issues
   it is rounding noise.
 * The spy stays armed for a ``SPY_MATCH`` crossing ID that never comes, because the specification
   gives the arm no time-out.
-* Most hold buffers sit on input-port paths, because the minimum input delay (125 ps) is below the
-  clock insertion delay at the fast corner.
 * The finalize starts the odd bank first when both are ready in one cycle, which the event spacing
   never allows and an order assertion would catch.
 * The discard of a lock attempt with differing crossing IDs is not seen to the cycle at the ports,
