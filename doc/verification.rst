@@ -232,8 +232,10 @@ fails the expansion. An example is a spy command or reset that may meet the end 
   new verdict), and ``COMMIT_PENDING`` while it may be clearing.
 * The first spy word may come one to four cycles after its command.
 * A deposit after the first lock, an access presented or acting during reset (other than one
-  raised in its last cycle and held until the readies open, or a ``c`` access) and a frame left in
-  the output FIFO at ``E`` are refused as well.
+  raised in its last cycle and held until the readies open, or a ``c`` access), a frame left in
+  the output FIFO at ``E`` and a spy readout whose last word may come after ``E`` are refused as
+  well. The readout is refused for either buffer and under spy backpressure, and the refusal names
+  its command cycle.
 
 Independent checks
 ------------------

@@ -809,6 +809,7 @@ class BlockModel:
         self.executor = ProcessPoolExecutor(self.workers) if self.workers > 1 else None
         try:
             self._run()
+            self.spy.finish(self.end)
         except SpyAmbiguity as error:
             raise AmbiguousStimulus(str(error)) from error
         finally:

@@ -16,8 +16,9 @@ from .events import candidate_ladder, column_line, deadline_snake, overflow_ladd
 from .link import crc32_words, frame_words
 from .queue_cases import family_image, image_patterns
 from .sums import COSINES, SINES, polar
+from .spy import ADDR_SPY_CTRL, ARM, READ_IN, READ_OUT
 from .stimulus import (CUT, PAIRED, Backpressure, Deposit, End, LaneMod, Read, Reset, Slot,
-                       Write, sort_records)
+                       SpyBackpressure, Write, sort_records)
 
 NE = 40
 LARGE = BUILDS["large"]
@@ -899,6 +900,32 @@ def test_spy_capture_and_refusals():
     assert packet.headers == [280] * 10
     # Armed, triggered, input captured and reading the input buffer
     assert [r for r in records if isinstance(r, Read)][0].data == 0x27
+
+
+def test_spy_readout_past_end():
+    # The capture of T0 281 is readable from 372 (input) and 951 (output). Each end cycle falls
+    # between two output frames, so the readout is the only thing left open at E.
+    def records(command, kind, backpressure):
+        chosen = [Reset(0, 10)] + lane_frames([100, 190, 280], 0x200)
+        chosen += [Write(200, ADDR_SPY_CTRL, ARM), Write(command, ADDR_SPY_CTRL, kind)]
+        return chosen + [SpyBackpressure(*b) for b in backpressure]
+
+    for command, kind, backpressure, last in ((392, READ_IN, [], 1136),
+                                              (960, READ_OUT, [], 1044),
+                                              (960, READ_OUT, [(1000, 30)], 1074),
+                                              (392, READ_IN, [(700, 40)], 1176)):
+        model, _ = run_block(records(command, kind, backpressure), last)
+        packet = model.spy.packets[0]
+        assert (packet.cycle, packet.end_late, packet.end_early) == (command, last, last - 3)
+
+        # The last word may come after E, or surely does
+        for end in (last - 1, last - 4):
+            try:
+                run_block(records(command, kind, backpressure), end)
+            except AmbiguousStimulus as error:
+                assert f"spy readout from {command}" in str(error), str(error)
+                continue
+            raise AssertionError(f"readout from {command} ending at {last} passed with E {end}")
 
 
 def test_counter_wrap():

@@ -291,6 +291,13 @@ class SpyModel:
         self.drop_capture(n)
         self.armed = False
 
+    # END OF CASE
+
+    def finish(self, end):
+        packet = self.reading
+        if packet is not None and self.reading_at(end + 1) is not False:
+            raise SpyAmbiguity(f"spy readout from {packet.cycle} may run past the end cycle {end}")
+
     # READOUT
 
     def start_readout(self, n, kind):
@@ -319,7 +326,7 @@ class SpyModel:
         n = first
         while True:
             if n >= len(self.tready):
-                return n + count
+                return n + count - 1
             if self.tready[n]:
                 count -= 1
                 if count == 0:
