@@ -359,12 +359,11 @@ coverage-report: coverage-top coverage-units
 # pairs, and a Cfg among them replaces the small build's. The runs take hours, so this target
 # stays outside CI.
 #
-# The units without a passing layout come first and the routed ones after them, each group largest
-# first, so that the lanes of make pnr end close together. The first group is ordered by cells
-# after the flow's synthesis and the second by the run times of its last layouts.
-PNR_UNITS := cct_queue_frame cct_sort_out_bitonic cct_props_final cct_props_seeds \
-	cct_sort_out cct_sweep cct_split_delay cct_csr_spy cct_sums cct_props_gather cct_split cct_seed \
-	cct_pileup cct_sort_out_fifo cct_jet cct_props_far cct_calib cct_queue_engine cct_ingest \
+# The units without a passing layout come first and the routed ones after them, in the order of the
+# run times of their last layouts, so that the lanes of make pnr end close together.
+PNR_UNITS := cct_props_seeds cct_sort_out cct_sweep cct_split_delay cct_sort_out_bitonic \
+	cct_csr_spy cct_sums cct_ingest cct_seed cct_props_final cct_sort_out_fifo cct_props_far \
+	cct_pileup cct_queue_frame cct_props_gather cct_jet cct_split cct_calib cct_queue_engine \
 	cct_queue_readout
 PNR_CFG = '{num_phi:72,num_eta:$(1),num_lanes:$(2),slot_cycles:90,skew_max:16,max_seeds:64,queue_depth:256,pop_budget:80,latency:630}
 

@@ -655,7 +655,8 @@ specification.
        the only ones without a bound (interface specification, Cluster properties).
      - ``small_seed_centroid``, ``small_small_seed_centroid``, ``centroid_mix`` and
        ``small_centroid_mix`` (``make test-top``) with a strict float check, and the float check
-       of ``make test-unit-cluster``.
+       of ``make test-unit-cluster``. The split and the gather and far parts of the properties
+       route on this RTL (``make pnr-unit``, sign-off notes, Layout).
    * - 59
      - The gate copy of the synchronized reset and the synchronizer's last stage both sampled the
        first stage. After a metastable release the readies could open one cycle before the

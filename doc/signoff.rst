@@ -1031,7 +1031,8 @@ passing row has all nets routed.
 ``make pnr`` runs the units on ``PNR_JOBS`` lanes side by side, sized from the available memory at
 ``PNR_UNIT_GB`` (14 GB) a unit and from the core count, and the lanes share the cores. A lane takes
 the next unit of ``PNR_UNITS`` as it frees up. The list starts with the units without a passing
-layout and puts the longer runs first, so that the lanes end close together. The summary fails on
+layout and then puts the longer runs of the last layouts first, so that the lanes end close
+together. The summary fails on
 any missing report, section, stage log or unparsed line.
 
 Clock arrival
