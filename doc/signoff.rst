@@ -22,9 +22,9 @@ another with ``JOBS=2`` beside other work on the machine. They took 37 and 23 mi
      - make target
    * - latency
      - at most 640 cycles, no variation
-     - L = 630 in both builds on every bit-exact frame of the 219 CI cases, variation 0. Of the
-       7,428 frames 7,239 are bit-exact, 181 are checked for order only where their cases plan
-       output stalls, and 8 are cut by a reset on purpose
+     - L = 630 in both builds on every bit-exact frame of the 239 CI cases, variation 0. Of the
+       8,500 frames 8,176 are bit-exact, 289 are checked for order only where their cases plan
+       output stalls, and 35 are cut by a reset on purpose
      - ``make test-top``
    * - latency, long run
      - 20,000 events of empty, dense, error and register-write traffic
@@ -50,7 +50,7 @@ another with ``JOBS=2`` beside other work on the machine. They took 37 and 23 mi
      - ``make test-showers``
    * - cluster, jet and sum ET
      - bit-exact against the model
-     - every cluster, jet, HT and missing-ET field of the 7,239 exact frames of the CI cases, both
+     - every cluster, jet, HT and missing-ET field of the 8,176 exact frames of the CI cases, both
        builds
      - ``make test-top``
    * - jets, unit
@@ -125,10 +125,8 @@ another with ``JOBS=2`` beside other work on the machine. They took 37 and 23 mi
      - ``make mutants``
    * - CI time
      - half an hour
-     - 1,077 s of wall time and 5,388 s of processor time on eight cores, beside a whole-netlist
-       gate-level run, every target passing. Wall and processor time per target: lint 37 and 75 s,
-       elab 171 and 224 s, test 457 and 2,403 s, formal 94 and 357 s, coverage 8 and 9 s, mutants
-       309 and 2,320 s. Met on eight cores, not run on two (CI time)
+     - 808 s of wall time and 3,715 s of processor time on eight cores, every target passing. Met
+       on eight cores, not run on two (CI time)
      - ``.ci/run``
 
 Synthesis
@@ -949,20 +947,20 @@ passing row has all nets routed.
      - +147 / +101 ps
      - 0
      - 129 min, 13.6 GB
+   * - ``cct_props_final``
+     - small build, 1 lane, 16 labels, 25 % utilization
+     - 51,651
+     - 21,542 um\ :sup:`2`
+     - 31 %
+     - +681 / +1,407 ps
+     - +53 / +23 ps
+     - +1,778 / +1,929 ps
+     - +182 / +113 ps
+     - 0
+     - 76 min, 17.5 GB
    * - ``cct_props_seeds``
      - small build
      - fails in the floorplan, the power grid cannot close a channel between its 48 RAM tiles
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``cct_props_final``
-     - small build, 1 lane, 16 labels
-     - not run, floorplan only
      -
      -
      -
@@ -986,7 +984,7 @@ passing row has all nets routed.
 * The rows of ``cct_split``, ``cct_props_gather``, ``cct_props_far``, ``cct_queue_frame``,
   ``cct_props_final``, ``cct_sort_out_fifo``, ``cct_sort_out_bitonic``, ``cct_ingest`` and
   ``cct_csr_spy`` come from this RTL. The first five ran two at a time, on four of eight cores each,
-  beside other work.
+  beside other work, with a swap file that held up to about 4.5 GB at times.
 * The other rows come from layouts of sources identical to this RTL's, reported before the summary
   gave recovery and removal apart. Their setup and hold columns then took the worst path of every
   path group, the asynchronous one included, so their recovery and removal slacks are at least
@@ -1003,9 +1001,10 @@ passing row has all nets routed.
 * ``cct_props_final`` and ``cct_sort_out`` may insert hold buffers up to 40 % of their instances,
   against the flow's 20 %, because each of their input bits needs a chain of them (Units without a
   layout). ``syn/pnr/hold_buffers.tcl`` passes the cap to the flow's repair.
-* ``cct_props_final`` took 9,126 hold buffers in clock tree synthesis. It was continued from its
-  placement with ``PNR_KEEP=1`` after its first run stopped at the flow's cap, and its run time adds
-  the stages of both runs.
+* ``cct_props_final`` has 38,202 cells after the flow's synthesis and took 9,126 hold buffers in
+  clock tree synthesis. It was continued from its placement with ``PNR_KEEP=1`` after its first run
+  stopped at the flow's cap, and its run time adds the stages of both runs. It peaked at 17.5 GB in
+  detailed routing, more than ``PNR_UNIT_GB``.
 * ``cct_pileup`` and ``cct_sums`` were continued with ``PNR_KEEP=1``, and their run times add the
   stages of both runs.
 * 4 eta and 1 lane is the smallest configuration the package allows. ``cct_jet`` has no other size
@@ -1119,15 +1118,23 @@ leaves out, whose margin is 69.0 ps at the slow corner and 78.9 ps at the fast o
      - none
      - none
      - 0.0 / 0.0 ps
+   * - ``cct_props_final``
+     - 6,133
+     - 246.0 to 302.3 ps
+     - 151.3 to 198.1 ps
+     - 29
+     - 252.4 to 280.9 ps
+     - 156.4 to 178.8 ps
+     - 48.5 / 39.3 ps
 
 * Within each of these units the reset flops see at most 30.1 ps of spread at the slow corner and
-  all clock pins at most 42.6 ps, so a synchronizer on the same tree would keep at least 26.4 ps of
+  all clock pins at most 56.4 ps, so a synchronizer on the same tree would keep at least 12.6 ps of
   the 69 ps removal margin (Port timing). The rows are from ``make pnr-clock`` on the layouts of
   the table above. The other routed units have not been read.
 * The worst skew that ``report_clock_skew`` finds in ``cct_queue_frame`` is on a path from a flop to
   itself, 0.0 ps after the common path is removed.
 * The skew between the synchronizer and a flop of another unit is not known. Each unit's tree is
-  built alone, so their clock arrivals range from 116.8 to 285.2 ps at the slow corner, and the
+  built alone, so their clock arrivals range from 116.8 to 302.3 ps at the slow corner, and the
   whole-design clock and reset trees have not been laid out. The removal check across units waits
   for that layout.
 
@@ -1253,26 +1260,42 @@ on that failure.
 CI time
 -------
 
-The last ``.ci/run`` took 1,077 s of wall time and 5,388 s of processor time on eight cores, beside
-``make gate-small`` (an Icarus run of up to 17 GB). That processor time is about 45 minutes on two
-cores, and CI has not been run on two cores. The run before it took 2,185 s and 8,296 s beside a
-layout in detailed routing, on 206 CI cases against 219 now.
+The last ``.ci/run`` took 808 s of wall time and 3,715 s of processor time on eight cores, beside a
+layout in detailed routing.
 
-Three changes to the scripts cut processor time without changing a check, and the coverage data of
-all 206 cases of the time was byte-identical before and after them:
+.. list-table::
+   :header-rows: 1
 
-* One Python process expands all top-level cases and forks a child for each, so NumPy, SciPy and
-  the model are imported once. On 29 CI cases run through ``dv/tb/run_top.sh`` the processor time
-  fell from 196 to 202 s to 127 to 147 s, about 2 s a case.
-* The case lists of the top-level makefile are computed only in the recipes that use them, so
-  reading the makefiles takes 0.02 s instead of 0.6 s, which the mutant runner does about 100 times.
-* The large coverage build compiles its model at -O2. Five large cases ran about a quarter faster
-  than at -O1 (89.6 s against 60.8 s in the second of two rounds), for about 66 s more of compile.
+   * - target
+     - wall time
+     - processor time
+   * - ``make lint``
+     - 30 s
+     - 55 s
+   * - ``make elab``
+     - 118 s
+     - 157 s
+   * - ``make test``
+     - 319 s
+     - 1,443 s
+   * - ``make formal``
+     - 43 s
+     - 175 s
+   * - ``make coverage``
+     - 8 s
+     - 7 s
+   * - ``make mutants``
+     - 290 s
+     - 1,877 s
 
-Before these changes, on two jobs, the pieces of ``make test`` took about 2,739 s of processor time
-on a clean build, and after them ``make -k -j2 JOBS=2 test`` took 2,418 s. The eight warm-up builds
-of ``make mutants`` take about 400 s, and the copies whose fault changes a generated header (rows
-30, 71, 72, 73 and 75) take 66 to 112 s each, because they miss the compiler cache.
+* The processor time is about 31 minutes on two cores, where CI has not been run.
+* The eight warm-up builds of ``make mutants`` take about 400 s of processor time, and the copies
+  whose fault changes a generated header (rows 30, 71, 72, 73 and 75) take 66 to 112 s each,
+  because they miss the compiler cache. Building the copies with the unit tests' own flags, so
+  that they would share its cache, cost more processor time than it saved in one measured pair
+  (1,780 s against 1,684 s on two jobs), and is not done.
+* The ``queue_copies`` proofs keep only the logic that their assertions and assumptions read, which
+  takes the large one from 66 to 34 s when run alone (verification notes, Proofs).
 
 Known issues
 ------------
@@ -1295,8 +1318,8 @@ Known issues
 * Convergence is 99.87 % on the set that chose the sweep break rows and 99.80 % on a second set that
   chose nothing, against 99.9 %, because every unconverged event uses all 80 pops (architecture
   notes, Queue pushes). ``make test-convergence`` fails on both sets while the target is missed.
-* CI meets its half-hour aim on eight cores (1,077 s), but its 5,388 s of processor time would take
-  about 45 minutes on two, where it has not been run (CI time).
+* CI meets its half-hour aim on eight cores (808 s), but its 3,715 s of processor time would take
+  about 31 minutes on two, where it has not been run (CI time).
 * Towers of a ninth or later far label in a row go to unclustered ET with the far-drop flag and
   ``CNT_FAR_DROP``, because a row has eight label slots.
 * A plateau of three or more rows that crosses the phi seam without closing gives a second seed in

@@ -109,7 +109,7 @@ layout, gate-level and CI time figures.
 | latency, long run, small build | 20,000 events of empty, dense, error and register-write traffic | L = 630 on all 20,000 frames, variation 0, every frame bit-exact | `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | throughput | one event per 90 cycles | one frame every 90 cycles over 20,000 consecutive frames in each build | `make test-latency`, `make test-latency TOP_LATENCY_CASE=small_latency_20k` |
 | shower clusters (use case 1) | 20,000 shower events bit-exact at constant L | 20,000 of 20,000 frames bit-exact, L = 630, variation 0 | `make test-showers` |
-| cluster, jet and sum ET | bit-exact against the model | every field of the 7,239 exact frames of the CI cases, both builds | `make test-top` |
+| cluster, jet and sum ET | bit-exact against the model | every field of the 8,176 exact frames of the CI cases, both builds | `make test-top` |
 | jets, unit | bit-exact against an independent implementation | 509 jets of 100 events, both builds | `make test-unit-jet` |
 | convergence, `occupancy_10k` | at least 99.9 % on the high-occupancy set | 99.87 % (9,987 of 10,000), not met | `make test-convergence` |
 | convergence, `occupancy_holdout_10k` | at least 99.9 % on the high-occupancy set | 99.80 % (9,980 of 10,000), not met | `make test-convergence HOLDOUT=1` |
@@ -126,5 +126,5 @@ layout, gate-level and CI time figures.
 | gate level, parts of the small build | every control output known after reset from X | pass on all 16 parts | `make gate-small-units` |
 | gate level, whole small build | every control output known after reset from X | pass, 11 outputs known for 700 cycles | `make gate-small` |
 | gate level, top-level case | the synthesized netlist passes one top-level test | not run on this RTL | `make gate-top-units`, `make gate-top` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | LAYOUT_RESULT | `make pnr-unit UNIT=<unit>` |
-| CI time | half an hour | 1,077 s of wall time on eight cores, met, and 5,388 s of processor time (about 45 min on two cores, not run) | `.ci/run` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 18 of the 20 units pass. `cct_sort_out` stops in clock tree synthesis with -112 ps of hold slack and `cct_props_seeds` in the floorplan, and `make pnr` has not run as one target | `make pnr-unit UNIT=<unit>` |
+| CI time | half an hour | 808 s of wall time on eight cores, met, and 3,715 s of processor time (about 31 min on two cores, not run) | `.ci/run` |
